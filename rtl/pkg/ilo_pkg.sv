@@ -1,0 +1,405 @@
+// Types, widths and build parameters shared by every unit
+package ilo_pkg;
+
+  // AXI4 port
+  localparam int unsigned AXI_ID_W = 6;
+  localparam int unsigned AXI_ADDR_W = 31;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+
+  typedef enum logic [1:0] {
+    BURST_FIXED = 2'b00,
+    BURST_INCR  = 2'b01,
+    BURST_WRAP  = 2'b10
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+  typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
+  typedef logic [AXI_DATA_W-1:0] axi_data_t;
+  typedef logic [AXI_STRB_W-1:0] axi_strb_t;
+
+  // AW and AR payload
+  typedef struct packed {
+    axi_id_t                id;
+    axi_addr_t              addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    axi_burst_e             burst;
+    logic                   lock;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+    logic [3:0]             qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    axi_data_t data;
+    axi_strb_t strb;
+    logic      last;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_id_t   id;
+    axi_resp_e resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    axi_id_t   id;
+    axi_data_t data;
+    axi_resp_e resp;
+    logic      last;
+  } axi_r_t;
+
+  // APB4 port
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef struct packed {
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [3:0]            pstrb;
+    logic [2:0]            pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } apb_rsp_t;
+
+  // Lines
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_OFFSET_W = $clog2(LINE_BYTES);
+  localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W;
+
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [AXI_DATA_W-1:0] line_data_t;
+  typedef logic [AXI_STRB_W-1:0] line_strb_t;
+
+  // Stack geometry, sized for the large build
+  localparam int unsigned SID_W = 2;
+  localparam int unsigned BG_W = 2;
+  localparam int unsigned BA_W = 2;
+  localparam int unsigned ROW_W = 15;
+  localparam int unsigned COL_W = 4;
+  localparam int unsigned BANK_W = SID_W + BG_W + BA_W;
+  localparam int unsigned MAX_BANKS = 1 << BANK_W;
+  localparam int unsigned BANKS_PER_SID = 1 << (BG_W + BA_W);
+  localparam int unsigned MAX_SIDS = 1 << SID_W;
+
+  typedef logic [SID_W-1:0] sid_t;
+  typedef logic [BG_W-1:0] bg_t;
+  typedef logic [BA_W-1:0] ba_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [BANK_W-1:0] bank_t;
+
+  // Bank index is {sid, bg, ba}
+  typedef struct packed {
+    sid_t sid;
+    bg_t  bg;
+    ba_t  ba;
+  } bank_addr_t;
+
+  typedef struct packed {
+    bank_addr_t bank;
+    row_t       row;
+    col_t       col;
+  } dram_addr_t;
+
+  // Queue sizes, widths fit the large build
+  localparam int unsigned RD_RESERVED = 3;
+  localparam int unsigned WR_RESERVED = 1;
+  localparam int unsigned RD_TAG_W = 7;
+  localparam int unsigned WR_TAG_W = 6;
+  localparam int unsigned ROB_TAG_W = 7;
+  localparam int unsigned WBUF_DEPTH = 64;
+
+  typedef logic [RD_TAG_W-1:0] rd_tag_t;
+  typedef logic [WR_TAG_W-1:0] wr_tag_t;
+  typedef logic [ROB_TAG_W-1:0] rob_tag_t;
+
+  // Mode registers
+  localparam int unsigned MR_ADDR_W = 4;
+  localparam int unsigned MR_DATA_W = 8;
+  localparam int unsigned NUM_MR = 1 << MR_ADDR_W;
+  // Writing this value to this mode register clears the stack's error state
+  localparam logic [MR_ADDR_W-1:0] MR_CLEAR_ADDR = 4'hF;
+  localparam logic [MR_DATA_W-1:0] MR_CLEAR_DATA = 8'h01;
+
+  typedef logic [MR_ADDR_W-1:0] mr_addr_t;
+  typedef logic [MR_DATA_W-1:0] mr_data_t;
+
+  // PHY command slots
+  localparam int unsigned NUM_SLOTS = 4;
+  localparam int unsigned SLOT_PRE = 0;
+  localparam int unsigned SLOT_ACT = 1;
+  localparam int unsigned SLOT_COL = 2;
+  localparam int unsigned SLOT_MNT = 3;
+
+  typedef enum logic [3:0] {
+    CMD_NOP   = 4'h0,
+    CMD_PRE   = 4'h1,
+    CMD_PREA  = 4'h2,
+    CMD_ACT   = 4'h3,
+    CMD_RD    = 4'h4,
+    CMD_WR    = 4'h5,
+    CMD_REFPB = 4'h6,
+    CMD_REFAB = 4'h7,
+    CMD_MRW   = 4'h8
+  } cmd_e;
+
+  typedef struct packed {
+    logic       valid;
+    cmd_e       cmd;
+    bank_addr_t bank;
+    row_t       row;
+    col_t       col;
+    mr_addr_t   mr_addr;
+    mr_data_t   mr_data;
+    logic       par;
+  } phy_cmd_t;
+
+  typedef phy_cmd_t [NUM_SLOTS-1:0] phy_cmd_slots_t;
+
+  // Even parity over every field but valid and par
+  function automatic logic cmd_parity(phy_cmd_t c);
+    return ^{c.cmd, c.bank, c.row, c.col, c.mr_addr, c.mr_data};
+  endfunction
+
+  // PHY data word: 16 beats x 36 pins, two RS(36,32) codewords
+  localparam int unsigned RS_N = 36;
+  localparam int unsigned RS_K = 32;
+  localparam int unsigned RS_CHECK = RS_N - RS_K;
+  localparam int unsigned NUM_CW = 2;
+  localparam int unsigned NUM_PINS = RS_N;
+  localparam int unsigned NUM_BEATS = 16;
+  localparam int unsigned BEAT_GROUPS = 4;
+  localparam int unsigned CHECK_W = NUM_CW * RS_CHECK * 8;
+
+  typedef logic [7:0] symbol_t;
+  typedef logic [CHECK_W-1:0] check_t;
+  typedef logic [BEAT_GROUPS-1:0] beat_par_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_data_t data;
+    check_t     check;
+    beat_par_t  par;
+  } phy_data_t;
+
+  typedef struct packed {
+    logic                         valid;
+    logic [$clog2(NUM_SLOTS)-1:0] slot;
+  } phy_alert_t;
+
+  // Symbol positions of both codewords, for the error log
+  typedef logic [NUM_CW*RS_N-1:0] sym_mask_t;
+
+  // Registers to the channels
+  localparam int unsigned TIMER_W = 8;
+  localparam int unsigned LAT_W = 5;
+  localparam int unsigned REFI_W = 16;
+
+  typedef logic [TIMER_W-1:0] timer_t;
+  typedef logic [LAT_W-1:0] lat_t;
+
+  // Every DRAM timing parameter, in controller cycles
+  typedef struct packed {
+    timer_t t_rcd;
+    timer_t t_rp;
+    timer_t t_ras;
+    timer_t t_rc;
+    timer_t t_rtp;
+    timer_t t_wr;
+    timer_t t_ccd_s;
+    timer_t t_ccd_l;
+    timer_t t_rrd_s;
+    timer_t t_rrd_l;
+    timer_t t_faw;
+    timer_t t_wtr_s;
+    timer_t t_wtr_l;
+    timer_t t_rtw;
+    timer_t t_rfc_pb;
+    logic [9:0] t_rfc_ab;
+    timer_t t_rrefd;
+    timer_t t_mrd;
+    logic [REFI_W-1:0] t_refi;
+    lat_t rl;
+    lat_t wl;
+    lat_t alert_lat;
+    lat_t wpe_lat;
+    logic [2:0] phy_rd_delay;
+  } timing_cfg_t;
+
+  typedef enum logic {
+    REF_PER_BANK = 1'b0,
+    REF_ALL_BANK = 1'b1
+  } ref_mode_e;
+
+  // Scheduler, refresh and address-map controls
+  typedef struct packed {
+    logic       enable;
+    ref_mode_e  ref_mode;
+    logic       ref_enable;
+    logic [3:0] ref_postpone;
+    logic       bank_hash;
+    logic [6:0] wr_hi_mark;
+    logic [6:0] wr_lo_mark;
+    logic [9:0] rd_age_limit;
+    logic [9:0] wr_age_limit;
+    logic [7:0] idle_close;
+    logic [9:0] drain_limit;
+    logic [3:0] alert_fatal;
+  } sched_cfg_t;
+
+  typedef logic [NUM_MR-1:0][MR_DATA_W-1:0] mr_table_t;
+
+  // Channel status to the registers
+  typedef struct packed {
+    logic idle;
+    logic fatal;
+    logic [7:0] rd_pending;
+    logic [6:0] wr_pending;
+  } chan_status_t;
+
+  // Front end to scheduler enqueue port
+  typedef enum logic [1:0] {
+    ENQ_READ  = 2'd0,
+    ENQ_WRITE = 2'd1,
+    ENQ_SCRUB = 2'd2
+  } enq_kind_e;
+
+  typedef struct packed {
+    enq_kind_e  kind;
+    line_addr_t line;
+    dram_addr_t addr;
+    rob_tag_t   rob;
+    logic       full;
+  } enq_req_t;
+
+  // Where a read's data goes
+  typedef enum logic [1:0] {
+    DEST_AXI   = 2'd0,
+    DEST_MERGE = 2'd1,
+    DEST_SCRUB = 2'd2
+  } rd_dest_e;
+
+  // Read command tag, carried by the tag line to the read data path
+  typedef struct packed {
+    rd_tag_t  entry;
+    rd_dest_e dest;
+    rob_tag_t rob;
+    wr_tag_t  wr_entry;
+    logic     last_try;
+  } rd_cmd_tag_t;
+
+  // Scheduler picks, one per picker
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    bank_addr_t  bank;
+    row_t        row;
+    col_t        col;
+    rd_cmd_tag_t rd;
+    wr_tag_t     wr;
+    logic        poison;
+  } col_pick_t;
+
+  typedef struct packed {
+    logic       valid;
+    bank_addr_t bank;
+    row_t       row;
+  } act_pick_t;
+
+  typedef struct packed {
+    logic       valid;
+    bank_addr_t bank;
+  } pre_pick_t;
+
+  // Issued column command, from the issue stage to the data paths and window
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    rd_cmd_tag_t rd;
+    wr_tag_t     wr;
+    logic        poison;
+  } col_issue_t;
+
+  // Read data path results
+  typedef enum logic [1:0] {
+    RD_CLEAN     = 2'd0,
+    RD_CORRECTED = 2'd1,
+    RD_POISON    = 2'd2,
+    RD_LINK_FAIL = 2'd3
+  } rd_status_e;
+
+  typedef struct packed {
+    logic       valid;
+    rd_tag_t    entry;
+    rd_status_e status;
+  } rd_done_t;
+
+  typedef struct packed {
+    logic       valid;
+    rob_tag_t   slot;
+    line_data_t data;
+    logic       poison;
+  } rob_wr_t;
+
+  typedef struct packed {
+    logic       valid;
+    wr_tag_t    entry;
+    line_data_t data;
+    logic       poison;
+    logic       scrub;
+    logic       corrected;
+  } merge_data_t;
+
+  typedef struct packed {
+    logic    valid;
+    wr_tag_t entry;
+    logic    poison;
+  } merge_done_t;
+
+  typedef struct packed {
+    logic    valid;
+    wr_tag_t entry;
+  } wr_confirm_t;
+
+  // Error events to the error log
+  typedef struct packed {
+    logic       corrected;
+    logic       uncorrectable;
+    logic       link_retry;
+    logic       link_exhausted;
+    logic       wpe_replay;
+    logic       alert;
+    logic       scrub_corrected;
+    logic       merge_uncorrectable;
+    logic       fatal;
+    line_addr_t line;
+    sym_mask_t  symbols;
+  } err_event_t;
+
+  // Build parameters
+  function automatic int unsigned num_banks(int unsigned num_sid);
+    return num_sid * BANKS_PER_SID;
+  endfunction
+
+  function automatic int unsigned addr_bits(int unsigned num_sid);
+    return LINE_OFFSET_W + COL_W + BG_W + BA_W + ROW_W + $clog2(num_sid);
+  endfunction
+
+endpackage
