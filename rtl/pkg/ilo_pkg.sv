@@ -94,16 +94,13 @@ package ilo_pkg;
   localparam int unsigned ROW_W = 15;
   localparam int unsigned COL_W = 4;
   localparam int unsigned BANK_W = SID_W + BG_W + BA_W;
-  localparam int unsigned MAX_BANKS = 1 << BANK_W;
   localparam int unsigned BANKS_PER_SID = 1 << (BG_W + BA_W);
-  localparam int unsigned MAX_SIDS = 1 << SID_W;
 
   typedef logic [SID_W-1:0] sid_t;
   typedef logic [BG_W-1:0] bg_t;
   typedef logic [BA_W-1:0] ba_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [COL_W-1:0] col_t;
-  typedef logic [BANK_W-1:0] bank_t;
 
   // Bank index is {sid, bg, ba}
   typedef struct packed {
@@ -174,17 +171,22 @@ package ilo_pkg;
   typedef phy_cmd_t [NUM_SLOTS-1:0] phy_cmd_slots_t;
 
   // Even parity over every field but valid and par
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic cmd_parity(phy_cmd_t c);
     return ^{c.cmd, c.bank, c.row, c.col, c.mr_addr, c.mr_data};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PHY data word: 16 beats x 36 pins, two RS(36,32) codewords
   localparam int unsigned RS_N = 36;
   localparam int unsigned RS_K = 32;
   localparam int unsigned RS_CHECK = RS_N - RS_K;
   localparam int unsigned NUM_CW = 2;
+  // Pin and beat counts describe the data layout for the stack model
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NUM_PINS = RS_N;
   localparam int unsigned NUM_BEATS = 16;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned BEAT_GROUPS = 4;
   localparam int unsigned CHECK_W = NUM_CW * RS_CHECK * 8;
 
@@ -393,13 +395,9 @@ package ilo_pkg;
     sym_mask_t  symbols;
   } err_event_t;
 
-  // Build parameters
+  // Banks of a build
   function automatic int unsigned num_banks(int unsigned num_sid);
     return num_sid * BANKS_PER_SID;
-  endfunction
-
-  function automatic int unsigned addr_bits(int unsigned num_sid);
-    return LINE_OFFSET_W + COL_W + BG_W + BA_W + ROW_W + $clog2(num_sid);
   endfunction
 
 endpackage
