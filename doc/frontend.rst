@@ -1,0 +1,257 @@
+AXI front end
+=============
+
+The front end turns the AXI4 bursts of one port into 64-byte line requests
+and hands them to the scheduler through a single enqueue port, one request
+per cycle. On the way back it holds read lines in a reorder buffer until
+their AXI ID may send them, and it answers writes with B as soon as their
+data sits in the write buffer. There is one front end per pseudo-channel.
+
+================ ===========================================================
+Module           Job
+================ ===========================================================
+``ilo_axi_wr``   AW, W and B. Walks each burst beat by beat, merges the
+                 beats of a line visit into one write line, queues B in AW
+                 order.
+``ilo_axi_rd``   AR and R. The AR register splits each burst into line
+                 visits and sends one read line per visit.
+``ilo_rob``      Reorder buffer inside ``ilo_axi_rd`` with the slot free
+                 list, slot state, line RAM, per-ID chains and the R channel.
+``ilo_enq``      Arbiter of scrub, read and write lines into the enqueue
+                 port, with the write buffer fill.
+``ilo_addr_map`` Line address to stack ID, bank group, bank, row and column.
+================ ===========================================================
+
+Line visits
+-----------
+
+The bus is 512 bits wide, so a full-size beat is exactly one line. A burst
+is cut into line visits, and a new visit starts whenever a beat's line
+differs from the line of the previous beat of the same burst. Every visit
+becomes one line request. A full-size INCR burst of four beats is four
+visits. A narrow INCR burst makes one visit per line it touches. A FIXED
+burst is always one visit.
+
+A narrow WRAP burst can come back to the line it started in, and it then
+gets a second visit. For example a 64-bit master that reads 16 beats WRAP
+from address 72 (a 128-byte window) makes three visits: line 1 with beats
+0 to 6, line 0 with beats 7 to 14 and line 1 again with beat 15. A visit per
+line instead would block the ID, because line 1's slot could not finish
+before beat 15 while beat 7 needs line 0's slot behind it.
+
+Write path
+----------
+
+An accepted AW is described once (ID, address, length, size, type and, for
+WRAP, the window mask) and goes into a four-entry queue. When the current
+burst is empty or takes its last beat, the next descriptor is loaded from
+the queue, or straight from the AW port when the queue is empty. W is
+accepted only for a loaded burst, so the first beat of a burst is taken at
+the earliest in the cycle after its AW handshake. The beat counter, not
+WLAST, ends the burst, and an assertion checks that the two agree.
+
+The address of the next beat is computed as AXI defines it, and the visit
+ends on the last beat or when the beat reaches the end of its line (for
+INCR, and for WRAP when the window spans more than one line). Only the
+carry out of the 6-bit line offset is needed for that, so WREADY does not
+wait for an address adder.
+
+The beats of one visit are merged into an accumulator by strobe, later
+beats winning, and their strobes are ORed. Strobes outside the byte lanes
+of the beat (from the beat's address and size) are ignored, as AXI says
+they carry no data. The beat that closes a visit loads the merged line into
+the output register, which is the write line request (``wr_line_*``). W
+takes a closing beat only when that register is empty or being emptied in
+the same cycle, so full-size beats give one line request per cycle and
+consecutive bursts follow each other without a gap.
+
+B is pushed into a 16-entry queue when the last line of a burst is taken by
+the enqueue arbiter. BRESP is always OKAY, also for an exclusive access. AW
+is held back while 16 bursts are open (accepted and not yet answered), so
+the B queue never overflows.
+
+Read path
+---------
+
+The AR register is also the splitter. An accepted AR is stored as its
+remaining part: ID, current line, offset in the line (aligned to the beat
+size), size, beats left and the WRAP window. The read line request
+(``rd_line_*``) is driven from this register, so the first line leaves in
+the cycle after the AR handshake. Each time a request is taken, the register
+steps to the next visit. The beats of a visit are the beats left in the line
+(``(63 - offset) >> size`` plus one) or the beats left in the burst,
+whichever is smaller. FIXED bursts and WRAP bursts whose window lies in one
+line are a single visit. The next AR is accepted in the cycle its last
+visit leaves, so single-visit bursts also run at one per cycle.
+
+Every visit takes a reorder slot from a free list (``ROB_SLOTS`` entries,
+one pop and one push per cycle). The slot number goes to the scheduler with
+the request and comes back with the line on ``rob_wr``. The slot keeps the
+AXI ID, the beats still to send, whether the visit ends the burst and the
+poison flag in flops, and the line itself in an ``ilo_ram_1r1w`` of
+``ROB_SLOTS`` x 512 bits. A request is offered only while a slot is free.
+
+Order per ID is kept by a chain. Each ID has a tail register holding its
+youngest slot. A new slot records that tail as its predecessor and waits
+until the predecessor has sent its last beat. When a slot finishes, a
+parallel compare over the slots releases its successor in the same cycle,
+so one ID streaming full-size reads loses no cycle between visits.
+
+A slot may send when it holds its line and no longer waits. Each ID has at
+most one such slot. Among them one beat per cycle is picked round robin over
+the slot index, so a ready slot waits for at most one beat of every other
+slot, and beats of different IDs interleave beat by beat. Note that this is
+round robin over slots rather than over IDs. An ID whose next slot has a
+higher index than the one just served can send twice before another ID
+sends once, but no ID is starved. Each beat of a visit carries the
+whole line, RLAST is set on the last beat of the visit that ends the burst,
+and RRESP is SLVERR on every beat of a poisoned slot (its data is then
+zero). The slot returns to the free list when its last beat is read from
+the RAM.
+
+The RAM has a registered read, so a beat picked in cycle T enters the R
+output queue at the end of T+1. The output queue has three entries and a
+beat is picked only while the queue and the RAM stage hold fewer than three
+beats. That keeps one beat per cycle without a path from RREADY into the
+picker.
+
+Idle read latency
+-----------------
+
+================================= ===================================
+Register                          Cycles
+================================= ===================================
+AR register, request to enqueue   1 (AR handshake in T, enqueue in T+1)
+reorder RAM write                 1 (``rob_wr`` valid in C)
+reorder RAM read                  1
+R output queue                    1 (RVALID in C+3)
+================================= ===================================
+
+The front end therefore adds one cycle before the scheduler and three after
+the read data path. The unit test measures both figures.
+
+Enqueue arbiter
+---------------
+
+``ilo_enq`` is combinational. A source competes only when the scheduler can
+take its kind (``enq_rd_ready``, ``enq_wr_ready``, ``enq_scrub_ready``) and,
+for a write, when the write buffer can take the data (``fill_ready``). A
+competing scrub request always wins. Otherwise reads and writes take turns
+when both compete, and a single competitor goes at once. A write is written
+into the buffer entry ``wr_free_entry`` through the fill port in the cycle
+it is enqueued. ``full`` is set when all 64 strobes of a write are set.
+The line of the winner is decoded by ``ilo_addr_map`` on the way.
+
+``fill_ready`` and the three scheduler readies must not depend on
+``fill_valid`` or ``enq_valid``, because the arbiter uses them to decide.
+
+Address map
+-----------
+
+From the least significant line-address bit up the fields are bank group
+(2 bits), column (4), bank (2), stack ID (2 in the large build, none in the
+small one) and row (15). With bank hashing on, the bank is XORed with row
+bits 1:0 and the bank group with row bits 3:2. Line-address bits above the
+mapped capacity are dropped, so the small build aliases. Both write and read
+paths cut the AXI address at ``ADDR_W`` before it leaves them.
+
+For example, with hashing off in the large build, AXI address 0x0001_2345
+is line 0x48d, which is bank group 1, column 3, bank 2, stack ID 0 and
+row 1. With hashing on, the same line goes to bank 3 and bank group 1.
+
+Fatal errors
+------------
+
+``fatal_i`` (to ``ilo_axi_rd``) answers every open read. While it is high,
+every slot still waiting for its line is marked filled and poisoned, so it
+sends SLVERR beats, and ``rob_wr`` is ignored. Visits of an AR already in
+the splitter still take slots, which are answered the same way, but are not
+offered to the scheduler. ``accept_i`` must be low at the same time. It
+keeps AWREADY, WREADY and ARREADY low, so a write burst that is partly
+accepted stays open until reset.
+
+Parameters
+----------
+
+============= ======= ===================================================
+Parameter     Default Meaning
+============= ======= ===================================================
+``ADDR_W``    31      AXI address bits used (29 in the small build)
+``ROB_SLOTS`` 128     reorder slots (32 in the small build)
+``AW_DEPTH``  4       AW descriptor queue of ``ilo_axi_wr``
+``B_DEPTH``   16      B queue, also the limit of open write bursts
+``NUM_SID``   4       stack IDs, for ``ilo_enq`` and ``ilo_addr_map``
+============= ======= ===================================================
+
+Ports
+-----
+
+Besides the AXI channels (``axi_ax_t``, ``axi_w_t``, ``axi_b_t``,
+``axi_r_t``) the modules have these ports.
+
+=================== ====== ====================================================
+Port                Module Meaning
+=================== ====== ====================================================
+``accept_i``        wr, rd low keeps AWREADY, WREADY and ARREADY low
+``fatal_i``         rd     answer every open read with SLVERR
+``idle_o``          wr, rd no burst open (wr), no burst or slot in use (rd)
+``wr_line_*``       wr     write line request (valid, ready, addr, data, strb)
+``rd_line_*``       rd     read line request (valid, ready, addr, rob)
+``rob_wr_i``        rd     line data for a slot from the read data path
+``scrub_*``         enq    scrub request (valid, ready, line)
+``enq_*``           enq    enqueue port and the three readies of the scheduler
+``wr_free_entry_i`` enq    write entry that the next write enqueue takes
+``fill_*``          enq    write buffer fill (valid, ready, entry, data, strb)
+``bank_hash_i``     enq    bank XOR hashing (``sched_cfg_t.bank_hash``)
+=================== ====== ====================================================
+
+The ``wr_line_*`` and ``rd_line_*`` ports of ``ilo_enq`` are the same
+signals seen from the other side.
+
+Assertions
+----------
+
+Every handshake carries ``ILO_ASSERT_HANDSHAKE`` (AW, W, B, AR, R, both line
+requests, the scrub port). The front end also checks the master's side of
+AXI (size at most 64 bytes, no reserved burst type, legal WRAP length and
+alignment, WLAST on the counted last beat). The reorder buffer checks that a
+slot is never allocated twice, that data only arrives for an open slot that
+has none yet, that no beat comes from a free or waiting slot, that busy and
+free slots add up to ``ROB_SLOTS``, that every chain link points to an open
+slot of the same ID, and that each ID has at most one slot able to send. The
+write side checks that the open-burst count matches the bursts it holds and
+that a visit never spans two lines or ends inside one. The arbiter checks
+the priority and the turn taking.
+
+Unit test
+---------
+
+``dv/unit/fe`` drives ``ilo_axi_wr``, ``ilo_axi_rd`` and ``ilo_enq``
+together. The testbench computes beat addresses and byte lanes from the AXI
+rules itself, merges the expected write lines, and plays the scheduler with
+random readies and a read data path that returns each line a random 2 to 12
+cycles after its enqueue, in any order, with content derived from the line
+address (some lines poisoned). It checks every write line (address, strobes,
+data under the strobes, ``full``), the fill entry, every read visit, the
+address map (its own decoding), B order and that B comes only after the
+last line of its burst, and for R the per-ID order, data, RLAST and RRESP.
+It also checks that W never passes its AW, that no slot is handed out again
+before its line came back, that scrub always wins, and that R beats of
+different IDs did interleave.
+
+The directed parts are the WRAP revisit above, every burst type full and
+narrow (including a 256-beat FIXED read), one line per cycle for full-size
+writes and reads and one R beat per cycle, the idle latency figures above,
+one ID reading at every spacing (so that a slot is allocated in the cycle
+its predecessor finishes), R held off until the reorder buffer is full, a
+fatal error with reads outstanding, and a reset under traffic followed by
+traffic. A random part runs 300 bursts each way of every type and size on
+four IDs with random valid gaps, backpressure and scrub requests.
+
+.. code-block:: sh
+
+   make -C dv/unit/fe             # large and small parameters
+   make -C dv/unit/fe small SEED=7
+
+The run prints ``PASS`` or ``FAIL``. Lint is ``verilator --lint-only -Wall``
+and ``slang`` on every module with the large and small parameters.
