@@ -1,0 +1,457 @@
+The register block is an APB4 slave with 32-bit data and a 12-bit byte
+address. Registers are 32 bits wide at word-aligned offsets, and the two low
+address bits are ignored. Every access completes without wait states:
+``pready`` is high in the access phase, and the read data and ``pslverr`` are
+valid in that cycle. ``pready`` is low while ``rst_ni`` is low and in the
+first cycle after it rises, so no transfer is taken in reset. A transfer whose
+setup phase is in that first cycle completes normally. ``pprot`` is ignored.
+
+A write honours ``pstrb``. Byte lanes whose strobe is low keep their value,
+and in a W1C or W1S register they write zeros. Reserved bits read as zero and
+ignore writes.
+
+APB access
+~~~~~~~~~~
+
+======== =====================================================================
+Access   Meaning
+======== =====================================================================
+RO       read-only
+RW       read-write
+RWL      read-write, locked: writable only while ``STATUS.QUIESCED`` is set
+W1C      read, write one to clear
+W1S      read, write one to set; the hardware clears the bit when done
+WC       read-only value that any write clears to zero, whatever the data
+======== =====================================================================
+
+An access is answered with ``pslverr`` high, and changes nothing, in these
+cases:
+
+- The address is not in the map (including per-PC blocks of PCs that the
+  build does not have).
+- A write to a register that has no writable field (access RO only).
+- A write to an RWL register while ``STATUS.QUIESCED`` is clear.
+- A write to ``CTRL`` that changes ``BANK_HASH`` or ``REF_MODE`` while
+  ``STATUS.QUIESCED`` is clear. The whole write is refused, so ``ENABLE``
+  does not change either.
+- A write to ``CMD`` that sets a request bit while ``STATUS.QUIESCED`` is
+  clear.
+
+A read never fails at a mapped address.
+
+``STATUS.QUIESCED`` is set when ``CTRL.ENABLE`` is clear, every PC reports
+idle (no read or write in flight and its command window empty), no ``CMD``
+request is pending and the sequencer is not running a command sequence. It is
+clear during initialization, so the timing, latency and mode-register values
+used at initialization are the reset values. To change them, software waits
+for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
+``STATUS.QUIESCED``, writes the registers and sets ``CTRL.ENABLE`` again. The
+lock keeps read latency fixed while reads are in flight, because a read
+latency that changes under a read would deliver its data on the wrong tag.
+
+Register map
+~~~~~~~~~~~~
+
+The common registers are at the bottom of the map. Each PC has an error-log
+block of 128 bytes at ``0x100 + 0x80 * PC``. The reset values are the test
+timing set. Where the two builds differ both values are given.
+
+========== ======================== ====== ================================
+Offset     Name                     Access Reset (large / small)
+========== ======================== ====== ================================
+0x000      ``ID``                   RO     0x494C4F48
+0x004      ``VERSION``              RO     0x00420100 / 0x00110100
+0x008      ``CTRL``                 RW     0x00000883
+0x00C      ``STATUS``               RO     see below
+0x010      ``CMD``                  W1S    0x00000000
+0x014      ``MRW_ARG``              RWL    0x00030000 / 0x00010000
+0x018      ``INIT_SETTLE``          RW     0x00000100
+0x020      ``TIMING0``              RWL    0x140E0606
+0x024      ``TIMING1``              RWL    0x02010A02
+0x028      ``TIMING2``              RWL    0x05080302
+0x02C      ``TIMING3``              RWL    0x04400607
+0x030      ``TIMING4``              RWL    0x0006008C
+0x034      ``TIMING5``              RWL    0x00000618
+0x038      ``LATENCY``              RWL    0x06060308
+0x03C      ``PHY_RD_DELAY``         RWL    0x00000000
+0x040      ``SCHED0``               RW     0x00201020 / 0x0020060C
+0x044      ``SCHED1``               RW     0x02000100
+0x048      ``SCHED2``               RW     0x00000100
+0x050      ``MR_TABLE0``            RWL    0x00000000
+0x054      ``MR_TABLE1``            RWL    0x00000000
+0x058      ``MR_TABLE2``            RWL    0x00000000
+0x05C      ``MR_TABLE3``            RWL    0x01000000
+0x060      ``SCRUB_CTRL``           RW     0x00000000
+0x064      ``SCRUB_RATE``           RW     0x00001000
+0x070      ``INT_STATUS``           W1C    0x00000000
+0x074      ``INT_ENABLE``           RW     0x00000000
+0x100      ``PC0_*``                       error-log block of PC 0
+0x180      ``PC1_*``                       error-log block of PC 1 (large)
+========== ======================== ====== ================================
+
+Every other address returns ``pslverr``.
+
+Identification
+~~~~~~~~~~~~~~
+
+``ID`` (0x000) reads 0x494C4F48 (the ASCII characters ``ILOH``).
+
+``VERSION`` (0x004):
+
+====== ============ ====== ============= =================================
+Bits   Field        Access Reset         Meaning
+====== ============ ====== ============= =================================
+7:0    ``MINOR``    RO     0             minor revision
+15:8   ``MAJOR``    RO     1             major revision
+19:16  ``NUM_PC``   RO     2 / 1         pseudo-channels in this build
+23:20  ``NUM_SID``  RO     4 / 1         stack IDs per PC in this build
+====== ============ ====== ============= =================================
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+``CTRL`` (0x008) holds the controls shared by every PC:
+
+====== ================ ====== ===== =======================================
+Bits   Field            Access Reset Meaning
+====== ================ ====== ===== =======================================
+0      ``ENABLE``       RW     1     accept AXI work; clear to quiesce
+1      ``REF_ENABLE``   RW     1     issue refreshes
+2      ``REF_MODE``     RW     0     0 per-bank refresh, 1 all-bank refresh
+3      ``BANK_HASH``    RW     0     XOR bank and bank group with row bits
+7:4    ``REF_POSTPONE`` RW     8     refreshes a bank may postpone (0 to 8)
+11:8   ``ALERT_FATAL``  RW     8     consecutive alerts without a completed
+                                     replay that make a PC fatal
+====== ================ ====== ===== =======================================
+
+``REF_MODE`` and ``BANK_HASH`` may only change while ``STATUS.QUIESCED`` is
+set, because they change how lines map to banks and how refresh debt is
+counted. A write that leaves them unchanged is always accepted. Clearing
+``ENABLE`` stops new AXI requests from being accepted. Requests already
+accepted are completed.
+
+``STATUS`` (0x00C) is read-only:
+
+====== ===================== ====== =================================================
+Bits   Field                 Access Meaning
+====== ===================== ====== =================================================
+0      ``INIT_DONE``         RO     initialization has finished; stays set until reset
+1      ``QUIESCED``          RO     locked registers may be written (see above)
+2      ``SEQ_BUSY``          RO     the sequencer owns the command bus of some PC
+3      ``TRAIN_BUSY``        RO     a retraining is in progress
+4      ``TRAIN_TIMEOUT``     RO     the last training request timed out
+5      ``ALIGN_FAIL``        RO     the last read-data alignment failed
+9:8    ``FATAL``             RO     bit ``p``: PC ``p`` is in the fatal state
+13:12  ``ERROR_UNHANDLED``   RO     bit ``p``: PC ``p`` saw an alert or write-parity
+                                    error that its retry engine could not handle
+17:16  ``IDLE``              RO     bit ``p``: PC ``p`` has no read or write in
+                                    flight and an empty command window
+====== ===================== ====== =================================================
+
+Bits of PCs that the build does not have read as zero. Out of reset
+``STATUS`` reads 0x00030004 on the large build once the channels report idle
+(``SEQ_BUSY`` set, ``INIT_DONE`` clear).
+
+Sequencer commands
+~~~~~~~~~~~~~~~~~~
+
+``CMD`` (0x010) starts a sequencer operation:
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+0      ``MRW``      W1S    0     write ``MRW_ARG.DATA`` to mode register
+                                 ``MRW_ARG.ADDR`` on the PCs in ``MRW_ARG.PC_MASK``
+1      ``RETRAIN``  W1S    0     run the training handshake
+====== ============ ====== ===== ==============================================
+
+A request bit reads 1 from the write until the sequencer has finished the
+operation. Writing 1 to either bit while ``STATUS.QUIESCED`` is clear returns
+``pslverr``, and a pending request keeps ``QUIESCED`` clear, so only one
+request can be started at a time. If one write sets both bits, the
+mode-register write runs first and the retraining second. Writing 0 has no
+effect.
+
+``MRW_ARG`` (0x014):
+
+====== ============= ====== ========== ======================================
+Bits   Field         Access Reset      Meaning
+====== ============= ====== ========== ======================================
+3:0    ``ADDR``      RWL    0          mode register number
+15:8   ``DATA``      RWL    0          mode register value
+17:16  ``PC_MASK``   RWL    all PCs    bit ``p``: write on PC ``p``
+====== ============= ====== ========== ======================================
+
+A single mode-register write does not change ``MR_TABLE``. To keep a setting
+across a controller reset, software writes it into the table as well. When a
+mode register changes the device read or write latency, software changes
+``LATENCY`` to match before setting ``CTRL.ENABLE``.
+
+``INIT_SETTLE`` (0x018):
+
+====== ============ ====== ===== ===========================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ===========================================
+15:0   ``CYCLES``   RW     256   wait after PHY initialization, in cycles
+====== ============ ====== ===== ===========================================
+
+The value is taken when the settle wait starts. Because a reset also resets
+this register, initialization after reset normally uses the reset value,
+which covers ``t_rfc_ab`` and ``t_rc`` of the test timing set. A write that
+lands before ``phy_init_done_i`` is seen does shorten or lengthen the wait.
+
+Timing and latency
+~~~~~~~~~~~~~~~~~~
+
+Every field is in controller cycles. Each one is a field of ``timing_cfg_t``
+of the same name, and its meaning is given with the stack rules.
+
+========== ====== ================ ===== =====
+Register   Bits   Field            Reset Width
+========== ====== ================ ===== =====
+TIMING0    7:0    ``T_RCD``        6     8
+TIMING0    15:8   ``T_RP``         6     8
+TIMING0    23:16  ``T_RAS``        14    8
+TIMING0    31:24  ``T_RC``         20    8
+TIMING1    7:0    ``T_RTP``        2     8
+TIMING1    15:8   ``T_WR``         10    8
+TIMING1    23:16  ``T_CCD_S``      1     8
+TIMING1    31:24  ``T_CCD_L``      2     8
+TIMING2    7:0    ``T_RRD_S``      2     8
+TIMING2    15:8   ``T_RRD_L``      3     8
+TIMING2    23:16  ``T_FAW``        8     8
+TIMING2    31:24  ``T_WTR_S``      5     8
+TIMING3    7:0    ``T_WTR_L``      7     8
+TIMING3    15:8   ``T_RTW``        6     8
+TIMING3    23:16  ``T_RFC_PB``     64    8
+TIMING3    31:24  ``T_RREFD``      4     8
+TIMING4    9:0    ``T_RFC_AB``     140   10
+TIMING4    23:16  ``T_MRD``        6     8
+TIMING5    15:0   ``T_REFI``       1560  16
+LATENCY    4:0    ``RL``           8     5
+LATENCY    12:8   ``WL``           3     5
+LATENCY    20:16  ``ALERT_LAT``    6     5
+LATENCY    28:24  ``WPE_LAT``      6     5
+========== ====== ================ ===== =====
+
+All of these registers are RWL. The hardware does not check the values.
+``RL`` and ``WL`` must be 2 to 31, and every spacing at least 1.
+
+``PHY_RD_DELAY`` (0x03C):
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+2:0    ``DELAY``    RWL    0     extra read delay of the PHY, added to ``RL``
+====== ============ ====== ===== ==============================================
+
+Read-data alignment writes the measured delay here at the end of a
+retraining. Software may also write it while quiesced.
+
+Scheduler
+~~~~~~~~~
+
+These registers may be written at any time and take effect in the next
+cycle.
+
+========== ====== ==================== ================ =====================================
+Register   Bits   Field                Reset            Meaning
+========== ====== ==================== ================ =====================================
+SCHED0     6:0    ``WR_HI_MARK``       32 / 12          queued writes that start a write drain
+SCHED0     14:8   ``WR_LO_MARK``       16 / 6           queued writes that end it
+SCHED0     23:16  ``IDLE_CLOSE``       32               cycles without a column command
+                                                        before an idle bank is precharged
+SCHED1     9:0    ``RD_AGE_LIMIT``     256              cycles after which a waiting read
+                                                        may precharge a bank with hits
+SCHED1     25:16  ``WR_AGE_LIMIT``     512              cycles after which a waiting write
+                                                        forces a drain
+SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in cycles
+========== ====== ==================== ================ =====================================
+
+Mode-register table
+~~~~~~~~~~~~~~~~~~~
+
+``MR_TABLE0`` to ``MR_TABLE3`` (0x050 to 0x05C, RWL) hold the 16 mode-register
+values that the sequencer writes at initialization. Mode register ``n`` is
+byte ``n mod 4`` (bits ``8(n mod 4)+7:8(n mod 4)``) of ``MR_TABLE(n div 4)``.
+Every entry resets to 0x00 except mode register 15, which resets to
+``MR_CLEAR_DATA`` (0x01). Mode register 15 is the error-clearing register, so
+writing 0x01 there at the end of initialization is one more clearing write and
+harmless.
+
+Scrubber
+~~~~~~~~
+
+These registers are fed by the scrubber and error log.
+
+``SCRUB_CTRL`` (0x060):
+
+====== ============ ====== ===== =============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== =============================================
+0      ``ENABLE``   RW     0     patrol scrubbing on every PC
+====== ============ ====== ===== =============================================
+
+``SCRUB_RATE`` (0x064):
+
+====== ============ ====== ====== ============================================
+Bits   Field        Access Reset  Meaning
+====== ============ ====== ====== ============================================
+23:0   ``INTERVAL`` RW     4096   cycles between two scrub reads of one PC
+====== ============ ====== ====== ============================================
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is a level, high while any status bit is set whose enable bit is
+also set. It is registered, so it follows the status one cycle later. Every
+status bit is set by its event and stays set until software writes 1 to it.
+If an event comes in the cycle of the clearing write, the bit stays set.
+
+``INT_STATUS`` (0x070):
+
+====== ================== ====== =================================================
+Bits   Field              Access Meaning
+====== ================== ====== =================================================
+0      ``INIT_DONE``      W1C    initialization has finished
+1      ``MRW_DONE``       W1C    a ``CMD.MRW`` request has finished
+2      ``TRAIN_DONE``     W1C    a ``CMD.RETRAIN`` request has finished
+3      ``TRAIN_TIMEOUT``  W1C    a training request timed out
+4      ``ALIGN_FAIL``     W1C    a read-data alignment failed
+17:16  ``PC``             RO     bit ``p``: ``PC_INT_STATUS`` of PC ``p`` has a set
+                                 bit whose enable is set
+====== ================== ====== =================================================
+
+``INT_ENABLE`` (0x074) has an enable bit for each of bits 4:0 of
+``INT_STATUS``, resetting to 0. The ``PC`` bits are enabled through
+``PC_INT_ENABLE`` alone.
+
+Error log
+~~~~~~~~~
+
+These registers are fed by the scrubber and error log. Each PC has its own
+block at ``0x100 + 0x80 * PC`` (0x100 for PC 0, 0x180 for PC 1). Offsets
+below are within the block.
+
+======= ============================ ====== =========================================
+Offset  Name                         Access Meaning
+======= ============================ ====== =========================================
+0x00    ``CNT_CORRECTED``            WC     lines read with a corrected error
+0x04    ``CNT_UNCORRECTABLE``        WC     lines read uncorrectable (returned poisoned)
+0x08    ``CNT_LINK_RETRY``           WC     reads retried after a link parity failure
+0x0C    ``CNT_WPE_REPLAY``           WC     writes replayed after a write-parity error
+0x10    ``CNT_ALERT``                WC     command-parity alerts
+0x14    ``CNT_LINK_EXHAUSTED``       WC     reads that failed link parity four times
+                                            and went to ECC
+0x18    ``CNT_SCRUB_CORRECTED``      WC     scrub reads written back corrected
+0x1C    ``CNT_MERGE_UNCORRECTABLE``  WC     merge reads that were uncorrectable
+0x20    ``CNT_FATAL``                WC     fatal events
+0x24    ``SCRUB_POS``                RO     line address of the last scrub read
+0x30    ``FIRST_CE_ADDR``            WC     first corrected line
+0x34    ``FIRST_CE_SYM0``            RO     its symbol positions, codeword 0 data
+0x38    ``FIRST_CE_SYM1``            RO     its symbol positions, codeword 1 data
+0x3C    ``FIRST_CE_SYMC``            RO     its symbol positions, check symbols
+0x40    ``FIRST_UE_ADDR``            WC     first uncorrectable line
+0x44    ``FIRST_UE_SYM0``            RO     as above for the uncorrectable line
+0x48    ``FIRST_UE_SYM1``            RO
+0x4C    ``FIRST_UE_SYMC``            RO
+0x50    ``PC_INT_STATUS``            W1C    error interrupt status
+0x54    ``PC_INT_ENABLE``            RW     error interrupt enables
+======= ============================ ====== =========================================
+
+Counters. Each counter is 16 bits wide in bits 15:0 and counts one per event
+cycle. It stops at 0xFFFF and never wraps. Any write clears it. A write in
+the same cycle as an event leaves the counter at 1.
+
+First-error capture. ``FIRST_CE_ADDR`` captures the first corrected line
+(a read or scrub read) after reset or after it was last cleared, and
+``FIRST_UE_ADDR`` the first uncorrectable line (a read or a merge read).
+
+====== ============ ====== ===== ==============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== ==============================================
+24:0   ``LINE``     WC     0     line address (AXI address shifted right by 6)
+31     ``VALID``    WC     0     a line has been captured
+====== ============ ====== ===== ==============================================
+
+A write to the address register clears it and its three symbol registers and
+arms the capture again. An event in the cycle of that write is captured. The
+symbol registers show the symbols that the decoder reported for the captured
+line. Bit ``i`` of ``SYM0`` is data symbol ``i`` of codeword 0 (line byte
+``i``), bit ``i`` of ``SYM1`` is data symbol ``i`` of codeword 1 (line byte
+``32+i``), and in ``SYMC`` bits 3:0 are check symbols 0 to 3 of codeword 0 and
+bits 11:8 check symbols 0 to 3 of codeword 1. Because symbol ``i`` of a
+codeword is pin ``i``, a dead pin shows as the same bit in ``SYM0`` and
+``SYM1``.
+
+``PC_INT_STATUS`` has one bit per counted event, in counter order, and one
+for the retry engine:
+
+====== ========================= ====== ======================================
+Bits   Field                     Access Set when
+====== ========================= ====== ======================================
+0      ``CORRECTED``             W1C    a line was corrected
+1      ``UNCORRECTABLE``         W1C    a line was uncorrectable
+2      ``LINK_RETRY``            W1C    a read was retried
+3      ``WPE_REPLAY``            W1C    a write was replayed
+4      ``ALERT``                 W1C    an alert was received
+5      ``LINK_EXHAUSTED``        W1C    a read exhausted its link retries
+6      ``SCRUB_CORRECTED``       W1C    a scrub corrected a line
+7      ``MERGE_UNCORRECTABLE``   W1C    a merge read was uncorrectable
+8      ``FATAL``                 W1C    the PC became fatal
+9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC rose
+====== ========================= ====== ======================================
+
+``PC_INT_ENABLE`` has the same layout and resets to 0.
+
+PHY sequencer
+~~~~~~~~~~~~~
+
+The sequencer owns the command bus of every PC while it runs
+(``STATUS.SEQ_BUSY``), and the schedulers pick nothing in that time. Refresh
+goes on as usual. The sequencer's commands go through each PC's issue stage
+like every other command and are issued only when every stack rule allows
+them, so other commands (a refresh, for example) may come between them. The
+sequence after reset is given under Reset. For ``REF_POSTPONE`` of 8 it runs
+as follows:
+
+#. ``phy_init_start_o`` rises one cycle after reset is released and stays
+   high until ``phy_init_done_i`` is seen high. It is shared by both PCs.
+#. The sequencer waits ``INIT_SETTLE`` cycles.
+#. On every PC, MRW of 0x01 to mode register 15 (the clearing write).
+#. PREA.
+#. Nine REFAB (``REF_POSTPONE + 1``, the value of ``CTRL`` when the settle
+   wait ends).
+#. MRW of mode registers 0 to 15 in order, from ``MR_TABLE``.
+#. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set once every PC has
+   finished.
+
+The PCs run these steps independently, and the sequencer waits for the
+slowest before it sets ``INIT_DONE``. A software mode-register write
+(``CMD.MRW``) sends a PREA and then the MRW on each PC in ``PC_MASK``,
+because an MRW needs every bank closed. A PREA with no open bank does
+nothing.
+
+A retraining (``CMD.RETRAIN``) runs on every PC at once. The sequencer sends a
+PREA on every PC, waits until no PC owes a refresh and ``phy_train_ack_i`` is
+low, raises ``phy_train_req_o`` and holds it until ``phy_train_ack_i`` is
+seen high, then drops it. While ``phy_train_req_o`` is high no command of any
+kind is sent to the PHY, refresh included. The PHY is therefore given a
+refresh budget of
+``max(REF_POSTPONE - 1, 1)`` intervals of ``T_REFI``, counted from the rise of
+the request. If no acknowledge comes within that time the request is dropped,
+``STATUS.TRAIN_TIMEOUT`` and ``INT_STATUS.TRAIN_TIMEOUT`` are set, and the
+retraining ends there with ``PHY_RD_DELAY`` unchanged.
+
+After an acknowledge the sequencer aligns the read data. On every PC it
+activates row 0 of bank 0 (stack ID 0, bank group 0, bank 0), reads column 0,
+and counts the cycles from the read command on the PHY to ``valid`` on
+``phy_rdata_i``. The count minus ``RL`` is the PHY read delay. It then sends a
+PREA. If every PC measured the same delay, from 0 to 7, it is written to
+``PHY_RD_DELAY``. If a PC measured a value outside that range, saw no data
+within ``RL + 15`` cycles, or the PCs disagree, ``PHY_RD_DELAY`` keeps its
+value and ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set. The
+alignment read is not reported to the read data path, so its data goes
+nowhere. ``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` are cleared when
+the next retraining is requested, and ``INT_STATUS.TRAIN_DONE`` is set when a
+retraining ends either way.

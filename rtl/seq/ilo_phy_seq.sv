@@ -1,0 +1,405 @@
+// PHY sequencer. After reset it starts the PHY, waits the settle time and
+// brings every pseudo-channel to a known state with the clearing write, a
+// precharge-all, a refresh catch-up and the mode-register table. Later it
+// runs software mode-register writes and retraining with read-data alignment.
+// Each pseudo-channel steps through its own commands, which its issue stage
+// grants when legal, and the global state waits for the slowest.
+`include "ilo_assert.svh"
+
+module ilo_phy_seq
+  import ilo_pkg::*;
+#(
+    parameter  int unsigned NUM_PC     = 2,
+    localparam int unsigned SETTLE_W   = 16,
+    localparam int unsigned RD_DELAY_W = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration, of which only rl, t_refi and ref_postpone are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input timing_cfg_t                timing_i,
+    input sched_cfg_t                 sched_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input mr_table_t                  mr_table_i,
+    input logic        [SETTLE_W-1:0] settle_cycles_i,
+
+    // Software requests and results
+    input  logic                      mrw_req_i,
+    input  mr_addr_t                  mrw_addr_i,
+    input  mr_data_t                  mrw_data_i,
+    input  logic     [    NUM_PC-1:0] mrw_pc_mask_i,
+    output logic                      mrw_done_o,
+    input  logic                      train_req_i,
+    output logic                      train_done_o,
+    output logic                      train_timeout_o,
+    output logic                      align_fail_o,
+    output logic                      rd_delay_valid_o,
+    output logic     [RD_DELAY_W-1:0] rd_delay_o,
+    output logic                      init_done_o,
+    output logic                      busy_o,
+    output logic                      train_busy_o,
+
+    // Issue stage of each pseudo-channel
+    output phy_cmd_t [NUM_PC-1:0] seq_cmd_o,
+    output logic     [NUM_PC-1:0] seq_valid_o,
+    input  logic     [NUM_PC-1:0] seq_gnt_i,
+    output logic     [NUM_PC-1:0] seq_busy_o,
+    input  logic     [NUM_PC-1:0] ref_owed_i,
+    input  logic     [NUM_PC-1:0] rd_data_valid_i,
+
+    // PHY control
+    output logic phy_init_start_o,
+    input  logic phy_init_done_i,
+    output logic phy_train_req_o,
+    input  logic phy_train_ack_i
+);
+
+  localparam int unsigned WAIT_W = LAT_W + 1;
+  localparam int unsigned POSTPONE_W = $bits(sched_cfg_i.ref_postpone);
+  localparam logic [WAIT_W-1:0] ALIGN_WINDOW = WAIT_W'(15);
+  localparam int unsigned MAX_RD_DELAY = (1 << RD_DELAY_W) - 1;
+
+  typedef enum logic [3:0] {
+    SEQ_RESET,
+    SEQ_PHY_INIT,
+    SEQ_SETTLE,
+    SEQ_INIT,
+    SEQ_READY,
+    SEQ_MRW,
+    SEQ_TRAIN_CLOSE,
+    SEQ_TRAIN_WAIT,
+    SEQ_TRAIN_REQ,
+    SEQ_ALIGN
+  } seq_state_e;
+
+  // Command step of one pseudo-channel
+  typedef enum logic [3:0] {
+    STEP_DONE,
+    STEP_CLEAR,
+    STEP_PREA,
+    STEP_REFAB,
+    STEP_MR_TABLE,
+    STEP_MR_SINGLE,
+    STEP_ACT,
+    STEP_RD,
+    STEP_WAIT_DATA
+  } step_e;
+
+  function automatic phy_cmd_t make_cmd(cmd_e kind, mr_addr_t addr, mr_data_t data);
+    phy_cmd_t cmd;
+    cmd = '0;
+    cmd.valid = 1'b1;
+    cmd.cmd = kind;
+    cmd.mr_addr = addr;
+    cmd.mr_data = data;
+    cmd.par = cmd_parity(cmd);
+    return cmd;
+  endfunction
+
+  seq_state_e state_q;
+  seq_state_e state_d;
+  logic init_done_q;
+  logic init_done_d;
+  logic [SETTLE_W-1:0] settle_q;
+  logic [SETTLE_W-1:0] settle_d;
+  logic [REFI_W-1:0] refi_q;
+  logic [REFI_W-1:0] refi_d;
+  logic [POSTPONE_W-1:0] intervals_q;
+  logic [POSTPONE_W-1:0] intervals_d;
+
+  step_e step_q[NUM_PC];
+  step_e step_d[NUM_PC];
+  logic [POSTPONE_W-1:0] refs_left_q[NUM_PC];
+  logic [POSTPONE_W-1:0] refs_left_d[NUM_PC];
+  mr_addr_t mr_index_q[NUM_PC];
+  mr_addr_t mr_index_d[NUM_PC];
+  logic [WAIT_W-1:0] wait_q[NUM_PC];
+  logic [WAIT_W-1:0] wait_d[NUM_PC];
+  logic [RD_DELAY_W-1:0] delay_q[NUM_PC];
+  logic [RD_DELAY_W-1:0] delay_d[NUM_PC];
+  logic aligned_q[NUM_PC];
+  logic aligned_d[NUM_PC];
+
+  // Commands, held until granted
+  logic [NUM_PC-1:0] fire;
+  logic [NUM_PC-1:0] pc_done;
+
+  always_comb begin
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      case (step_q[pc])
+        STEP_CLEAR: seq_cmd_o[pc] = make_cmd(CMD_MRW, MR_CLEAR_ADDR, MR_CLEAR_DATA);
+        STEP_PREA: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
+        STEP_REFAB: seq_cmd_o[pc] = make_cmd(CMD_REFAB, '0, '0);
+        STEP_MR_TABLE:
+        seq_cmd_o[pc] = make_cmd(CMD_MRW, mr_index_q[pc], mr_table_i[mr_index_q[pc]]);
+        STEP_MR_SINGLE: seq_cmd_o[pc] = make_cmd(CMD_MRW, mrw_addr_i, mrw_data_i);
+        STEP_ACT: seq_cmd_o[pc] = make_cmd(CMD_ACT, '0, '0);
+        STEP_RD: seq_cmd_o[pc] = make_cmd(CMD_RD, '0, '0);
+        STEP_DONE, STEP_WAIT_DATA: seq_cmd_o[pc] = '0;
+        default: seq_cmd_o[pc] = '0;
+      endcase
+      seq_valid_o[pc] = seq_cmd_o[pc].valid;
+      fire[pc] = seq_valid_o[pc] && seq_gnt_i[pc];
+      pc_done[pc] = step_q[pc] == STEP_DONE;
+    end
+  end
+
+  // Training budget: the refresh debt that the PHY may run up while training
+  logic [POSTPONE_W-1:0] train_budget;
+  logic budget_spent;
+
+  assign train_budget = (sched_cfg_i.ref_postpone > POSTPONE_W'(32'd2)) ?
+      sched_cfg_i.ref_postpone - 1'b1 : POSTPONE_W'(32'd1);
+  assign budget_spent = refi_q <= REFI_W'(32'd1) && intervals_q <= POSTPONE_W'(32'd1);
+
+  // Alignment result: every pseudo-channel saw one delay in range
+  logic all_aligned;
+  logic delays_agree;
+
+  always_comb begin
+    all_aligned  = 1'b1;
+    delays_agree = 1'b1;
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      all_aligned  = all_aligned && aligned_q[pc];
+      delays_agree = delays_agree && delay_q[pc] == delay_q[0];
+    end
+  end
+
+  // Per pseudo-channel steps
+  always_comb begin
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      step_d[pc] = step_q[pc];
+      refs_left_d[pc] = refs_left_q[pc];
+      mr_index_d[pc] = mr_index_q[pc];
+      wait_d[pc] = wait_q[pc];
+      delay_d[pc] = delay_q[pc];
+      aligned_d[pc] = aligned_q[pc];
+
+      case (step_q[pc])
+        STEP_CLEAR: if (fire[pc]) step_d[pc] = STEP_PREA;
+        STEP_PREA: begin
+          if (fire[pc]) begin
+            if (state_q == SEQ_INIT) begin
+              step_d[pc] = STEP_REFAB;
+            end else if (state_q == SEQ_MRW) begin
+              step_d[pc] = STEP_MR_SINGLE;
+            end else begin
+              step_d[pc] = STEP_DONE;
+            end
+          end
+        end
+        STEP_REFAB: begin
+          if (fire[pc]) begin
+            if (refs_left_q[pc] == '0) begin
+              step_d[pc] = STEP_MR_TABLE;
+            end else begin
+              refs_left_d[pc] = refs_left_q[pc] - 1'b1;
+            end
+          end
+        end
+        STEP_MR_TABLE: begin
+          if (fire[pc]) begin
+            mr_index_d[pc] = mr_index_q[pc] + 1'b1;
+            if (mr_index_q[pc] == mr_addr_t'(NUM_MR - 1)) begin
+              step_d[pc] = STEP_DONE;
+            end
+          end
+        end
+        STEP_MR_SINGLE: if (fire[pc]) step_d[pc] = STEP_DONE;
+        STEP_ACT: if (fire[pc]) step_d[pc] = STEP_RD;
+        STEP_RD: begin
+          if (fire[pc]) begin
+            step_d[pc] = STEP_WAIT_DATA;
+            wait_d[pc] = '0;
+          end
+        end
+
+        // The count is zero in the cycle the read is on the PHY
+        STEP_WAIT_DATA: begin
+          wait_d[pc] = wait_q[pc] + 1'b1;
+          if (rd_data_valid_i[pc]) begin
+            step_d[pc] = STEP_PREA;
+            delay_d[pc] = RD_DELAY_W'(wait_q[pc] - WAIT_W'(timing_i.rl));
+            aligned_d[pc] = wait_q[pc] >= WAIT_W'(timing_i.rl) &&
+                wait_q[pc] <= WAIT_W'(timing_i.rl) + WAIT_W'(MAX_RD_DELAY);
+          end else if (wait_q[pc] == WAIT_W'(timing_i.rl) + ALIGN_WINDOW) begin
+            step_d[pc] = STEP_PREA;
+            aligned_d[pc] = 1'b0;
+          end
+        end
+        STEP_DONE: ;
+        default:   ;
+      endcase
+
+      // Phase starts
+      if (state_q == SEQ_SETTLE && settle_q == '0) begin
+        step_d[pc] = STEP_CLEAR;
+        refs_left_d[pc] = sched_cfg_i.ref_postpone;
+        mr_index_d[pc] = '0;
+      end
+      if (state_q == SEQ_READY && mrw_req_i) begin
+        step_d[pc] = mrw_pc_mask_i[pc] ? STEP_PREA : STEP_DONE;
+      end else if (state_q == SEQ_READY && train_req_i) begin
+        step_d[pc] = STEP_PREA;
+      end
+      if (state_q == SEQ_TRAIN_REQ && phy_train_ack_i) begin
+        step_d[pc] = STEP_ACT;
+        aligned_d[pc] = 1'b0;
+      end
+    end
+  end
+
+  // Global sequence
+  always_comb begin
+    state_d = state_q;
+    init_done_d = init_done_q;
+    settle_d = settle_q;
+    refi_d = refi_q;
+    intervals_d = intervals_q;
+    mrw_done_o = 1'b0;
+    train_done_o = 1'b0;
+    train_timeout_o = 1'b0;
+
+    case (state_q)
+      SEQ_RESET: state_d = SEQ_PHY_INIT;
+      SEQ_PHY_INIT: begin
+        if (phy_init_done_i) begin
+          state_d  = SEQ_SETTLE;
+          settle_d = settle_cycles_i;
+        end
+      end
+      SEQ_SETTLE: begin
+        if (settle_q == '0) begin
+          state_d = SEQ_INIT;
+        end else begin
+          settle_d = settle_q - 1'b1;
+        end
+      end
+      SEQ_INIT: begin
+        if (&pc_done) begin
+          state_d = SEQ_READY;
+          init_done_d = 1'b1;
+        end
+      end
+      SEQ_READY: begin
+        if (mrw_req_i) begin
+          state_d = SEQ_MRW;
+        end else if (train_req_i) begin
+          state_d = SEQ_TRAIN_CLOSE;
+        end
+      end
+      SEQ_MRW: begin
+        if (&pc_done) begin
+          state_d = SEQ_READY;
+          mrw_done_o = 1'b1;
+        end
+      end
+      SEQ_TRAIN_CLOSE: if (&pc_done) state_d = SEQ_TRAIN_WAIT;
+
+      // The PHY must have dropped its last acknowledge
+      SEQ_TRAIN_WAIT: begin
+        if (!phy_train_ack_i && !(|ref_owed_i)) begin
+          state_d = SEQ_TRAIN_REQ;
+          refi_d = timing_i.t_refi;
+          intervals_d = train_budget;
+        end
+      end
+      SEQ_TRAIN_REQ: begin
+        if (phy_train_ack_i) begin
+          state_d = SEQ_ALIGN;
+        end else if (budget_spent) begin
+          state_d = SEQ_READY;
+          train_done_o = 1'b1;
+          train_timeout_o = 1'b1;
+        end else if (refi_q <= REFI_W'(32'd1)) begin
+          refi_d = timing_i.t_refi;
+          intervals_d = intervals_q - 1'b1;
+        end else begin
+          refi_d = refi_q - 1'b1;
+        end
+      end
+      SEQ_ALIGN: begin
+        if (&pc_done) begin
+          state_d = SEQ_READY;
+          train_done_o = 1'b1;
+        end
+      end
+      default: state_d = SEQ_RESET;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SEQ_RESET;
+      init_done_q <= 1'b0;
+      settle_q <= '0;
+      refi_q <= '0;
+      intervals_q <= '0;
+    end else begin
+      state_q <= state_d;
+      init_done_q <= init_done_d;
+      settle_q <= settle_d;
+      refi_q <= refi_d;
+      intervals_q <= intervals_d;
+    end
+  end
+
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : gen_pc
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_q[pc] <= STEP_DONE;
+        refs_left_q[pc] <= '0;
+        mr_index_q[pc] <= '0;
+        wait_q[pc] <= '0;
+        delay_q[pc] <= '0;
+        aligned_q[pc] <= 1'b0;
+      end else begin
+        step_q[pc] <= step_d[pc];
+        refs_left_q[pc] <= refs_left_d[pc];
+        mr_index_q[pc] <= mr_index_d[pc];
+        wait_q[pc] <= wait_d[pc];
+        delay_q[pc] <= delay_d[pc];
+        aligned_q[pc] <= aligned_d[pc];
+      end
+    end
+  end
+
+  // Outputs
+  logic align_end;
+
+  assign align_end = state_q == SEQ_ALIGN && (&pc_done);
+  assign align_fail_o = align_end && !(all_aligned && delays_agree);
+  assign rd_delay_valid_o = align_end && all_aligned && delays_agree;
+  assign rd_delay_o = delay_q[0];
+  assign init_done_o = init_done_q;
+  assign busy_o = state_q != SEQ_READY;
+  assign seq_busy_o = {NUM_PC{busy_o}};
+  assign train_busy_o = state_q inside {SEQ_TRAIN_CLOSE, SEQ_TRAIN_WAIT, SEQ_TRAIN_REQ, SEQ_ALIGN};
+  assign phy_init_start_o = state_q == SEQ_PHY_INIT;
+  assign phy_train_req_o = state_q == SEQ_TRAIN_REQ;
+
+  // Command handshake with the issue stages
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : gen_check
+    `ILO_ASSERT_HANDSHAKE(seq_cmd_held, seq_valid_o[pc], seq_gnt_i[pc], seq_cmd_o[pc])
+    `ILO_ASSERT(grant_needs_request, seq_gnt_i[pc] |-> seq_valid_o[pc])
+    `ILO_ASSERT(seq_cmd_parity, seq_valid_o[pc] |-> seq_cmd_o[pc].par == cmd_parity(seq_cmd_o[pc]))
+    `ILO_ASSERT(seq_cmd_known, !$isunknown(seq_valid_o[pc]) && (!seq_valid_o[pc] || !$isunknown(
+                seq_cmd_o[pc])))
+  end
+
+  // Bus ownership and PHY handshakes
+  `ILO_ASSERT(commands_only_while_busy, |seq_valid_o |-> busy_o)
+  `ILO_ASSERT(no_command_while_training, phy_train_req_o |-> !(|seq_valid_o))
+  `ILO_ASSERT(train_req_held,
+              phy_train_req_o && !phy_train_ack_i && !train_timeout_o |=> phy_train_req_o)
+  `ILO_ASSERT(init_start_held, phy_init_start_o && !phy_init_done_i |=> phy_init_start_o)
+  `ILO_ASSERT(init_done_stays, init_done_o |=> init_done_o)
+  `ILO_ASSERT(requests_after_init, mrw_req_i || train_req_i |-> init_done_o)
+  `ILO_ASSERT_KNOWN(phy_control_known, {phy_init_start_o, phy_train_req_o, init_done_o, busy_o})
+
+  `ILO_COVER(init_finished, init_done_o && !$past(init_done_o))
+  `ILO_COVER(train_timed_out, train_timeout_o)
+  `ILO_COVER(alignment_written, rd_delay_valid_o)
+
+endmodule
