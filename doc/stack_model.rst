@@ -1,0 +1,232 @@
+Stack model
+===========
+
+``ilo_stack_model`` stands in for one pseudo-channel of the DRAM stack on the
+PHY port of the testbench. It executes the commands it receives, stores the
+lines written to it, returns read data at the programmed latency, and checks
+every command against the stack rules and the error semantics of the
+interface specification (sections Stack rules and Errors at the stack). It
+also injects the link and array faults that the retry engine and the ECC have
+to survive. It has no reset, because the stack is not reset with the
+controller. It powers up at time zero with every bank closed, no error state
+and an empty array.
+
+The state and the rules live in the class ``ilo_stack`` of
+``ilo_stack_pkg`` (``dv/tb/ilo_stack_pkg.sv``), and the module
+(``dv/tb/ilo_stack_model.sv``) wraps one object of it and offers the hooks
+below. Verilator compiles class methods out of line, and this keeps the build
+small and fast. The package must be compiled before the module.
+
+================= ===== ================= ========================================
+Port              Dir   Type              Meaning
+================= ===== ================= ========================================
+``clk_i``         in    logic             controller clock
+``cmd_i``         in    phy_cmd_slots_t   the four command slots of the PC
+``wdata_i``       in    phy_data_t        write data, check bits and parity
+``rdata_o``       out   phy_data_t        read data, check bits and parity
+``alert_o``       out   phy_alert_t       command-parity alert with the slot
+``wpe_o``         out   logic             write-parity error
+================= ===== ================= ========================================
+
+Parameters are ``NUM_SID`` (4 in the large build, 1 in the small one) and
+``PC``, which only labels the messages and seeds the generator.
+
+Timing
+------
+
+The model samples its inputs at each rising clock edge and counts cycles from
+zero. The command in the slots before edge ``n`` is on the PHY in cycle ``n``
+(``now()`` returns ``n`` between the edges). Outputs change right after an
+edge, like flops. So a read on the PHY in cycle ``C`` has ``rdata_o.valid``
+high during cycle ``C + rl + delay`` only, write data is taken in cycle
+``C + wl``, an alert is high in cycle ``T + alert_lat`` and a write-parity
+error in cycle ``C + wpe_lat``. Outside those cycles ``rdata_o`` is all zero.
+
+The latencies and timing parameters come from ``set_timing`` and start as the
+test timing set. The PHY read delay is set on its own with
+``set_phy_rd_delay`` (0 to 7). The ``phy_rd_delay`` field of the timing
+structure is ignored, because it is the controller's setting and not the
+stack's.
+
+What it checks
+--------------
+
+Every violation prints one line with ``$error`` that gives the cycle, the PC,
+the rule, the bank and both commands with their cycles, for example::
+
+  [stack PC0] cycle 9880: tRRD_L violated on bank 1 (sid 0 bg 0 ba 1): ACT bank 0 @9878 -> ACT bank 1 @9880, gap 2 < 3
+
+It is counted per rule. Verilator stops at the first ``$error`` unless the run
+is given ``+verilator+error+limit+N``. A test should also check
+``violation_count()`` at its end.
+
+====================== ============================================================
+Rule                   Raised when
+====================== ============================================================
+``tRCD`` to ``tMRD``   a timing parameter of the stack rules is not met, between
+                       the two commands named in the message (``tRFCpb``,
+                       ``tRREFD``, ``tRFCab`` and ``tMRD`` are spelled so)
+``ACT_OPEN``           ACT to an open bank
+``RD_CLOSED``          RD to a closed bank
+``WR_CLOSED``          WR to a closed bank
+``REFPB_OPEN``         REFPB to an open bank
+``REFAB_OPEN``         REFAB while a bank is open
+``MRW_OPEN``           MRW other than the clearing write while a bank is open
+``BANK_TWICE``         a second command to one bank in one cycle
+``SLOT``               a command outside its slot
+``CODE``               an unknown command code
+``FIELDS``             a field the command does not use is not zero
+``BANK_RANGE``         a stack ID at or above ``NUM_SID``
+``CMD_PARITY``         the controller sent a command with bad parity
+``WDATA_MISSING``      no write data ``wl`` cycles after a WR
+``WDATA_UNEXPECTED``   write data with no WR ``wl`` cycles before
+``WDATA_PARITY``       the controller sent write data with bad beat-group parity
+``REF_LATE``           a bank owes more than the postponement limit plus one
+``RDATA_COLLISION``    two reads return in one cycle (a delay changed in flight)
+``CONFIG``             a setting the model cannot honour
+====================== ============================================================
+
+The slots of a cycle run in slot order, so a command is checked against the
+earlier slots of its own cycle at a spacing of zero. Note that a PRE to a
+closed bank does nothing and does not restart ``t_rp``, and that PREA only
+closes the open banks. RD and WR address the row that their bank has open.
+The model checks exactly the listed rules. For example a REFAB while a
+per-bank refresh is still running is not flagged.
+
+Refresh. The count starts at the first REFPB or REFAB the model sees. From
+then on every bank owes one refresh per ``t_refi``. REFPB pays one for its
+bank and REFAB one for every bank. A refresh that would leave a bank more than
+``set_postpone`` refreshes ahead earns nothing. At each interval boundary a
+bank that owes more than the limit plus one raises ``REF_LATE``.
+``ref_worst_lag()`` returns the largest debt seen, so a controller that
+refreshes on time shows at most 1. A run that never refreshes starts no count,
+so a test that needs refresh should also check ``cmd_count(CMD_REFPB)`` or
+``ref_accounting()``.
+
+Alerts. A command whose parity is bad when it arrives is not executed. It and
+every later command, later slots of its cycle included, are dropped until the
+clearing write (MRW of ``MR_CLEAR_DATA`` to ``MR_CLEAR_ADDR`` with good
+parity), which runs in any bank state. ``alert_o`` carries the slot of the
+first bad command. No second alert is raised in the error state. Dropped
+commands are neither executed nor checked against the timing and bank rules,
+but their parity as sent, slot, code and fields are still checked. A dropped
+read returns nothing and a dropped write stores nothing, but the controller
+must still send its data.
+
+Storage
+-------
+
+Lines are stored sparsely, keyed by bank, row and column, exactly as received
+(data and check bits). An unwritten line reads as the all-zero codeword. Read
+data carries the beat-group parity of what the stack sends, computed with the
+layout of the interface specification. Write data is checked against its
+parity when it arrives. On a mismatch it is stored as received and ``wpe_o``
+is raised.
+
+Fault injection
+---------------
+
+A directed fault hits the first matching command at or after cycle ``at``
+(-1 means the next one). Random faults use a xorshift generator of the model,
+seeded from ``+STACK_SEED=n``, else ``+SEED=n``, else 1, mixed with ``PC``,
+or from ``set_seed``. A rate is a probability per command or transfer.
+
+======================================================== ================================================
+Hook                                                     Effect
+======================================================== ================================================
+``cmd_parity_error(slot, cmd, at)``                      flip the received parity of the next command
+                                                         in ``slot`` of kind ``cmd`` (-1: any)
+``set_cmd_parity_rate(rate)``                            same, at random, never in the error state
+``write_parity_error(group, symbol, bit_index, at)``     flip bit ``bit_index`` (0 to 3) of ``symbol``
+                                                         in beat group ``group`` of the next write's
+                                                         data (-1: random)
+``set_write_parity_rate(rate)``                          same, at random, per write
+``link_error(symbols, codeword, caught, at)``            corrupt ``symbols`` random symbols of the next
+                                                         read in ``codeword`` (-1: both) on the way
+``link_error_mask(data, check, caught, at)``             XOR the next read with these masks
+``read_loss(at)``                                        the next read returns nothing
+``set_link_error_rate(rate, symbols, codeword, caught)`` random link errors per read
+``set_read_loss_rate(rate)``                             random lost reads
+``stuck_pin(pin, value, from, on_link)``                 pin 0 to 35 stuck at ``value`` on every beat of
+                                                         every transfer from cycle ``from``
+``release_pin(pin)``                                     undo it
+``set_stuck_pin_rate(rate, on_link)``                    stick one random pin at a random transfer
+``cell_error(addr, codeword, symbol, flip)``             XOR a stored symbol now
+``cell_error_next_read(symbols, codeword, at)``          flip random stored symbols of the line of the
+                                                         next read, before it is read
+``set_cell_error_rate(rate, symbols, codeword)``         same, at random, per read
+``clear_faults()``                                       drop pending faults, rates and stuck pins
+======================================================== ================================================
+
+With ``caught`` set, a link error keeps the parity of the data as sent, and
+the random form makes sure at least one beat group disagrees. With it clear,
+the parity matches the corrupted data and only the ECC can see the error. A
+stuck pin with ``on_link`` clear is dead inside the stack. Writes store the
+stuck value after the parity check and reads send it with matching parity, so
+the ECC sees at most one bad symbol per codeword. With ``on_link`` set the pin
+is dead on the wires, so the receiver compares against the sender's parity and
+a write or read that changes an odd number of bits in a beat group shows a
+parity error. Cell errors stay in the array until the line is rewritten.
+Random command parity errors spare the error state, because a bad clearing
+write would raise no alert and recovery would never start.
+
+Other hooks
+-----------
+
+==================================== ==============================================
+Hook                                 Use
+==================================== ==============================================
+``set_timing``, ``get_timing``       timing parameters and latencies
+``test_timing()``                    the test timing set
+``set_postpone(limit)``              refresh postponement limit (default 8)
+``set_phy_rd_delay(delay)``          PHY read delay, 0 to 7
+``set_listen(on)``                   ignore the inputs while off, for example
+                                     while the controller leaves an unknown state
+``set_seed(seed)``                   restart the fault generator
+``map_line(line, hash)``             line address to bank, row and column
+``peek(addr, data, check)``          stored line, returns 1 if it was written
+``poke(addr, data, check)``          store a line
+``forget(addr)``                     unwrite a line
+``mode_register(addr)``              last value written by MRW
+``now()``                            cycle number
+``violation_count()``                all violations
+``violations_of(rule)``              violations of one rule
+``cmd_count(kind)``                  executed commands of a kind
+``dropped_count(kind)``              commands of a kind dropped by the error state
+``alert_count()``, ``wpe_raised()``  alerts and write-parity errors raised
+``injected(kind)``                   faults applied (``cmd_parity``,
+                                     ``write_parity``, ``link``, ``read_loss``,
+                                     ``stuck_pin``, ``cell``)
+``in_error_state()``                 the stack drops commands
+``ref_debt(bank)``                   refreshes a bank owes now
+``ref_worst_lag()``                  largest debt seen
+``report()``                         summary lines
+==================================== ==============================================
+
+A test uses it like this::
+
+  u_stack0.set_timing(timing);
+  u_stack0.set_postpone(8);
+  // Next read: one bad symbol per codeword, caught by parity
+  u_stack0.link_error(1, -1, 1'b1);
+  ...
+  if (u_stack0.violation_count() != 0) $fatal(1, "stack rule violated");
+
+Self-test
+---------
+
+``make -C dv/unit/stack`` builds the testbench ``dv/unit/stack/ilo_stack_tb.sv``
+into ``build/unit/stack`` and runs it (``BUILD`` and ``SEED`` can be given).
+It drives one large and one small instance directly. It runs legal traffic at
+the minimum spacings of the test timing set and expects no violation. Then
+for each timing rule it plays one sequence at the minimum gap (no violation)
+and one cycle closer (exactly one violation of that rule and nothing else),
+and it breaks each state, slot, field, parity and write-data rule once. It
+also covers the alert sequence, the write and read round trip with ``wl``,
+``rl`` and a PHY read delay, the backdoor and the address map, every directed
+fault and every random rate on a fixed seed, and the refresh count with its
+credit limit. Expected data and parity come from an independent pin and beat
+view of the data word in the testbench. The expected violations are printed
+too, so the run raises Verilator's error limit. It ends with the line
+``ilo_stack_tb: N passed, N failed`` and fails on any wrong count. Building
+takes about a minute and the run well under a second.

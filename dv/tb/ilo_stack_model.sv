@@ -1,0 +1,225 @@
+// Behavioral model of one pseudo-channel of the DRAM stack
+module ilo_stack_model
+  import ilo_pkg::*;
+  import ilo_stack_pkg::*;
+#(
+    parameter int unsigned NUM_SID = 4,
+    parameter int unsigned PC = 0
+) (
+    input  logic           clk_i,
+    input  phy_cmd_slots_t cmd_i,
+    input  phy_data_t      wdata_i,
+    output phy_data_t      rdata_o,
+    output phy_alert_t     alert_o,
+    output logic           wpe_o
+);
+
+  // The state lives in a class so that Verilator keeps its methods out of line
+  ilo_stack stack = new(NUM_SID, PC);
+
+  phy_data_t rdata_q = '0;
+  phy_alert_t alert_q = '0;
+  logic wpe_q = 1'b0;
+
+  assign rdata_o = rdata_q;
+  assign alert_o = alert_q;
+  assign wpe_o   = wpe_q;
+
+  always @(posedge clk_i) begin
+    phy_data_t  rdata;
+    phy_alert_t alert;
+    logic       wpe;
+    stack.step(cmd_i, wdata_i, rdata, alert, wpe);
+    rdata_q <= rdata;
+    alert_q <= alert;
+    wpe_q   <= wpe;
+  end
+
+  // Configuration
+  function automatic void set_timing(timing_cfg_t value);
+    stack.set_timing(value);
+  endfunction
+
+  function automatic timing_cfg_t get_timing();
+    return stack.timing;
+  endfunction
+
+  function automatic timing_cfg_t test_timing();
+    return TEST_TIMING;
+  endfunction
+
+  function automatic void set_postpone(int limit);
+    stack.ref_limit = limit;
+  endfunction
+
+  function automatic void set_phy_rd_delay(int delay);
+    stack.set_phy_rd_delay(delay);
+  endfunction
+
+  // While off the stack ignores its command and write data inputs
+  function automatic void set_listen(bit on);
+    stack.listening = on;
+  endfunction
+
+  function automatic void set_seed(longint unsigned seed);
+    stack.set_seed(seed);
+  endfunction
+
+  // Address map and backdoor
+  function automatic dram_addr_t map_line(line_addr_t line, bit hash);
+    return stack.map_line(line, hash);
+  endfunction
+
+  function automatic bit peek(dram_addr_t addr, output line_data_t data, output check_t check);
+    int unsigned key = line_key(addr);
+    line_t line = stack.store.exists(key) ? stack.store[key] : '0;
+    data  = line.data;
+    check = line.check;
+    return stack.store.exists(key);
+  endfunction
+
+  function automatic void poke(dram_addr_t addr, line_data_t data, check_t check);
+    stack.store[line_key(addr)] = '{data: data, check: check};
+  endfunction
+
+  function automatic void forget(dram_addr_t addr);
+    stack.store.delete(line_key(addr));
+  endfunction
+
+  function automatic mr_data_t mode_register(mr_addr_t addr);
+    return stack.mode_reg[addr];
+  endfunction
+
+  // Directed faults hit the first matching command at or after cycle `at` (-1: the next one)
+  function automatic void cmd_parity_error(int slot = -1, int cmd = -1, longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: slot, cmd: cmd});
+  endfunction
+
+  function automatic void write_parity_error(int group = -1, int symbol = -1, int bit_index = -1,
+                                             longint at = -1);
+    stack.write_faults.push_back('{at: at, group: group, symbol: symbol, bit_index: bit_index});
+  endfunction
+
+  function automatic void link_error(int symbols = 1, int codeword = -1, bit caught = 1'b1,
+                                     longint at = -1);
+    stack.link_faults.push_back('{at: at, flip: stack.link_flip(symbols, codeword, caught),
+                                caught: caught, lost: 1'b0});
+  endfunction
+
+  function automatic void link_error_mask(line_data_t data_flip, check_t check_flip, bit caught,
+                                          longint at = -1);
+    stack.link_faults.push_back('{at: at, flip: '{data: data_flip, check: check_flip},
+                                caught: caught, lost: 1'b0});
+  endfunction
+
+  function automatic void read_loss(longint at = -1);
+    stack.link_faults.push_back('{at: at, flip: '0, caught: 1'b1, lost: 1'b1});
+  endfunction
+
+  // On the link the receiver sees the sender's parity; otherwise the pin is dead inside the stack
+  function automatic void stuck_pin(int pin, bit value, longint from = -1, bit on_link = 1'b0);
+    stack.stick_pin(pin, value, from, on_link);
+  endfunction
+
+  function automatic void release_pin(int pin);
+    stack.release_pin(pin);
+  endfunction
+
+  function automatic void cell_error(dram_addr_t addr, int codeword, int symbol, symbol_t flip);
+    stack.cell_error(addr, codeword, symbol, flip);
+  endfunction
+
+  function automatic void cell_error_next_read(int symbols = 1, int codeword = -1, longint at = -1);
+    stack.cell_faults.push_back('{at: at, symbols: symbols, codeword: codeword});
+  endfunction
+
+  function automatic void set_cmd_parity_rate(real rate);
+    stack.cmd_parity_rate = rate;
+  endfunction
+
+  function automatic void set_write_parity_rate(real rate);
+    stack.write_parity_rate = rate;
+  endfunction
+
+  function automatic void set_link_error_rate(real rate, int symbols = 1, int codeword = -1,
+                                              bit caught = 1'b1);
+    stack.link_rate = rate;
+    stack.link_symbols = symbols;
+    stack.link_codeword = codeword;
+    stack.link_caught = caught;
+  endfunction
+
+  function automatic void set_read_loss_rate(real rate);
+    stack.loss_rate = rate;
+  endfunction
+
+  function automatic void set_cell_error_rate(real rate, int symbols = 1, int codeword = -1);
+    stack.cell_rate = rate;
+    stack.cell_symbols = symbols;
+    stack.cell_codeword = codeword;
+  endfunction
+
+  function automatic void set_stuck_pin_rate(real rate, bit on_link = 1'b0);
+    stack.stuck_rate = rate;
+    stack.stuck_on_link = on_link;
+    stack.random_pin_used = 1'b0;
+  endfunction
+
+  function automatic void clear_faults();
+    stack.clear_faults();
+  endfunction
+
+  // Statistics
+  function automatic longint now();
+    return stack.cycle;
+  endfunction
+
+  function automatic int unsigned violation_count();
+    return stack.violations;
+  endfunction
+
+  function automatic int unsigned violations_of(string rule);
+    return stack.rule_count.exists(rule) ? stack.rule_count[rule] : 0;
+  endfunction
+
+  function automatic int unsigned cmd_count(cmd_e kind);
+    return stack.executed[kind];
+  endfunction
+
+  function automatic int unsigned dropped_count(cmd_e kind);
+    return stack.dropped[kind];
+  endfunction
+
+  function automatic int unsigned alert_count();
+    return stack.alerts;
+  endfunction
+
+  function automatic int unsigned wpe_raised();
+    return stack.wpe_count;
+  endfunction
+
+  function automatic int unsigned injected(string kind);
+    return stack.injections.exists(kind) ? stack.injections[kind] : 0;
+  endfunction
+
+  function automatic bit in_error_state();
+    return stack.in_error;
+  endfunction
+
+  function automatic bit ref_accounting();
+    return stack.ref_started;
+  endfunction
+
+  function automatic int ref_debt(int bank);
+    return stack.ref_debt(bank);
+  endfunction
+
+  function automatic int ref_worst_lag();
+    return stack.ref_worst;
+  endfunction
+
+  function automatic void report();
+    stack.report();
+  endfunction
+
+endmodule
