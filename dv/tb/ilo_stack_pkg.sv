@@ -840,7 +840,7 @@ package ilo_stack_pkg;
         count_injection("cmd_parity");
         return 1'b1;
       end
-      // Random faults spare the error state, where a bad clearing write would raise no alert
+      // Random faults spare the error state; directed ones can hit the clearing write
       if (!in_error && chance(cmd_parity_rate)) begin
         count_injection("cmd_parity");
         return 1'b1;
@@ -874,7 +874,8 @@ package ilo_stack_pkg;
       // What the stack received
       if (!(sent_ok ^ take_cmd_fault(slot, c))) begin
         dropped[c.cmd]++;
-        if (!in_error) begin
+        // In the error state only a bad clearing write raises a new alert
+        if (!in_error || is_clear(c)) begin
           in_error = 1'b1;
           alert_due[cycle+longint'(timing.alert_lat)] = slot;
           alerts++;

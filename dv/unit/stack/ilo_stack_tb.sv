@@ -670,6 +670,17 @@ module ilo_stack_tb;
           "dropped write stored nothing");
     check(u_large.violation_count() == total, "dropped commands are not checked");
 
+    // A clearing write with bad parity is dropped and raises a new alert
+    u_large.cmd_parity_error(3, int'(CMD_MRW));
+    put(clear_write());
+    tick();
+    fail_cycle = cur;
+    idle(8);
+    check(u_large.in_error_state(), "bad clearing write keeps the error state");
+    check(alert_seen.exists(fail_cycle + 6) && alert_seen[fail_cycle+6] == 3,
+          "bad clearing write raises an alert with slot 3");
+    check(u_large.alert_count() == alerts + 2, "exactly one alert for the bad clearing write");
+
     // The clearing write runs with banks open, then the read returns the old line
     put(clear_write());
     tick();

@@ -1,0 +1,343 @@
+Iloilo-HBMC interface specification
+===================================
+
+Iloilo-HBMC is a one-channel controller for an HBM-class DRAM stack. Each
+pseudo-channel (PC) has its own AXI4 port, request queues, scheduler, retry
+engine, ECC and data buffers, and AXI port ``p`` reaches PC ``p`` only. One
+APB register block and one PHY sequencer serve both PCs. Everything runs on
+one clock.
+
+This document is what the ports and registers show. A testbench written from
+it, the stack rules and the test timing set below should agree with the RTL
+cycle for cycle where a cycle is given, and on the outcome where only an
+outcome is given.
+
+Builds
+------
+
+Both builds come from the one top ``ilo_hbmc``. Its parameters default to the
+large build.
+
+============== =========== ============ =======================================
+Parameter      Large       Small        Meaning
+============== =========== ============ =======================================
+``NUM_PC``     2           1            pseudo-channels and AXI ports
+``NUM_SID``    4           1            stack IDs, 16 banks each
+``RD_ENTRIES`` 96          32           AXI read entries per PC
+``WR_ENTRIES`` 48          16           AXI write entries per PC
+``ROB_SLOTS``  128         32           reorder-buffer slots per PC
+``ADDR_W``     31          29           AXI address bits used (2 GiB, 512 MiB)
+============== =========== ============ =======================================
+
+Each PC also has three reserved read entries and one reserved write entry,
+which AXI traffic cannot take (merge reads, scrub and replay use them). The
+write buffer has 64 entries in both builds.
+
+Ports
+-----
+
+Every AXI and PHY port is an array with one element per PC. Payloads are the
+packed structs of ``ilo_pkg``.
+
+======================= ===== ================ ===================================
+Port                    Dir   Type             Purpose
+======================= ===== ================ ===================================
+``clk_i``               in    logic            the one clock (400 MHz)
+``rst_ni``              in    logic            asynchronous reset, active low
+``axi_aw_*``            --    ``axi_ax_t``     AXI4 write address
+``axi_w_*``             --    ``axi_w_t``      AXI4 write data, 512 bits
+``axi_b_*``             --    ``axi_b_t``      AXI4 write response
+``axi_ar_*``            --    ``axi_ax_t``     AXI4 read address
+``axi_r_*``             --    ``axi_r_t``      AXI4 read data, 512 bits
+``apb_i``, ``apb_o``    --    ``apb_req_t``    APB4 registers, 12-bit address
+``phy_cmd_o``           out   slots            four ``phy_cmd_t`` slots per PC
+``phy_wdata_o``         out   ``phy_data_t``   write data, check bits, parity
+``phy_rdata_i``         in    ``phy_data_t``   read data, check bits, parity
+``phy_alert_i``         in    ``phy_alert_t``  command-parity alert with slot
+``phy_wpe_i``           in    logic            write-parity error
+``phy_init_start_o``    out   logic            PHY initialization request
+``phy_init_done_i``     in    logic            PHY initialization complete
+``phy_train_req_o``     out   logic            training request
+``phy_train_ack_i``     in    logic            training acknowledge
+``irq_o``               out   logic            OR of enabled interrupt status bits
+======================= ===== ================ ===================================
+
+AXI4 ports
+~~~~~~~~~~
+
+The AXI ports follow AMBA AXI4 with 512-bit data and 6-bit IDs. Bursts of
+type INCR, WRAP and FIXED up to 256 beats and every size up to 64 bytes are
+accepted. An exclusive access is performed as a normal access and answered
+OKAY, which tells the master that exclusive access is not supported.
+Address bits at and above ``ADDR_W`` are ignored, so the small build aliases
+its 512 MiB four times in the 31-bit port. CACHE, PROT and QOS are ignored.
+
+A burst is cut into line visits. A 64-byte line is one full beat, so a
+full-size INCR burst is one visit per beat. A new visit starts whenever a
+beat's line differs from the line of the previous beat of the same burst,
+so a narrow burst reads or writes a line once per visit, and a narrow WRAP
+burst that comes back to its first line makes a second visit. For example a
+64-bit master that reads 16 beats WRAP from address 72 makes three visits:
+line 1 (beats 0 to 6), line 0 (beats 7 to 14) and line 1 again (beat 15).
+
+Writes are posted. W is accepted only after its AW. The beats of one visit
+are merged by strobe into one write, later beats winning. Strobe bits outside
+a narrow beat's own byte lanes are ignored. B is returned when
+every line of the burst is in the write buffer, in AW order across all IDs.
+BRESP is always OKAY.
+
+Every beat of a read visit carries the whole 64-byte line, so the bytes of a
+narrow beat sit on their own address lanes as AXI requires. R beats of one ID
+come in AR order. Beats of different IDs may interleave. RRESP is SLVERR for
+every beat of a visit whose line was uncorrectable or poisoned, and OKAY
+otherwise. After a fatal error (see Error recovery) every outstanding read is
+answered with SLVERR.
+
+While the controller is in reset, and until initialization has finished and
+``CTRL.ENABLE`` is set, AWREADY, WREADY and ARREADY are low. A request held on
+the port in the first cycle after reset waits and is then performed normally.
+
+Address map
+~~~~~~~~~~~
+
+The line address is the AXI address shifted right by six. Its fields, from
+the least significant bit up, are:
+
+========== ============= ===========================================
+Field      Bits (large)  Note
+========== ============= ===========================================
+bank group 1:0           consecutive lines rotate over bank groups
+column     5:2           64-byte column in a 1 KB row
+bank       7:6
+stack ID   9:8           absent in the small build
+row        24:10         23:8 in the small build, 15 bits
+========== ============= ===========================================
+
+With ``CTRL.BANK_HASH`` set, the bank field is XORed with row bits 1:0 and
+the bank group with row bits 3:2. The stack ID is never hashed.
+
+PHY command interface
+~~~~~~~~~~~~~~~~~~~~~
+
+Each PC has four command slots per cycle. Each command class has one slot,
+and the stack executes the slots of one cycle in slot order.
+
+==== ================================== =========================
+Slot Commands                           Fields used
+==== ================================== =========================
+0    ``CMD_PRE``, ``CMD_PREA``          bank (PRE)
+1    ``CMD_ACT``                        bank, row
+2    ``CMD_RD``, ``CMD_WR``             bank, column
+3    ``CMD_REFPB``, ``CMD_REFAB``,      bank (REFPB), ``mr_addr``
+     ``CMD_MRW``                        and ``mr_data`` (MRW)
+==== ================================== =========================
+
+Fields that a command does not use are zero. ``par`` is the even parity of
+every field except ``valid`` and ``par`` (``ilo_pkg::cmd_parity``). A slot
+with ``valid`` low is no command. All timing parameters below are minimum
+spacings between the cycles in which two commands are on the PHY, in
+controller cycles.
+
+Data layout
+~~~~~~~~~~~
+
+A PHY data word is 16 beats of 36 pins and holds two RS(36,32) codewords.
+Byte ``b`` of a line (AXI byte lane ``b``) is data symbol ``b mod 32`` of
+codeword ``b div 32``. In ``phy_data_t`` the line sits in ``data`` with byte
+``b`` at bits ``8b+7:8b``, and check symbol ``j`` of codeword ``c`` sits in
+``check`` at bits ``8(4c+j)+7:8(4c+j)``. On the pins, pin ``p`` below 32
+carries bits 0 to 7 of data symbol ``p`` of codeword ``c`` on beats ``8c`` to
+``8c+7``, and pin ``32+j`` carries check symbol ``j`` the same way. A dead pin
+therefore costs one symbol in each codeword.
+
+Beat group ``g`` is beats ``4g`` to ``4g+3``. It holds symbol bits
+``4(g mod 2)`` to ``4(g mod 2)+3`` of all 36 symbols of codeword ``g div 2``,
+and ``par[g]`` is the even parity of those 144 bits. The controller sends
+parity with write data and checks it on read data.
+
+Reed-Solomon code
+~~~~~~~~~~~~~~~~~
+
+The code is RS(36,32) over GF(2^8) with primitive polynomial
+x^8 + x^4 + x^3 + x^2 + 1 (0x11D) and alpha = 2, shortened from the
+length-255 code, systematic, with generator roots alpha^0 to alpha^3.
+Codeword symbol ``i`` (data symbols 0 to 31, then check symbols 0 to 3) is
+the coefficient of x^(35-i). The syndromes are S_j = r(alpha^j) for j = 0 to
+3. This is galois's ``ReedSolomon(255, 251, c=0)`` shortened to (36, 32).
+
+Every one- and two-symbol error per codeword is corrected. A pattern of three
+or more symbol errors is reported uncorrectable unless it lies within
+distance two of another codeword, in which case it is miscorrected. That is a
+limit of the code, not of the decoder. A poisoned line is written as its
+encoded data with the four check symbols of each codeword XORed with a fixed
+pattern whose syndrome has no error pattern of weight two or less, so it
+always reads back uncorrectable (SLVERR) until it is rewritten in full.
+
+PHY data timing
+~~~~~~~~~~~~~~~
+
+Write data, check bits and parity are on ``phy_wdata_o`` (``valid`` high for
+one cycle) exactly ``WL`` cycles after the write command is on the PHY. Read
+data for a read on the PHY in cycle ``C`` is expected on ``phy_rdata_i`` in
+cycle ``C + RL + PHY_RD_DELAY`` with ``valid`` high for that one cycle. A
+read whose data does not arrive in that cycle is treated as a link failure.
+``WL`` may be 2 to 31 and ``RL`` 2 to 31.
+
+Stack rules
+-----------
+
+These are the rules the stack model checks on every command. "Same bank
+group" means same stack ID and same bank group.
+
+============= ======================================================================= ==========
+Parameter     Rule                                                                    Test value
+============= ======================================================================= ==========
+``t_rcd``     ACT to RD or WR, same bank                                              6
+``t_rp``      PRE or PREA to ACT, REFPB or REFAB of a closed bank                     6
+``t_ras``     ACT to PRE, same bank                                                   14
+``t_rc``      ACT to ACT, same bank                                                   20
+``t_rtp``     RD to PRE, same bank                                                    2
+``t_wr``      WR to PRE, same bank                                                    10
+``t_ccd_s``   column to column, other bank group                                      1
+``t_ccd_l``   column to column, same bank group                                       2
+``t_rrd_s``   ACT to ACT, same stack ID, other bank group                             2
+``t_rrd_l``   ACT to ACT, same bank group                                             3
+``t_faw``     at most four ACT to one stack ID in any t_faw window                    8
+``t_wtr_s``   WR to RD, other bank group                                              5
+``t_wtr_l``   WR to RD, same bank group                                               7
+``t_rtw``     RD to WR, any bank                                                      6
+``t_rfc_pb``  REFPB to ACT or REFPB, same bank                                        64
+``t_rfc_ab``  REFAB to any command but the clearing write                             140
+``t_rrefd``   REFPB to ACT or REFPB and ACT to REFPB, other bank of the same stack ID 4
+``t_mrd``     MRW to any command                                                      6
+``t_refi``    refresh interval of every bank                                          1560
+``rl``        read latency                                                            8
+``wl``        write latency                                                           3
+``alert_lat`` failing command to alert                                                6
+``wpe_lat``   write command to write-parity error                                     6
+============= ======================================================================= ==========
+
+The test values are the test timing set, which is also the reset value of the
+registers. It is realistic for an HBM-class stack at a 400 MHz controller
+clock.
+
+Bank state rules:
+
+- ACT only to a closed bank. RD and WR only to an open bank.
+- PRE to a closed bank is allowed and does nothing. PREA closes every open
+  bank and leaves a bank under per-bank refresh alone.
+- REFPB only to a closed bank. REFAB only when every bank is closed.
+- MRW only when every bank is closed, except the clearing write.
+- At most one command per bank per cycle.
+
+Refresh. Every bank owes one refresh per ``t_refi``, counted from the first
+refresh command the stack sees. REFPB pays the bank's debt by one and REFAB
+pays every bank's. A bank may postpone up to ``CTRL.REF_POSTPONE`` refreshes
+(at most 8). The stack model allows one more interval for the phase
+difference between its count and the controller's, so a bank that owes more
+than ``REF_POSTPONE + 1`` is a violation.
+
+Errors at the stack
+~~~~~~~~~~~~~~~~~~~
+
+Command parity. A command with bad parity is not executed. The stack drops
+it and every later command (later slots of the same cycle too) until it
+receives the clearing write, an MRW of ``MR_CLEAR_DATA`` (0x01) to
+``MR_CLEAR_ADDR`` (15) with good parity, which it executes in any bank
+state. It raises ``phy_alert_i`` with the failing slot for one cycle,
+``alert_lat`` cycles after the failing command. While in this error state the
+stack looks only for the clearing write. A clearing write with bad parity is
+dropped too and raises a new alert, so recovery can restart from it. No other
+command raises an alert in the error state. A dropped read returns no data
+and a dropped write stores nothing. ``t_mrd`` applies after the clearing
+write like after any MRW.
+
+Write parity. Write data with a beat-group parity error is stored as
+received, and ``phy_wpe_i`` is raised for one cycle ``wpe_lat`` cycles after
+the write command.
+
+Read link. The read data carries the parity of what the stack sends. Errors
+on the way (and dead pins) show up as parity mismatches or as symbol errors.
+
+Ordering and outcomes
+---------------------
+
+The enqueue order of a PC is its ordering point. Read visits and write
+visits of one port meet at one enqueue port, one line per cycle. A read
+visit is enqueued after its AR has been accepted and split, a write visit
+after its last W beat has arrived. Where read and write visits are both
+waiting, they take turns.
+
+========================================= ======================================
+Requests that meet                        Outcome
+========================================= ======================================
+two writes to one line                    performed in enqueue order; for one
+                                          port that is W order
+read and write to one line                the read returns the line after every
+                                          write enqueued before it and none
+                                          after it; a write whose B came before
+                                          the AR handshake is always seen, a
+                                          write whose AW handshake came after
+                                          the read's last R beat is never seen,
+                                          and in between the order is free
+partial write and anything on its line    the merge read and the write keep the
+                                          write's place in the line's order
+write to a line with a poisoned read      the read returns SLVERR, the write is
+outstanding                               performed after it and later reads
+                                          see the new data
+partial write to an uncorrectable line    the line stays poisoned, B is OKAY,
+                                          later reads return SLVERR until a
+                                          full-line write
+reads of one ID                           R in AR order
+reads of different IDs                    free, beats may interleave
+writes of any IDs                         B in AW order
+requests on the two ports                 independent, no order between PCs
+two commands to one bank in one cycle     never issued
+commands from several sources in one      retry engine first, then urgent
+slot                                      refresh, then the sequencer, then the
+                                          scheduler and non-urgent refresh
+write buffer entry                        held from enqueue to confirmation
+reorder slot                              held from enqueue of the visit to its
+                                          last R beat
+========================================= ======================================
+
+Error recovery
+--------------
+
+The recovery behaviour at the ports is this. A command-parity alert makes the
+controller send the clearing write, a precharge-all, and then replay every
+dropped read, write, refresh and mode-register write in its original order.
+A write-parity error makes it resend that write from the buffer, up to three
+times, after which the write counts as stored and is logged. A read that
+fails link parity is read again up to three times, and the fourth copy goes
+to ECC, which decides. None of this is visible on AXI apart from latency. A
+programmed number of consecutive alerts without a completed replay
+(``CTRL.ALERT_FATAL``) is fatal. The PC then accepts no new work, answers
+every outstanding read with SLVERR, keeps sending the clearing write and
+refreshes, and stays so until reset.
+
+The recovery protocol and the decisions behind it are described in the
+recovery model document.
+
+Reset
+-----
+
+``rst_ni`` resets the whole controller, both PCs, the registers and the
+sequencer. A reset drops every transaction in flight and clears every queue,
+buffer, counter and register. The stack is not reset. While ``rst_ni`` is low
+and until initialization ends, no AXI port accepts a transfer. APB answers
+from the first cycle after reset.
+
+After reset the sequencer requests PHY initialization (``phy_init_start_o``)
+and waits for ``phy_init_done_i``. It waits the programmed settle time, long
+enough for any refresh or row cycle the stack may still be running. Then on
+every PC it sends the clearing write, because the reset may have come between
+an alert and its clearing write, a precharge-all, ``REF_POSTPONE + 1``
+all-bank refreshes, because the stack's refresh debt is unknown, and the 16
+mode-register writes of the mode-register table. ``STATUS.INIT_DONE`` is then
+set and the AXI ports open.
+
+Registers
+---------
+
+.. include:: registers.rst
