@@ -1,0 +1,619 @@
+// Write and read data paths in a loop through a small stack model
+module ilo_datapath_tb;
+
+  import ilo_pkg::*;
+  import ilo_gf_pkg::POISON_CHECK;
+
+  localparam int unsigned NumLines = 12;
+  localparam int unsigned NumEntries = 16;
+  localparam int unsigned NumWorkers = 8;
+  localparam int unsigned OpsPerSet = 300;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Beats = 16;
+  localparam int unsigned Pins = RS_N;
+
+  typedef enum int unsigned {
+    INJ_NONE,
+    INJ_ONE_SYMBOL,
+    INJ_TWO_SYMBOLS,
+    INJ_PARITY,
+    INJ_MISSING
+  } inject_e;
+
+  // Own GF(2^8) and code checks, independent of the RTL
+  function automatic symbol_t tb_mul(symbol_t a, symbol_t b);
+    symbol_t result = '0;
+    symbol_t x = a;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (b[i]) result ^= x;
+      x = x[7] ? ((x << 1) ^ 8'h1d) : (x << 1);
+    end
+    return result;
+  endfunction
+
+  function automatic symbol_t tb_symbol(line_data_t data, check_t check, int unsigned cw,
+                                        int unsigned i);
+    return (i < RS_K) ? data[8*(RS_K*cw+i)+:8] : check[8*(RS_CHECK*cw+i-RS_K)+:8];
+  endfunction
+
+  function automatic bit tb_is_codeword(line_data_t data, check_t check);
+    for (int unsigned cw = 0; cw < NUM_CW; cw++) begin
+      symbol_t root = 8'h01;
+      for (int unsigned j = 0; j < RS_CHECK; j++) begin
+        symbol_t acc = '0;
+        for (int unsigned i = 0; i < RS_N; i++)
+        acc = tb_mul(acc, root) ^ tb_symbol(data, check, cw, i);
+        if (acc != '0) return 1'b0;
+        root = tb_mul(root, 8'h02);
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Beat group g is beats 4g..4g+3: pin p carries symbol bit (beat mod 8)
+  function automatic beat_par_t tb_parity(line_data_t data, check_t check);
+    beat_par_t par = '0;
+    for (int unsigned beat = 0; beat < Beats; beat++) begin
+      for (int unsigned pin = 0; pin < Pins; pin++) begin
+        symbol_t sym = tb_symbol(data, check, beat / 8, pin);
+        par[beat/4] ^= sym[beat%8];
+      end
+    end
+    return par;
+  endfunction
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  timing_cfg_t timing;
+  logic fill_valid;
+  logic fill_ready;
+  wr_tag_t fill_entry;
+  line_data_t fill_data;
+  line_strb_t fill_strb;
+  col_issue_t col_now;
+  col_issue_t col_issue;
+  merge_data_t merge_data;
+  phy_data_t phy_wdata;
+  merge_done_t merge_done;
+  logic wr_pick_hold;
+  phy_data_t phy_rdata;
+  rob_wr_t rob_wr;
+  rd_done_t rd_done;
+  err_event_t err_event;
+
+  ilo_wr_data u_wr (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .fill_valid_i  (fill_valid),
+      .fill_ready_o  (fill_ready),
+      .fill_entry_i  (fill_entry),
+      .fill_data_i   (fill_data),
+      .fill_strb_i   (fill_strb),
+      .col_now_i     (col_now),
+      .col_issue_i   (col_issue),
+      .timing_i      (timing),
+      .merge_data_i  (merge_data),
+      .phy_wdata_o   (phy_wdata),
+      .merge_done_o  (merge_done),
+      .wr_pick_hold_o(wr_pick_hold)
+  );
+
+  ilo_rd_return u_rd (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .col_issue_i (col_issue),
+      .timing_i    (timing),
+      .phy_rdata_i (phy_rdata),
+      .rob_wr_o    (rob_wr),
+      .merge_data_o(merge_data),
+      .rd_done_o   (rd_done),
+      .err_event_o (err_event)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned held_writes;
+  int unsigned replays_in_hold;
+  int unsigned fast_results;
+  int unsigned slow_results;
+  int unsigned read_cycle[int unsigned];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Reference contents and the stack's cells
+  line_data_t ref_data  [NumLines];
+  bit         ref_poison[NumLines];
+  line_data_t cell_data [NumLines];
+  check_t     cell_check[NumLines];
+
+  // Column requests from the workers, granted one per cycle like a picker
+  typedef struct {
+    int unsigned id;
+    bit          write;
+    bit          replay;
+    rd_cmd_tag_t tag;
+    wr_tag_t     entry;
+    bit          poison;
+    int unsigned line;
+    inject_e     inject;
+  } col_req_t;
+
+  col_req_t    col_reqs[$];
+  int unsigned granted[int unsigned];
+  int unsigned next_req_id;
+
+  typedef struct {
+    bit          valid;
+    bit          write;
+    int unsigned line;
+    inject_e     inject;
+    bit          poison;
+    line_data_t  expect_data;
+  } issue_info_t;
+
+  issue_info_t issue_now;
+  issue_info_t issue_q;
+  line_data_t write_expect[int unsigned];
+
+  // Pending PHY events by cycle
+  issue_info_t wdata_due[int unsigned];
+  phy_data_t rdata_due[int unsigned];
+
+  // Fill requests
+  typedef struct {
+    wr_tag_t    entry;
+    line_data_t data;
+    line_strb_t strb;
+    int unsigned id;
+  } fill_req_t;
+
+  fill_req_t   fill_reqs[$];
+  int unsigned fill_done[int unsigned];
+
+  // Results seen at the outputs, by read entry and write entry
+  typedef struct {
+    rd_status_e  status;
+    bit          rob_seen;
+    rob_wr_t     rob;
+    bit          merge_seen;
+    merge_data_t merge;
+    err_event_t  event_bits;
+  } rd_result_t;
+
+  rd_result_t  rd_results   [int unsigned];
+  merge_done_t merge_results[int unsigned];
+  bit          pending_read [int unsigned];
+
+  // Drive inputs at the falling edge for the cycle that follows
+  issue_info_t no_issue;
+
+  always @(negedge clk) begin
+    issue_info_t info;
+    col_issue_t  next_col;
+    phy_data_t   word;
+    int unsigned line;
+    int unsigned first;
+    int unsigned second;
+    int unsigned cw;
+    int unsigned latency;
+    symbol_t     flip;
+    rd_result_t  res;
+    fill_req_t   fill_req;
+    col_req_t    req;
+
+    if (!rst_n) begin
+      col_now    = '0;
+      col_issue  = '0;
+      fill_valid = 1'b0;
+      phy_rdata  = '0;
+      issue_q    = no_issue;
+    end else begin
+      // col_issue is col_now of the cycle before
+      col_issue = col_now;
+      issue_q   = issue_now;
+
+      // Stack: write commands and reads on the PHY this cycle
+      if (col_issue.valid && col_issue.write) begin
+        wdata_due[cycle+32'(timing.wl)] = issue_q;
+      end
+      if (col_issue.valid && !col_issue.write) begin
+        read_cycle[32'(col_issue.rd.entry)] = cycle;
+        line = issue_q.line;
+        word.valid = 1'b1;
+        word.data = cell_data[line];
+        word.check = cell_check[line];
+        case (issue_q.inject)
+          INJ_ONE_SYMBOL: begin
+            first = $urandom_range(63);
+            flip  = 8'($urandom_range(255, 1));
+            word.data[8*first+:8] ^= flip;
+          end
+          INJ_TWO_SYMBOLS: begin
+            first  = $urandom_range(35);
+            second = (first + 1 + $urandom_range(34)) % 36;
+            cw     = $urandom_range(1);
+            flip   = 8'($urandom_range(255, 1));
+            if (first < RS_K) word.data[8*(RS_K*cw+first)+:8] ^= flip;
+            else word.check[8*(RS_CHECK*cw+first-RS_K)+:8] ^= flip;
+            flip = 8'($urandom_range(255, 1));
+            if (second < RS_K) word.data[8*(RS_K*cw+second)+:8] ^= flip;
+            else word.check[8*(RS_CHECK*cw+second-RS_K)+:8] ^= flip;
+          end
+          default: ;
+        endcase
+        // Cell errors keep good parity, link errors do not
+        word.par = tb_parity(word.data, word.check);
+        if (issue_q.inject == INJ_PARITY) begin
+          first = $urandom_range(3);
+          word.par[first] ^= 1'b1;
+        end
+        if (issue_q.inject == INJ_MISSING) word = '0;
+        rdata_due[cycle+32'(timing.rl)+32'(timing.phy_rd_delay)] = word;
+      end
+
+      // Stack: write data due now
+      if (wdata_due.exists(cycle)) begin
+        info = wdata_due[cycle];
+        wdata_due.delete(cycle);
+        if (!phy_wdata.valid) begin
+          fail("write data missing");
+        end else begin
+          if (phy_wdata.par != tb_parity(phy_wdata.data, phy_wdata.check)) fail("write parity");
+          if (info.poison) begin
+            if (!tb_is_codeword(phy_wdata.data, phy_wdata.check ^ POISON_CHECK)) begin
+              fail("poison write is not a codeword under the poison pattern");
+            end
+          end else begin
+            if (!tb_is_codeword(phy_wdata.data, phy_wdata.check)) fail("write data not a codeword");
+            if (phy_wdata.data != info.expect_data) begin
+              fail($sformatf("line %0d: write data differs from the reference", info.line));
+            end
+          end
+          cell_data[info.line]  = phy_wdata.data;
+          cell_check[info.line] = phy_wdata.check;
+        end
+      end else if (phy_wdata.valid) begin
+        fail("unexpected write data");
+      end
+
+      // Read data due now
+      if (rdata_due.exists(cycle)) begin
+        phy_rdata = rdata_due[cycle];
+        rdata_due.delete(cycle);
+      end else begin
+        phy_rdata = '0;
+      end
+
+      // Outputs of the read path
+      if (rd_done.valid) begin
+        if (!pending_read.exists(32'(rd_done.entry)))
+          fail($sformatf("rd_done for idle entry %0d", rd_done.entry));
+        res.rob_seen = 1'b0;
+        res.merge_seen = 1'b0;
+        // Clean lines take capture, syndrome and select, corrected ones 4 more
+        latency = cycle - read_cycle[32'(rd_done.entry)] - 32'(timing.rl) -
+            32'(timing.phy_rd_delay);
+        if (latency == 3) fast_results++;
+        else if (latency == 7) slow_results++;
+        else fail($sformatf("read result %0d cycles after its data", latency));
+        res.status = rd_done.status;
+        res.event_bits = err_event;
+        if (rob_wr.valid) begin
+          res.rob_seen = 1'b1;
+          res.rob = rob_wr;
+        end
+        if (merge_data.valid) begin
+          res.merge_seen = 1'b1;
+          res.merge = merge_data;
+        end
+        rd_results[32'(rd_done.entry)] = res;
+        pending_read.delete(32'(rd_done.entry));
+      end else if (rob_wr.valid || merge_data.valid) begin
+        fail("read data without rd_done");
+      end
+      if (merge_done.valid) merge_results[32'(merge_done.entry)] = merge_done;
+
+      // Fill port, one per cycle while ready
+      fill_valid = 1'b0;
+      if (fill_ready && fill_reqs.size() != 0) begin
+        fill_req = fill_reqs.pop_front();
+        fill_valid = 1'b1;
+        fill_entry = fill_req.entry;
+        fill_data = fill_req.data;
+        fill_strb = fill_req.strb;
+        fill_done[fill_req.id] = cycle;
+      end
+
+      // Column grant: writes wait while wr_pick_hold is up
+      next_col  = '0;
+      issue_now = no_issue;
+      foreach (col_reqs[index]) begin
+        req = col_reqs[index];
+        // A replayed write, like one from the retry engine, ignores the hold
+        if (req.write && wr_pick_hold && !req.replay) begin
+          held_writes++;
+          continue;
+        end
+        if (req.write && wr_pick_hold) replays_in_hold++;
+        next_col.valid        = 1'b1;
+        next_col.write        = req.write;
+        next_col.rd           = req.tag;
+        next_col.wr           = req.entry;
+        next_col.poison       = req.poison;
+        issue_now.valid       = 1'b1;
+        issue_now.write       = req.write;
+        issue_now.line        = req.line;
+        issue_now.inject      = req.inject;
+        issue_now.poison      = req.poison;
+        issue_now.expect_data = req.write ? write_expect[req.id] : '0;
+        granted[req.id]       = cycle;
+        col_reqs.delete(index);
+        break;
+      end
+      col_now = next_col;
+    end
+  end
+
+  // Worker helpers. They poll instead of using wait, because Verilator
+  // evaluates a wait on a task's local variables in the wrong frame when
+  // several forked calls of the task are waiting.
+  task automatic do_fill(wr_tag_t entry, line_data_t data, line_strb_t strb);
+    int unsigned id = next_req_id++;
+    fill_reqs.push_back('{entry: entry, data: data, strb: strb, id: id});
+    while (!(fill_done.exists(id))) @(posedge clk);
+    fill_done.delete(id);
+  endtask
+
+  task automatic do_write(int unsigned line, wr_tag_t entry, bit poison, line_data_t data);
+    int unsigned id = next_req_id++;
+    int unsigned at;
+    write_expect[id] = data;
+    col_reqs.push_back('{id: id, write: 1'b1, replay: ($urandom_range(9) == 0), tag: '0,
+                       entry: entry, poison: poison, line: line, inject: INJ_NONE});
+    while (!(granted.exists(id))) @(posedge clk);
+    at = granted[id];
+    granted.delete(id);
+    write_expect.delete(id);
+    // The data reaches the cells WL cycles after the command
+    while (!(cycle > at + 2 + 32'(timing.wl))) @(posedge clk);
+  endtask
+
+  // A read to any destination, retried on link failure like the scheduler
+  task automatic do_read(int unsigned line, rd_dest_e dest, wr_tag_t wr_entry, int unsigned rid,
+                         output rd_result_t res, output bit poison_expected);
+    for (int unsigned attempt = 0; attempt < 4; attempt++) begin
+      int unsigned id = next_req_id++;
+      inject_e inject;
+      rd_status_e want;
+      rd_cmd_tag_t tag;
+      bit last = (attempt == 3);
+      int unsigned pick = $urandom_range(99);
+      inject = (pick < 50) ? INJ_NONE : (pick < 65) ? INJ_ONE_SYMBOL : (pick < 75) ?
+          INJ_TWO_SYMBOLS : (pick < 90) ? INJ_PARITY : INJ_MISSING;
+      // Two more errors on a poisoned line may miscorrect, a limit of the code
+      if (ref_poison[line] && inject == INJ_TWO_SYMBOLS) inject = INJ_ONE_SYMBOL;
+      tag = '{
+          entry: rd_tag_t'(rid),
+          dest: dest,
+          rob: rob_tag_t'(rid),
+          wr_entry: wr_entry,
+          last_try: last
+      };
+      pending_read[rid] = 1'b1;
+      col_reqs.push_back('{id: id, write: 1'b0, replay: 1'b0, tag: tag, entry: '0,
+                         poison: 1'b0, line: line, inject: inject});
+      while (!(rd_results.exists(rid))) @(posedge clk);
+      res = rd_results[rid];
+      rd_results.delete(rid);
+
+      if ((inject == INJ_PARITY || inject == INJ_MISSING) && !last) want = RD_LINK_FAIL;
+      else if (inject == INJ_MISSING || ref_poison[line]) want = RD_POISON;
+      else if (inject == INJ_ONE_SYMBOL || inject == INJ_TWO_SYMBOLS) want = RD_CORRECTED;
+      else want = RD_CLEAN;
+
+      if (res.status != want) begin
+        fail($sformatf(
+             "line %0d read %0d: status %s, expected %s (inject %s)",
+             line,
+             rid,
+             res.status.name(),
+             want.name(),
+             inject.name()
+             ));
+      end
+      poison_expected = (want == RD_POISON);
+      if (want == RD_LINK_FAIL) begin
+        if (res.rob_seen || res.merge_seen) fail("data delivered for a link failure");
+        if (!res.event_bits.link_retry) fail("link retry not logged");
+        continue;
+      end
+      if (want == RD_CORRECTED && res.event_bits.symbols == '0) fail("no symbol mask");
+      if (last && (inject == INJ_PARITY || inject == INJ_MISSING) &&
+          !res.event_bits.link_exhausted) begin
+        fail("exhausted retry not logged");
+      end
+      if (dest == DEST_AXI) begin
+        if (!res.rob_seen || res.merge_seen) fail("AXI read not delivered to the reorder buffer");
+        else if (res.rob.slot != rob_tag_t'(rid)) fail("wrong reorder slot");
+        else if (res.rob.poison != poison_expected) fail("wrong poison on rob_wr");
+        else if (!poison_expected && res.rob.data != ref_data[line]) fail("AXI read data wrong");
+        if (poison_expected && !res.event_bits.uncorrectable) fail("uncorrectable not logged");
+      end else begin
+        if (!res.merge_seen || res.rob_seen) fail("merge read not delivered to the merge path");
+        else if (res.merge.entry != wr_entry) fail("wrong merge entry");
+        else if (res.merge.scrub != (dest == DEST_SCRUB)) fail("wrong scrub flag");
+        else if (res.merge.poison != poison_expected) fail("wrong poison on merge_data");
+        else if (!poison_expected && res.merge.data != ref_data[line]) fail("merge data wrong");
+      end
+      return;
+    end
+    fail("read did not finish in four tries");
+  endtask
+
+  // Pools
+  bit line_busy[NumLines];
+  bit entry_busy[NumEntries];
+  bit rid_busy[128];
+  int unsigned ops_done;
+  int unsigned op_count[string];
+
+  task automatic worker(int unsigned ops);
+    for (int unsigned n = 0; n < ops; n++) begin
+      int unsigned line;
+      int unsigned entry;
+      int unsigned rid;
+      int unsigned kind = $urandom_range(99);
+      rd_result_t res;
+      bit poison;
+      line_data_t data;
+      line_strb_t strb;
+
+      // Claim a line, a write entry and a read entry
+      do line = $urandom_range(NumLines - 1); while (line_busy[line]);
+      line_busy[line] = 1'b1;
+      do entry = $urandom_range(NumEntries - 1); while (entry_busy[entry]);
+      entry_busy[entry] = 1'b1;
+      do rid = $urandom_range(127); while (rid_busy[rid]);
+      rid_busy[rid] = 1'b1;
+
+      for (int unsigned w = 0; w < AXI_DATA_W / 32; w++) data[32*w+:32] = $urandom();
+
+      if (kind < 35) begin
+        op_count["read"] = op_count["read"] + 1;
+        do_read(line, DEST_AXI, '0, rid, res, poison);
+      end else if (kind < 60) begin
+        op_count["full write"] = op_count["full write"] + 1;
+        do_fill(wr_tag_t'(entry), data, '1);
+        do_write(line, wr_tag_t'(entry), 1'b0, data);
+        ref_data[line]   = data;
+        ref_poison[line] = 1'b0;
+      end else if (kind < 90) begin
+        line_data_t merged;
+        op_count["partial write"] = op_count["partial write"] + 1;
+        for (int unsigned w = 0; w < AXI_STRB_W / 32; w++) strb[32*w+:32] = $urandom();
+        do_fill(wr_tag_t'(entry), data, strb);
+        do_read(line, DEST_MERGE, wr_tag_t'(entry), rid, res, poison);
+        while (!(merge_results.exists(entry))) @(posedge clk);
+        if (merge_results[entry].poison != poison) fail("merge_done poison wrong");
+        merge_results.delete(entry);
+        for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+          merged[8*b+:8] = strb[b] ? data[8*b+:8] : ref_data[line][8*b+:8];
+        end
+        do_write(line, wr_tag_t'(entry), poison, merged);
+        ref_data[line]   = merged;
+        ref_poison[line] = poison;
+      end else begin
+        op_count["scrub"] = op_count["scrub"] + 1;
+        do_read(line, DEST_SCRUB, wr_tag_t'(entry), rid, res, poison);
+        while (!(merge_results.exists(entry))) @(posedge clk);
+        if (merge_results[entry].poison != poison) fail("scrub merge_done poison wrong");
+        merge_results.delete(entry);
+        do_write(line, wr_tag_t'(entry), poison, ref_data[line]);
+        ref_poison[line] = poison;
+      end
+
+      line_busy[line] = 1'b0;
+      entry_busy[entry] = 1'b0;
+      rid_busy[rid] = 1'b0;
+      ops_done++;
+    end
+  endtask
+
+  task automatic run_set(int unsigned wl, int unsigned rl, int unsigned rd_delay);
+    timing = '0;
+    timing.wl = lat_t'(wl);
+    timing.rl = lat_t'(rl);
+    timing.phy_rd_delay = 3'(rd_delay);
+    repeat (4) @(posedge clk);
+    ops_done = 0;
+    for (int unsigned w = 0; w < NumWorkers; w++) begin
+      fork
+        worker(OpsPerSet / NumWorkers);
+      join_none
+    end
+    while (!(ops_done == NumWorkers * (OpsPerSet / NumWorkers))) @(posedge clk);
+    repeat (64) @(posedge clk);
+    if (col_reqs.size() != 0 || wdata_due.num() != 0 || rdata_due.num() != 0) begin
+      fail("requests left over");
+    end
+    $display("timing WL %0d RL %0d delay %0d: %0d operations", wl, rl, rd_delay, ops_done);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    held_writes = 0;
+    replays_in_hold = 0;
+    fast_results = 0;
+    slow_results = 0;
+    next_req_id = 0;
+    no_issue = '{
+        valid: 1'b0,
+        write: 1'b0,
+        line: 0,
+        inject: INJ_NONE,
+        poison: 1'b0,
+        expect_data: '0
+    };
+    issue_now = no_issue;
+    issue_q = no_issue;
+    timing = '0;
+    timing.wl = 3;
+    timing.rl = 8;
+    for (int unsigned l = 0; l < NumLines; l++) begin
+      ref_data[l]   = '0;
+      ref_poison[l] = 1'b0;
+      cell_data[l]  = '0;
+      cell_check[l] = '0;
+    end
+    col_now = '0;
+    col_issue = '0;
+    fill_valid = 1'b0;
+    fill_entry = '0;
+    fill_data = '0;
+    fill_strb = '0;
+    phy_rdata = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    run_set(3, 8, 0);
+    run_set(2, 2, 0);
+    run_set(31, 31, 7);
+    run_set(20, 5, 3);
+    run_set(9, 14, 1);
+
+    foreach (op_count[key]) $display("  %s: %0d", key, op_count[key]);
+    $display("  writes held for a merge: %0d, replayed writes during a hold: %0d", held_writes,
+             replays_in_hold);
+    if (held_writes == 0 || replays_in_hold == 0) fail("merge hold never met a write");
+    $display("  read results 3 cycles after the data: %0d, 7 cycles: %0d", fast_results,
+             slow_results);
+    if (fast_results == 0 || slow_results == 0) fail("fast or correction path not used");
+    if (errors != 0) begin
+      $display("FAIL: data paths, %0d errors", errors);
+      $fatal(1, "data path testbench failed");
+    end
+    $display("PASS: data paths");
+    $finish;
+  end
+
+  initial begin
+    #(2 * Watchdog);
+    $fatal(1, "FAIL: watchdog expired");
+  end
+
+endmodule
