@@ -316,8 +316,32 @@ programmed number of consecutive alerts without a completed replay
 every outstanding read with SLVERR, keeps sending the clearing write and
 refreshes, and stays so until reset.
 
-The recovery protocol and the decisions behind it are described in the
-recovery model document.
+The retry engine follows these rules, which the Murphi models of the
+recovery protocol check (recovery model document, section Decisions):
+
+- The failing command and every command issued after it, up to the cycle in
+  which the alert arrives, are owed. Clearing writes, precharge-alls and
+  activates are not kept in the command window, but an alert on one of them
+  still makes every later entry owed and restarts the recovery.
+- Owed reads and writes keep their place in the window and are replayed
+  oldest first, so their order survives any number of restarts. An owed
+  entry never ages out.
+- A dropped refresh leaves the window at the alert and goes back to the
+  refresh manager, which owes it again with its timers cleared. No refresh
+  and no refresh precharge issues from the alert until the precharge-all of
+  the recovery has issued, and the refresh then waits ``t_rp`` like any
+  other command to its bank.
+- A read whose data came back leaves the window at once. A read with no data
+  keeps its tag until its alert horizon has passed. If an alert made it owed
+  it is replayed with its link retry count unchanged, otherwise the missing
+  data counts as a link failure.
+- Link retries and write-parity resends are counted separately per entry.
+- The consecutive-alert count is cleared once normal issue has resumed and
+  one alert horizon has passed without an alert.
+- When a merge read ends uncorrectable the write is not cancelled. It writes
+  the poison word and is confirmed like any other write.
+- On a fatal error the owed list is dropped, every outstanding read is
+  answered with SLVERR and every write entry is abandoned.
 
 Reset
 -----

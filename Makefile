@@ -1,0 +1,53 @@
+# Iloilo-HBMC build and check targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+export TMPDIR := /tmp
+
+RTL_F      := rtl/ilo_hbmc.f
+VLT_WAIVE  := rtl/lint/verilator.vlt
+
+LARGE_G    := -GNUM_PC=2 -GNUM_SID=4 -GRD_ENTRIES=96 -GWR_ENTRIES=48 -GROB_SLOTS=128 -GADDR_W=31
+SMALL_G    := -GNUM_PC=1 -GNUM_SID=1 -GRD_ENTRIES=32 -GWR_ENTRIES=16 -GROB_SLOTS=32 -GADDR_W=29
+
+.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module ilo_hbmc $(VLT_WAIVE) -f $(RTL_F) $(LARGE_G)
+	verilator --lint-only -Wall --top-module ilo_hbmc $(VLT_WAIVE) -f $(RTL_F) $(SMALL_G)
+	@echo "lint-verilator: large and small builds clean"
+
+# Unused signals are left to Verilator's UNUSEDSIGNAL, whose waivers sit at
+# each signal with their reason, so slang's copy of that check is off
+SLANG_W    := -Weverything -Werror -Wno-unused-but-set-variable
+
+lint-slang:
+	slang --top ilo_hbmc -f $(RTL_F) $(LARGE_G) $(SLANG_W) --quiet
+	slang --top ilo_hbmc -f $(RTL_F) $(SMALL_G) $(SLANG_W) --quiet
+	@echo "lint-slang: large and small builds clean"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/large.log -p 'read_slang -f $(RTL_F) --top ilo_hbmc $(LARGE_G) -DSYNTHESIS --unroll-limit=1000000; tcl syn/elab.tcl'
+	yosys -q -l $(BUILD)/elab/small.log -p 'read_slang -f $(RTL_F) --top ilo_hbmc $(SMALL_G) -DSYNTHESIS --unroll-limit=1000000; tcl syn/elab.tcl'
+	@echo "elab: large and small builds have no latch, loop, undriven or multiply driven net"
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in model/*.m; do \
+	  n=$$(basename $$m .m); \
+	  echo "== $$n"; \
+	  rumur --threads 2 $$m --output $(BUILD)/model/$$n.c && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread && \
+	  timeout 300 $(BUILD)/model/$$n || exit 1; \
+	done
+
+include dv/tests.mk
+
+clean:
+	rm -rf $(BUILD)
