@@ -178,16 +178,14 @@ package ilo_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PHY data word: 16 beats x 36 pins, two RS(36,32) codewords
-  localparam int unsigned RS_N = 36;
+  localparam int unsigned NUM_PINS = 36;
+  localparam int unsigned NUM_BEATS = 16;
+  localparam int unsigned RS_N = NUM_PINS;
   localparam int unsigned RS_K = 32;
   localparam int unsigned RS_CHECK = RS_N - RS_K;
   localparam int unsigned NUM_CW = 2;
-  // Pin and beat counts describe the data layout for the stack model
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned NUM_PINS = RS_N;
-  localparam int unsigned NUM_BEATS = 16;
-  /* verilator lint_on UNUSEDPARAM */
-  localparam int unsigned BEAT_GROUPS = 4;
+  localparam int unsigned BEATS_PER_GROUP = 4;
+  localparam int unsigned BEAT_GROUPS = NUM_BEATS / BEATS_PER_GROUP;
   localparam int unsigned CHECK_W = NUM_CW * RS_CHECK * 8;
 
   typedef logic [7:0] symbol_t;

@@ -1,0 +1,309 @@
+Bank state, timing, issue and refresh
+=====================================
+
+Every command of a pseudo-channel passes through one issue stage
+(``ilo_cmd_issue``), which loads the four slot registers that drive
+``phy_cmd_o``. The bank state (``ilo_bank_state``) and the channel timers
+(``ilo_timing``) watch those slot registers and tell the scheduler, the
+refresh manager (``ilo_refresh``) and the issue stage which commands are
+legal. The command window in ``ilo_retry`` records every read, write,
+refresh and mode-register write on the PHY and confirms writes once they are
+past the error horizons. This document covers these five modules.
+
+Timers
+------
+
+Every spacing rule is a down-counter. When a command is on the PHY in cycle
+``C`` (it sits in the slot registers), each timer it starts is loaded at the
+end of ``C`` with the programmed spacing ``P`` and then counts down to zero.
+If another command started the same timer earlier, the larger of the two
+values is kept. A timer value ``w`` in cycle ``T`` then means that a command
+``k`` cycles ahead respects the rule against every command up to ``T - 1``
+exactly when ``w <= k + 1``. The command in the slots now is covered by
+checking whether its own spacing reaches ``k`` cycles ahead (``P > k``).
+Nothing but a load, a decrement and compares with small constants is on any
+timer path.
+
+Take tRCD = 6 and an ACT on the PHY in cycle 100. The bank's column timer
+holds 6 in cycle 101, 5 in 102 and 3 in 104. Stage one of the scheduler in
+cycle 104 asks about a read on the PHY in 106, the count 3 passes the
+``w <= 3`` test, and the read reaches the PHY exactly tRCD after the ACT.
+
+Each rule is seen by three consumers:
+
+========== ================= ==================================================
+Check      Asked in cycle T  Legal for a command on the PHY in ...
+========== ================= ==================================================
+``ok``     stage one         T + 2, against every command up to T
+``ok_now`` stage two         T + 1, against the commands in the slots in T
+``legal``  issue stage       T + 1, against every command up to T
+========== ================= ==================================================
+
+``ok`` of cycle T - 1 and ``ok_now`` of cycle T together equal ``legal`` of
+cycle T. Both modules assert this for every timer, so stage one and stage two
+never disagree with the issue stage.
+
+Bank state
+----------
+
+``ilo_bank_state`` keeps, per bank, a two-state machine (closed, open) with
+the open row, three timers and an idle count.
+
+============ ========================================== ========================
+Timer        Loaded by                                  Holds back
+============ ========================================== ========================
+activate     PRE or PREA (tRP), ACT (tRC), REFPB        ACT, REFPB, and every
+             (tRFCpb)                                   bank for REFAB and MRW
+column       ACT (tRCD)                                 RD, WR
+precharge    ACT (tRAS), RD (tRTP), WR (tWR)            PRE, PREA
+============ ========================================== ========================
+
+The PREA of a cycle loads the activate timer of every bank, so a refresh
+after a precharge-all always waits tRP, whichever banks were open. The idle
+count is reloaded by every ACT, RD and WR, and ``idle_expired`` is set for an
+open bank once the count reaches ``idle_close`` cycles.
+
+``bank_open`` and ``bank_row`` show the commands up to the previous cycle.
+The ``ok`` vectors make up for the cycle in between: a bank that is
+precharged in the slots now is neither column- nor precharge-eligible, and a
+bank activated now is not activate-eligible. The issue-stage check uses the
+bank state after the slots now, so an ACT needs a closed bank and RD, WR and
+PRE an open one. A PRE to a closed bank is legal at the stack, but the issue
+stage does not send one from its own sources.
+
+The outputs ``prea_legal`` (every open bank past its precharge timer) and
+``settled`` (every bank closed and past its activate timer) feed the
+all-bank checks.
+
+Channel rules
+-------------
+
+``ilo_timing`` holds the rules between banks and combines them with the
+same-bank part into the per-bank vectors.
+
+=============== ============================ ==============================
+Timer           Loaded by                    Holds back
+=============== ============================ ==============================
+``ccd_s``       RD or WR                     RD, WR anywhere
+``ccd_l``       RD or WR, per bank group     RD, WR in that bank group
+``wtr_s``       WR                           RD anywhere
+``wtr_l``       WR, per bank group           RD in that bank group
+``rtw``         RD                           WR anywhere
+``rrd_s``       ACT, per stack ID            ACT in that stack ID
+``rrd_l``       ACT, per bank group          ACT in that bank group
+``rrefd_ref``   REFPB, per stack ID          ACT and REFPB in that stack ID
+``rrefd_act``   ACT, per stack ID            REFPB in that stack ID
+``rfc_ab``      REFAB                        everything but the clearing write
+``mrd``         MRW                          everything
+=============== ============================ ==============================
+
+A bank group here is a stack ID and bank group pair, as in the stack rules.
+The tRREFD timers cover the same bank too, which costs nothing because the
+same-bank spacings are longer.
+
+The four-activate window keeps, per stack ID, the counts of the last four
+activates, newest first. A new ACT shifts in a count of tFAW. A fifth ACT
+may go once the count of the oldest of the last four allows it. With an ACT
+in the slots now, that oldest one is the third entry of the history, not the
+fourth, and this is also what ``ok_now`` checks. It is the case of design
+review finding 3.
+
+The all-bank checks are ``prea_legal``, ``refab_legal`` and ``mrw_legal``
+(every bank settled) and ``clear_legal`` for the clearing write, which waits
+only for tMRD. Requiring tRP before an MRW is stricter than the stack rules.
+
+Issue stage
+-----------
+
+Each cycle the issue stage takes up to nine requests, in this order:
+
+#. the retry engine
+#. an urgent refresh precharge and an urgent refresh
+#. the PHY sequencer
+#. the column, activate and precharge picks of the scheduler
+#. a non-urgent refresh precharge and a non-urgent refresh
+
+A request is granted when its slot is still free and it clashes with nothing
+granted before it in the same cycle. Every source but the scheduler must also
+be legal next cycle by the issue-stage check. Scheduler picks are legal by
+construction, because stage one and stage two have already applied ``ok`` and
+``ok_now``. Grants go back to every source in the same cycle, and the granted
+commands are in the slot registers in the next cycle.
+
+Two commands clash when they:
+
+- want the same slot,
+- target the same bank,
+- include an all-bank command (PREA, REFAB or MRW), which always goes alone,
+- or are an ACT and a REFPB in one stack ID (tRREFD).
+
+Unused fields are set to zero and the parity bit is recomputed for every
+granted command, whatever the source sent. ``col_now`` carries the tag of a
+granted column pick or retry column command in the cycle of the grant, and
+``col_issue`` carries it aligned with the slot registers. A column command of
+the sequencer has no tag, so the data paths ignore it.
+
+Column and maintenance commands are granted only while the command window
+has room (``win_room``), because each of them needs a row there.
+
+While an urgent per-bank refresh is requested, picked activates in its stack
+ID are refused. Otherwise a steady stream of activates restarts tRREFD every
+cycle and the refresh can wait forever. We found this case with the unit
+testbench on the small build.
+
+Refresh
+-------
+
+In per-bank mode a tick every ``t_refi >> log2(NUM_BANKS)`` cycles adds one
+owed refresh to the next bank in rotation. That is 24 cycles on the large
+build with the test timing set, so each bank is due every 1,536 cycles, a
+little more often than tREFI. In all-bank mode a tick every ``t_refi`` adds
+one to a single count for the channel. Every REFPB in the slot registers pays
+one refresh of its bank, and every REFAB one of every bank and one of the
+channel count, whoever sent it. Counting starts at ``init_done``, because the
+sequencer's catch-up of ``REF_POSTPONE + 1`` all-bank refreshes covers
+whatever the stack owed before.
+
+================ =============================================================
+Count of a bank  Effect
+================ =============================================================
+0                nothing
+1 or more        ``ref_block``: no new ACT to the bank. A REFPB is requested
+                 once the bank is closed and legal. A bank that nothing is
+                 waiting for (``bank_pending`` low) is precharged early.
+``REF_POSTPONE`` urgent: ``ref_claim`` makes the scheduler drop the bank,
+                 and the manager requests the PRE and the REFPB itself at
+                 urgent priority
+================ =============================================================
+
+With ``REF_POSTPONE`` at 0 every due refresh is urgent. All-bank mode works
+the same way with the channel count, with a PREA instead of the PRE and a
+REFAB instead of the REFPB.
+
+The candidates are registered, arbitrated round robin, and the request
+leaves a second register, one for slot 0 and one for slot 3. A grant clears
+both registers of its kind, because neither shows the granted command yet, so
+two cycles pass before the next request of that kind. The issue stage checks
+every request again when it arrives. ``ref_enable`` low stops the ticks and
+every request. ``hold`` stops non-urgent requests, so the sequencer and the
+retry engine keep the bus, and ``recovery_block`` stops every request (no
+refresh may issue from an alert until tRP after the recovery precharge-all).
+``owed_back`` returns a refresh that the stack dropped, which then counts as
+owed again. ``ref_owed`` tells the sequencer that some refresh is owed.
+
+Command window
+--------------
+
+``ilo_retry`` keeps one row for every cycle with a command in slot 2 or slot
+3: the stamp (an 8-bit cycle count), both commands as they went out, the tag
+of the column command, and an owed mark per command. Activates and
+precharges are not kept. Rows retire in order once they are
+
+    ``max(alert_lat, wpe_lat) + 2``
+
+cycles old. One of the two extra cycles is for the registered error inputs.
+A write is confirmed (``wr_confirm``) in the cycle after its row retires, at
+most one per cycle. At most one row enters per cycle, so 48 rows cover the
+longest horizon of 33 cycles with room to spare. ``win_room`` is low from 47
+rows on, and ``win_empty`` feeds the channel's idle status.
+
+An alert on the pins in cycle A blames the command of cycle
+``A - alert_lat``. It marks owed every command of later rows, and those of
+that cycle in the failing slot or a later one.
+Rows added while the stack drops commands (from the alert to the next
+clearing write) are owed as they enter. A write-parity error in cycle A marks
+the write of cycle ``A - wpe_lat``. An owed row never retires.
+
+Alert recovery and write replay are not built yet. Until they are, the first
+alert or write-parity error sets ``error_unhandled`` (sticky until reset),
+freezes the window so that nothing more is confirmed, and raises ``busy``,
+which holds the pickers. The recovery outputs (``rty_valid``,
+``recovery_block``, ``owed_back``, ``ref_cancel``, ``refab_cancel``) are
+driven inactive. ``ref_cancel`` and ``refab_cancel`` clear the refresh timers
+of dropped refreshes in ``ilo_bank_state`` and ``ilo_timing`` (design review
+finding 10).
+
+Connections
+-----------
+
+============================= ==================== =============================
+Signal                        From                 To
+============================= ==================== =============================
+``slots``                     ``ilo_cmd_issue``    every module here, scheduler,
+                                                   ``phy_cmd_o``
+``col_now``, ``col_issue``    ``ilo_cmd_issue``    data paths, command window
+``bank_*``                    ``ilo_bank_state``   ``ilo_timing`` (same-bank
+                                                   part)
+``act_legal`` (same-bank)     ``ilo_bank_state``   ``bank_ready`` of
+                                                   ``ilo_refresh``
+``*_ok``, ``*_ok_now``        ``ilo_timing``       scheduler
+``*_legal``                   ``ilo_timing``       ``ilo_cmd_issue``,
+                                                   ``ilo_refresh``
+``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler
+``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
+``busy``                      ``ilo_retry``        ``hold`` of the pickers
+============================= ==================== =============================
+
+Assertions
+----------
+
+The modules assert, on the slot registers: the slot class of every command,
+its parity, a stack ID inside the build, no two commands that clash in one
+cycle, and that every command was legal by the issue-stage check when it was
+granted. ``ilo_bank_state`` asserts the bank state rules (ACT to a closed
+bank, RD and WR to an open one, REFPB, REFAB and non-clearing MRW to closed
+banks) and that every same-bank timer had run out. ``ilo_timing`` asserts the
+same for the channel rules. Both assert the equality of the three checks
+described under Timers. ``ilo_refresh`` asserts that no count passes
+``REF_POSTPONE + 1``. ``ilo_retry`` asserts that a confirmation is never
+early and never follows an unhandled error.
+
+Unit testbench
+--------------
+
+``dv/unit/issue`` connects the five modules as the channel does and drives
+them with a small scheduler model, which follows the two-stage convention
+(stage one registers eligibility from its own view of the bank state and the
+``ok`` vectors, stage two picks at random among the eligible banks masked by
+``ok_now``), with random read and write phases. A sequencer model runs the
+init sequence. ``issue_rule_checker`` keeps its own record of every command
+by cycle and checks each slot against every stack rule, the refresh debt of
+every bank as the stack counts it, slot classes and parity. The testbench
+also checks that every write is confirmed exactly once, in order, after both
+horizons, and never after an unhandled error, that ``idle_expired`` follows
+the idle-close rule, that an urgent refresh ends within the spacings that can
+hold it, and that the refresh manager's own count stays within
+``REF_POSTPONE``.
+
+A second issue stage in the same testbench takes random requests from every
+source, with random legality and window room, and a model of the grant rules
+of this document predicts every grant and every slot, parity included.
+
+============ ====================================================================
+Test         Stimulus
+============ ====================================================================
+``random``   per-bank refresh, test timing set, random traffic
+``allbank``  all-bank refresh
+``timing``   short random spacings (most of 0 to 16 cycles), latencies and tREFI
+``hot``      no precharge from the pickers, so most refreshes are urgent
+``reset``    controller reset in mid-traffic, the checker keeps its record
+``alert``    an alert in mid-traffic: ``error_unhandled``, no confirmation after
+``wpe``      a write-parity error, likewise
+============ ====================================================================
+
+``make -C dv/unit/issue test`` builds both builds and runs 22 runs in about
+three minutes, most of which is compilation. All pass.
+
+Known limits
+------------
+
+- With ``REF_POSTPONE`` at 0 in per-bank mode the stack's limit can be
+  passed by one refresh. The rotation's phase against the stack's count uses
+  the whole interval of slack that the stack allows, so nothing is left for
+  the time an urgent refresh takes, nor for the first round after a reset.
+  The unit testbench found it on the small build. All-bank mode and every
+  other limit pass. ``REF_POSTPONE`` should be at least 1 in per-bank mode.
+- Recovery is not built, so any alert or write-parity error stops the
+  channel until reset.
+- The MRW check waits for tRP and tRFCpb on every bank, which the stack does
+  not require.

@@ -1,0 +1,49 @@
+# Unit test of the bank state, timing, issue, refresh and command window units
+ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD  ?= $(ROOT)/build/unit/issue
+JOBS   ?= 2
+
+SRCS := $(ROOT)/rtl/pkg/ilo_pkg.sv \
+        $(ROOT)/rtl/prim/ilo_rr_arb.sv \
+        $(ROOT)/rtl/sched/ilo_bank_state.sv \
+        $(ROOT)/rtl/sched/ilo_timing.sv \
+        $(ROOT)/rtl/sched/ilo_cmd_issue.sv \
+        $(ROOT)/rtl/sched/ilo_refresh.sv \
+        $(ROOT)/rtl/retry/ilo_retry.sv \
+        $(ROOT)/dv/unit/issue/issue_rule_checker.sv \
+        $(ROOT)/dv/unit/issue/tb_issue.sv
+
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+          -I$(ROOT)/rtl/prim --top-module tb_issue
+
+# build:test:seed:postpone
+RUNS := large:random:1:8 large:random:2:2 large:random:3:1 large:allbank:1:8 \
+        large:allbank:2:0 large:timing:1:8 large:timing:2:2 large:timing:3:1 \
+        large:hot:1:8 large:hot:2:1 large:reset:1:8 large:alert:1:8 large:wpe:1:8 \
+        small:random:1:8 small:random:2:1 small:allbank:1:0 small:timing:1:8 \
+        small:timing:2:2 small:hot:1:2 small:reset:1:1 small:alert:1:8 small:wpe:1:8
+
+.PHONY: test build
+
+test: build
+	@fail=0; \
+	for r in $(RUNS); do \
+	  set -- $$(echo $$r | tr ':' ' '); \
+	  log=$(BUILD)/$$1_$$2_$$3_$$4.log; \
+	  $(BUILD)/$$1/tb_issue +TEST=$$2 +SEED=$$3 +POSTPONE=$$4 > $$log 2>&1; \
+	  if grep -q '^PASS' $$log; then echo "PASS $$r"; \
+	  else echo "FAIL $$r (see $$log)"; fail=1; fi; \
+	done; \
+	exit $$fail
+
+build: $(BUILD)/large/tb_issue $(BUILD)/small/tb_issue
+
+$(BUILD)/large/tb_issue: $(SRCS)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) -GNUM_SID=4 -Mdir $(BUILD)/large -o tb_issue $(SRCS) > $(BUILD)/large.log 2>&1 || \
+	  (cat $(BUILD)/large.log; exit 1)
+
+$(BUILD)/small/tb_issue: $(SRCS)
+	@mkdir -p $(BUILD)
+	verilator $(VFLAGS) -GNUM_SID=1 -Mdir $(BUILD)/small -o tb_issue $(SRCS) > $(BUILD)/small.log 2>&1 || \
+	  (cat $(BUILD)/small.log; exit 1)

@@ -1,0 +1,260 @@
+// Stack rules on the slot registers, kept apart from the design's own timers
+module issue_rule_checker
+  import ilo_pkg::*;
+#(
+    parameter int unsigned NUM_SID = 4
+) (
+    input logic           clk_i,
+    input phy_cmd_slots_t slots_i,
+    input timing_cfg_t    timing_i,
+    input int unsigned    postpone_i
+);
+
+  localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
+  localparam int unsigned NumGroups = NUM_SID * 4;
+  localparam longint Never = -1000000;
+
+  longint      cycle = 0;
+  int unsigned violations = 0;
+  int unsigned commands          [    cmd_e];
+  int unsigned column_cycles = 0;
+
+  // Per bank
+  bit          open              [ NumBanks];
+  longint      last_act          [ NumBanks];
+  longint      last_pre          [ NumBanks];
+  longint      last_rd           [ NumBanks];
+  longint      last_wr           [ NumBanks];
+  longint      last_refpb        [ NumBanks];
+
+  // Per bank group and stack ID
+  longint      last_col_group    [NumGroups];
+  longint      last_wr_group     [NumGroups];
+  longint      last_act_group    [NumGroups];
+  longint      last_act_sid      [  NUM_SID];
+  longint      act_history       [  NUM_SID] [4];
+
+  // Channel
+  longint      last_col;
+  longint      last_rd_any;
+  longint      last_wr_any;
+  longint      last_refab;
+  longint      last_mrw;
+
+  // Refresh debt, counted from the first refresh seen
+  longint      first_refresh;
+  longint      paid              [ NumBanks];
+  int          worst_debt;
+
+  initial begin
+    for (int b = 0; b < NumBanks; b++) begin
+      open[b] = 0;
+      last_act[b] = Never;
+      last_pre[b] = Never;
+      last_rd[b] = Never;
+      last_wr[b] = Never;
+      last_refpb[b] = Never;
+      paid[b] = 0;
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      last_col_group[g] = Never;
+      last_wr_group[g]  = Never;
+      last_act_group[g] = Never;
+    end
+    for (int s = 0; s < NUM_SID; s++) begin
+      last_act_sid[s] = Never;
+      for (int i = 0; i < 4; i++) act_history[s][i] = Never;
+    end
+    last_col = Never;
+    last_rd_any = Never;
+    last_wr_any = Never;
+    last_refab = Never;
+    last_mrw = Never;
+    first_refresh = -1;
+    worst_debt = -100;
+  end
+
+  function automatic int bank_of(bank_addr_t bank);
+    return int'(bank) % NumBanks;
+  endfunction
+
+  function automatic int group_of(bank_addr_t bank);
+    return bank_of(bank) / 4;
+  endfunction
+
+  function automatic int sid_of(bank_addr_t bank);
+    return bank_of(bank) / 16;
+  endfunction
+
+  task automatic fail(string rule, int slot, phy_cmd_t cmd, longint earlier);
+    violations++;
+    $display(
+        "ERROR: cycle %0d: %s broken by %s in slot %0d (bank %0d), earlier command at cycle %0d",
+        cycle, rule, cmd.cmd.name(), slot, bank_of(cmd.bank), earlier);
+  endtask
+
+  task automatic need(bit ok, string rule, int slot, phy_cmd_t cmd, longint earlier);
+    if (!ok) fail(rule, slot, cmd, earlier);
+  endtask
+
+  function automatic bit is_clear(phy_cmd_t cmd);
+    return cmd.cmd == CMD_MRW && cmd.mr_addr == MR_CLEAR_ADDR && cmd.mr_data == MR_CLEAR_DATA;
+  endfunction
+
+  task automatic check_slot(int slot, phy_cmd_t cmd);
+    int b, g, s;
+    longint t;
+    t = cycle;
+    b = bank_of(cmd.bank);
+    g = group_of(cmd.bank);
+    s = sid_of(cmd.bank);
+
+    // Slot class and parity
+    case (slot)
+      SLOT_PRE: need(cmd.cmd inside {CMD_PRE, CMD_PREA}, "slot class", slot, cmd, t);
+      SLOT_ACT: need(cmd.cmd == CMD_ACT, "slot class", slot, cmd, t);
+      SLOT_COL: need(cmd.cmd inside {CMD_RD, CMD_WR}, "slot class", slot, cmd, t);
+      default:  need(cmd.cmd inside {CMD_REFPB, CMD_REFAB, CMD_MRW}, "slot class", slot, cmd, t);
+    endcase
+    need(cmd.par == cmd_parity(cmd), "parity", slot, cmd, t);
+    need(int'(cmd.bank.sid) < NUM_SID, "stack ID range", slot, cmd, t);
+
+    // Quiet times after all-bank commands
+    if (!is_clear(cmd)) need(t - last_refab >= timing_i.t_rfc_ab, "tRFCab", slot, cmd, last_refab);
+    need(t - last_mrw >= timing_i.t_mrd, "tMRD", slot, cmd, last_mrw);
+
+    case (cmd.cmd)
+      CMD_PRE: begin
+        if (open[b]) begin
+          need(t - last_act[b] >= timing_i.t_ras, "tRAS", slot, cmd, last_act[b]);
+          need(t - last_rd[b] >= timing_i.t_rtp, "tRTP", slot, cmd, last_rd[b]);
+          need(t - last_wr[b] >= timing_i.t_wr, "tWR", slot, cmd, last_wr[b]);
+        end
+        open[b] = 0;
+        last_pre[b] = t;
+      end
+      CMD_PREA: begin
+        for (int i = 0; i < NumBanks; i++) begin
+          if (open[i]) begin
+            need(t - last_act[i] >= timing_i.t_ras, "tRAS (PREA)", slot, cmd, last_act[i]);
+            need(t - last_rd[i] >= timing_i.t_rtp, "tRTP (PREA)", slot, cmd, last_rd[i]);
+            need(t - last_wr[i] >= timing_i.t_wr, "tWR (PREA)", slot, cmd, last_wr[i]);
+          end
+          open[i] = 0;
+          last_pre[i] = t;
+        end
+      end
+      CMD_ACT: begin
+        need(!open[b], "ACT to a closed bank", slot, cmd, t);
+        need(t - last_pre[b] >= timing_i.t_rp, "tRP", slot, cmd, last_pre[b]);
+        need(t - last_act[b] >= timing_i.t_rc, "tRC", slot, cmd, last_act[b]);
+        need(t - last_refpb[b] >= timing_i.t_rfc_pb, "tRFCpb", slot, cmd, last_refpb[b]);
+        need(t - last_act_group[g] >= timing_i.t_rrd_l, "tRRD_L", slot, cmd, last_act_group[g]);
+        need(t - last_act_sid[s] >= timing_i.t_rrd_s, "tRRD_S", slot, cmd, last_act_sid[s]);
+        need(t - act_history[s][3] >= timing_i.t_faw, "tFAW", slot, cmd, act_history[s][3]);
+        for (int i = s * 16; i < s * 16 + 16; i++) begin
+          if (i != b)
+            need(t - last_refpb[i] >= timing_i.t_rrefd, "tRREFD", slot, cmd, last_refpb[i]);
+        end
+        open[b] = 1;
+        last_act[b] = t;
+        last_act_group[g] = t;
+        last_act_sid[s] = t;
+        for (int i = 3; i > 0; i--) act_history[s][i] = act_history[s][i-1];
+        act_history[s][0] = t;
+      end
+      CMD_RD, CMD_WR: begin
+        need(open[b], "column command to an open bank", slot, cmd, t);
+        need(t - last_act[b] >= timing_i.t_rcd, "tRCD", slot, cmd, last_act[b]);
+        need(t - last_col_group[g] >= timing_i.t_ccd_l, "tCCD_L", slot, cmd, last_col_group[g]);
+        need(t - last_col >= timing_i.t_ccd_s, "tCCD_S", slot, cmd, last_col);
+        if (cmd.cmd == CMD_RD) begin
+          need(t - last_wr_group[g] >= timing_i.t_wtr_l, "tWTR_L", slot, cmd, last_wr_group[g]);
+          need(t - last_wr_any >= timing_i.t_wtr_s, "tWTR_S", slot, cmd, last_wr_any);
+          last_rd[b]  = t;
+          last_rd_any = t;
+        end else begin
+          need(t - last_rd_any >= timing_i.t_rtw, "tRTW", slot, cmd, last_rd_any);
+          last_wr[b] = t;
+          last_wr_any = t;
+          last_wr_group[g] = t;
+        end
+        last_col_group[g] = t;
+        last_col = t;
+        column_cycles++;
+      end
+      CMD_REFPB: begin
+        need(!open[b], "REFPB to a closed bank", slot, cmd, t);
+        need(t - last_pre[b] >= timing_i.t_rp, "tRP (REFPB)", slot, cmd, last_pre[b]);
+        need(t - last_refpb[b] >= timing_i.t_rfc_pb, "tRFCpb (REFPB)", slot, cmd, last_refpb[b]);
+        for (int i = s * 16; i < s * 16 + 16; i++) begin
+          if (i != b) begin
+            need(t - last_refpb[i] >= timing_i.t_rrefd, "tRREFD (REFPB)", slot, cmd, last_refpb[i]);
+            need(t - last_act[i] >= timing_i.t_rrefd, "tRREFD (ACT)", slot, cmd, last_act[i]);
+          end
+        end
+        last_refpb[b] = t;
+        paid[b]++;
+        if (first_refresh < 0) first_refresh = t;
+      end
+      CMD_REFAB: begin
+        for (int i = 0; i < NumBanks; i++) begin
+          need(!open[i], "REFAB with every bank closed", slot, cmd, t);
+          need(t - last_pre[i] >= timing_i.t_rp, "tRP (REFAB)", slot, cmd, last_pre[i]);
+          paid[i]++;
+        end
+        last_refab = t;
+        if (first_refresh < 0) first_refresh = t;
+      end
+      CMD_MRW: begin
+        if (!is_clear(cmd)) begin
+          for (int i = 0; i < NumBanks; i++)
+          need(!open[i], "MRW with every bank closed", slot, cmd, t);
+        end
+        last_mrw = t;
+      end
+      default: fail("known command", slot, cmd, t);
+    endcase
+  endtask
+
+  // Debt of every bank: one refresh per tREFI since the first refresh, at
+  // most postpone refreshes of credit
+  task automatic check_refresh();
+    longint owed;
+    if (first_refresh < 0) return;
+    for (int b = 0; b < NumBanks; b++) begin
+      owed = (cycle - first_refresh) / timing_i.t_refi + 1 - paid[b];
+      if (owed < -longint'(postpone_i)) begin
+        paid[b] -= (-longint'(postpone_i) - owed);
+        owed = -longint'(postpone_i);
+      end
+      if (owed > worst_debt) worst_debt = int'(owed);
+      if (owed > longint'(postpone_i) + 1) begin
+        violations++;
+        $display("ERROR: cycle %0d: bank %0d owes %0d refreshes, limit %0d", cycle, b, owed,
+                 postpone_i + 1);
+        paid[b]++;
+      end
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    bit [NumBanks-1:0] touched;
+    touched = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slots_i[slot].valid) begin
+        phy_cmd_t cmd;
+        cmd = slots_i[slot];
+        commands[cmd.cmd]++;
+        if (cmd.cmd inside {CMD_PRE, CMD_ACT, CMD_RD, CMD_WR, CMD_REFPB}) begin
+          if (touched[bank_of(cmd.bank)]) fail("one command per bank per cycle", slot, cmd, cycle);
+          touched[bank_of(cmd.bank)] = 1;
+        end
+        check_slot(slot, cmd);
+      end
+    end
+    check_refresh();
+    cycle++;
+  end
+
+endmodule

@@ -1,0 +1,953 @@
+// Unit testbench of the bank state, timing, issue, refresh and window units
+module tb_issue
+  import ilo_pkg::*;
+#(
+    parameter int unsigned NUM_SID = 4
+);
+
+  localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
+
+  // Test selection
+  string       test_name;
+  int unsigned seed;
+  int unsigned run_cycles;
+  int unsigned postpone;
+  bit          all_bank;
+  bit          random_timing;
+  int unsigned act_rate;
+  int unsigned pre_rate;
+  int unsigned wr_rate;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  timing_cfg_t                   timing;
+  sched_cfg_t                    sched_cfg;
+
+  // Design under test
+  phy_cmd_slots_t                slots;
+  col_issue_t                    col_now;
+  col_issue_t                    col_issue;
+  logic           [NumBanks-1:0] bank_open;
+  row_t           [NumBanks-1:0] bank_row;
+  logic           [NumBanks-1:0] idle_expired;
+  logic [NumBanks-1:0] b_act_ok, b_act_ok_now, b_act_legal;
+  logic [NumBanks-1:0] b_col_ok, b_col_ok_now, b_col_legal;
+  logic [NumBanks-1:0] b_pre_ok, b_pre_ok_now, b_pre_legal;
+  logic b_prea_legal, b_settled;
+  logic [NumBanks-1:0] act_ok, pre_ok, rd_ok, wr_ok;
+  logic [NumBanks-1:0] act_ok_now, pre_ok_now, rd_ok_now, wr_ok_now;
+  logic [NumBanks-1:0] act_legal, pre_legal, rd_legal, wr_legal, refpb_legal;
+  logic prea_legal, refab_legal, mrw_legal, clear_legal;
+  logic [NumBanks-1:0] ref_block, ref_claim, ref_cancel, bank_pending;
+  logic ref_owed, refab_cancel;
+  logic ref_pre_valid, ref_pre_urgent, ref_pre_gnt;
+  logic ref_valid, ref_urgent, ref_gnt;
+  phy_cmd_t ref_pre_cmd, ref_cmd, owed_back;
+  logic seq_valid, seq_gnt;
+  phy_cmd_t seq_cmd;
+  logic rty_valid, rty_gnt;
+  phy_cmd_t   rty_cmd;
+  col_issue_t rty_col;
+  logic win_room, win_empty, rty_busy, error_unhandled, recovery_block;
+  wr_confirm_t wr_confirm;
+  phy_alert_t  phy_alert;
+  logic        phy_wpe;
+  col_pick_t   col_pick;
+  act_pick_t   act_pick;
+  pre_pick_t   pre_pick;
+  logic col_gnt, act_gnt, pre_gnt;
+  logic hold;
+  logic seq_busy;
+  logic init_done;
+
+  ilo_bank_state #(
+      .NUM_SID(NUM_SID)
+  ) u_bank_state (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .timing_i      (timing),
+      .idle_close_i  (sched_cfg.idle_close),
+      .slots_i       (slots),
+      .ref_cancel_i  (ref_cancel),
+      .bank_open_o   (bank_open),
+      .bank_row_o    (bank_row),
+      .idle_expired_o(idle_expired),
+      .act_ok_o      (b_act_ok),
+      .act_ok_now_o  (b_act_ok_now),
+      .act_legal_o   (b_act_legal),
+      .col_ok_o      (b_col_ok),
+      .col_ok_now_o  (b_col_ok_now),
+      .col_legal_o   (b_col_legal),
+      .pre_ok_o      (b_pre_ok),
+      .pre_ok_now_o  (b_pre_ok_now),
+      .pre_legal_o   (b_pre_legal),
+      .prea_legal_o  (b_prea_legal),
+      .settled_o     (b_settled)
+  );
+
+  ilo_timing #(
+      .NUM_SID(NUM_SID)
+  ) u_timing (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .timing_i         (timing),
+      .slots_i          (slots),
+      .refab_cancel_i   (refab_cancel),
+      .bank_act_ok_i    (b_act_ok),
+      .bank_act_ok_now_i(b_act_ok_now),
+      .bank_act_legal_i (b_act_legal),
+      .bank_col_ok_i    (b_col_ok),
+      .bank_col_ok_now_i(b_col_ok_now),
+      .bank_col_legal_i (b_col_legal),
+      .bank_pre_ok_i    (b_pre_ok),
+      .bank_pre_ok_now_i(b_pre_ok_now),
+      .bank_pre_legal_i (b_pre_legal),
+      .bank_prea_legal_i(b_prea_legal),
+      .bank_settled_i   (b_settled),
+      .act_ok_o         (act_ok),
+      .pre_ok_o         (pre_ok),
+      .rd_ok_o          (rd_ok),
+      .wr_ok_o          (wr_ok),
+      .act_ok_now_o     (act_ok_now),
+      .pre_ok_now_o     (pre_ok_now),
+      .rd_ok_now_o      (rd_ok_now),
+      .wr_ok_now_o      (wr_ok_now),
+      .act_legal_o      (act_legal),
+      .pre_legal_o      (pre_legal),
+      .rd_legal_o       (rd_legal),
+      .wr_legal_o       (wr_legal),
+      .refpb_legal_o    (refpb_legal),
+      .prea_legal_o     (prea_legal),
+      .refab_legal_o    (refab_legal),
+      .mrw_legal_o      (mrw_legal),
+      .clear_legal_o    (clear_legal)
+  );
+
+  ilo_refresh #(
+      .NUM_SID(NUM_SID)
+  ) u_refresh (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .timing_i        (timing),
+      .sched_cfg_i     (sched_cfg),
+      .slots_i         (slots),
+      .bank_pending_i  (bank_pending),
+      .bank_ready_i    (b_act_legal),
+      .pre_legal_i     (pre_legal),
+      .refpb_legal_i   (refpb_legal),
+      .prea_legal_i    (prea_legal),
+      .refab_legal_i   (refab_legal),
+      .init_done_i     (init_done),
+      .hold_i          (hold),
+      .recovery_block_i(recovery_block),
+      .owed_back_i     (owed_back),
+      .ref_block_o     (ref_block),
+      .ref_claim_o     (ref_claim),
+      .ref_owed_o      (ref_owed),
+      .ref_pre_valid_o (ref_pre_valid),
+      .ref_pre_urgent_o(ref_pre_urgent),
+      .ref_pre_o       (ref_pre_cmd),
+      .ref_pre_gnt_i   (ref_pre_gnt),
+      .ref_valid_o     (ref_valid),
+      .ref_urgent_o    (ref_urgent),
+      .ref_cmd_o       (ref_cmd),
+      .ref_gnt_i       (ref_gnt)
+  );
+
+  ilo_cmd_issue #(
+      .NUM_SID(NUM_SID)
+  ) u_cmd_issue (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .col_pick_i      (col_pick),
+      .col_gnt_o       (col_gnt),
+      .act_pick_i      (act_pick),
+      .act_gnt_o       (act_gnt),
+      .pre_pick_i      (pre_pick),
+      .pre_gnt_o       (pre_gnt),
+      .ref_pre_valid_i (ref_pre_valid),
+      .ref_pre_urgent_i(ref_pre_urgent),
+      .ref_pre_i       (ref_pre_cmd),
+      .ref_pre_gnt_o   (ref_pre_gnt),
+      .ref_valid_i     (ref_valid),
+      .ref_urgent_i    (ref_urgent),
+      .ref_cmd_i       (ref_cmd),
+      .ref_gnt_o       (ref_gnt),
+      .seq_valid_i     (seq_valid),
+      .seq_cmd_i       (seq_cmd),
+      .seq_gnt_o       (seq_gnt),
+      .rty_valid_i     (rty_valid),
+      .rty_cmd_i       (rty_cmd),
+      .rty_col_i       (rty_col),
+      .rty_gnt_o       (rty_gnt),
+      .win_room_i      (win_room),
+      .act_legal_i     (act_legal),
+      .pre_legal_i     (pre_legal),
+      .rd_legal_i      (rd_legal),
+      .wr_legal_i      (wr_legal),
+      .refpb_legal_i   (refpb_legal),
+      .prea_legal_i    (prea_legal),
+      .refab_legal_i   (refab_legal),
+      .mrw_legal_i     (mrw_legal),
+      .clear_legal_i   (clear_legal),
+      .slots_o         (slots),
+      .col_now_o       (col_now),
+      .col_issue_o     (col_issue)
+  );
+
+  ilo_retry #(
+      .NUM_SID(NUM_SID)
+  ) u_retry (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .timing_i         (timing),
+      .slots_i          (slots),
+      .col_issue_i      (col_issue),
+      .phy_alert_i      (phy_alert),
+      .phy_wpe_i        (phy_wpe),
+      .wr_confirm_o     (wr_confirm),
+      .win_room_o       (win_room),
+      .win_empty_o      (win_empty),
+      .busy_o           (rty_busy),
+      .error_unhandled_o(error_unhandled),
+      .rty_valid_o      (rty_valid),
+      .rty_cmd_o        (rty_cmd),
+      .rty_col_o        (rty_col),
+      .rty_gnt_i        (rty_gnt),
+      .recovery_block_o (recovery_block),
+      .owed_back_o      (owed_back),
+      .ref_cancel_o     (ref_cancel),
+      .refab_cancel_o   (refab_cancel)
+  );
+
+  issue_rule_checker #(
+      .NUM_SID(NUM_SID)
+  ) u_checker (
+      .clk_i     (clk),
+      .slots_i   (slots),
+      .timing_i  (timing),
+      .postpone_i(postpone)
+  );
+
+  assign hold = seq_busy || rty_busy;
+
+  // Sequencer model: settle, clearing write, precharge-all, refresh
+  // catch-up, then a few mode-register writes
+  phy_cmd_t init_list[$];
+  int unsigned settle_left = 0;
+
+  function automatic phy_cmd_t mk(cmd_e cmd, mr_addr_t mr_addr = '0, mr_data_t mr_data = '0);
+    phy_cmd_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.cmd = cmd;
+    c.mr_addr = mr_addr;
+    c.mr_data = mr_data;
+    return c;
+  endfunction
+
+  task automatic load_init();
+    init_list.delete();
+    init_list.push_back(mk(CMD_MRW, MR_CLEAR_ADDR, MR_CLEAR_DATA));
+    init_list.push_back(mk(CMD_PREA));
+    for (int i = 0; i <= int'(postpone); i++) init_list.push_back(mk(CMD_REFAB));
+    for (int i = 0; i < 3; i++)
+      init_list.push_back(mk(CMD_MRW, mr_addr_t'(i), mr_data_t'(8'h10 + i)));
+    settle_left = 300;
+  endtask
+
+  assign seq_busy = (init_list.size() != 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) init_done <= 1'b0;
+    else if (!seq_busy) init_done <= 1'b1;
+  end
+  assign seq_valid = seq_busy && (settle_left == 0);
+  assign seq_cmd   = seq_busy ? init_list[0] : '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (settle_left != 0) settle_left <= settle_left - 1;
+      else if (seq_valid && seq_gnt) void'(init_list.pop_front());
+    end
+  end
+
+  // Scheduler model, stage one: eligibility from the bank state it tracks
+  // from the slots and the stage-one checks
+  bit tb_open[NumBanks];
+  logic [NumBanks-1:0] want_act, want_pre, want_wr;
+  logic [NumBanks-1:0] elig_rd_q, elig_wr_q, elig_act_q, elig_pre_q;
+  int unsigned pick_start_q;
+  row_t        pick_row_q;
+  wr_tag_t     wr_tag_q;
+  bit          wr_busy       [WBUF_DEPTH];
+
+  // Read and write phases of random length, as a scheduler drains writes
+  bit          write_mode;
+  int unsigned mode_left = 0;
+
+  always @(posedge clk) begin
+    if (mode_left == 0) begin
+      write_mode <= ($urandom_range(99) < wr_rate);
+      mode_left  <= $urandom_range(10, 120);
+    end else begin
+      mode_left <= mode_left - 1;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      want_act[b] <= ($urandom_range(99) < act_rate);
+      want_pre[b] <= ($urandom_range(99) < pre_rate);
+      want_wr[b]  <= write_mode;
+    end
+    bank_pending <= want_act | {NumBanks{test_name == "hot"}};
+    pick_start_q <= $urandom_range(NumBanks - 1);
+    pick_row_q   <= row_t'($urandom);
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      elig_rd_q[b]  <= tb_open[b] && !want_wr[b] && rd_ok[b] && !ref_claim[b];
+      elig_wr_q[b]  <= tb_open[b] && want_wr[b] && wr_ok[b] && !ref_claim[b];
+      elig_act_q[b] <= !tb_open[b] && want_act[b] && act_ok[b] && !ref_block[b] && !ref_claim[b];
+      elig_pre_q[b] <= tb_open[b] && want_pre[b] && pre_ok[b] && !ref_claim[b];
+    end
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) tb_open[b] = 0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slots[s].valid) begin
+          int b;
+          b = int'(slots[s].bank) % NumBanks;
+          case (slots[s].cmd)
+            CMD_ACT:  tb_open[b] = 1;
+            CMD_PRE:  tb_open[b] = 0;
+            CMD_PREA: for (int i = 0; i < NumBanks; i++) tb_open[i] = 0;
+            default:  ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // Stage two: one random pick per picker among the registered
+  // eligibility masked by the checks against the slots now
+  function automatic int pick_from(logic [NumBanks-1:0] cand, int unsigned start);
+    for (int i = 0; i < NumBanks; i++) begin
+      int b;
+      b = (int'(start) + i) % NumBanks;
+      if (cand[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic bank_addr_t bank_addr(int b);
+    return bank_addr_t'(b);
+  endfunction
+
+  int col_bank, act_bank, pre_bank;
+  logic [NumBanks-1:0] col_cand;
+
+  always_comb begin
+    col_cand = (elig_rd_q & rd_ok_now) | (elig_wr_q & wr_ok_now);
+    col_bank = hold ? -1 : pick_from(col_cand, pick_start_q);
+    act_bank = hold ? -1 : pick_from(elig_act_q & act_ok_now, pick_start_q + 7);
+    pre_bank = hold ? -1 : pick_from(elig_pre_q & pre_ok_now, pick_start_q + 13);
+
+    col_pick = '0;
+    if (col_bank >= 0) begin
+      col_pick.valid = 1'b1;
+      col_pick.write = elig_wr_q[col_bank];
+      col_pick.bank  = bank_addr(col_bank);
+      col_pick.row   = bank_row[col_bank];
+      col_pick.col   = col_t'(pick_start_q);
+      col_pick.rd.entry = rd_tag_t'(pick_start_q);
+      col_pick.wr    = wr_tag_q;
+      col_pick.valid = !elig_wr_q[col_bank] || !wr_busy[wr_tag_q];
+    end
+    act_pick = '0;
+    if (act_bank >= 0) begin
+      act_pick.valid = 1'b1;
+      act_pick.bank  = bank_addr(act_bank);
+      act_pick.row   = pick_row_q;
+    end
+    pre_pick = '0;
+    if (pre_bank >= 0) begin
+      pre_pick.valid = 1'b1;
+      pre_pick.bank  = bank_addr(pre_bank);
+    end
+  end
+
+  // Idle close: open and no ACT, RD or WR for idle_close cycles
+  longint last_use [NumBanks];
+  bit     idle_open[NumBanks];
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bit expired;
+      expired = idle_open[b] && (cycle - last_use[b] >= longint'(sched_cfg.idle_close));
+      if (rst_n && cycle > 2 && idle_expired[b] != expired)
+        tb_fail($sformatf(
+                "idle_expired of bank %0d is %0d, expected %0d", b, idle_expired[b], expired));
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slots[s].valid) begin
+        int b;
+        b = int'(slots[s].bank) % NumBanks;
+        case (slots[s].cmd)
+          CMD_ACT: begin
+            idle_open[b] = 1;
+            last_use[b]  = cycle;
+          end
+          CMD_RD, CMD_WR: last_use[b] = cycle;
+          CMD_PRE: idle_open[b] = 0;
+          CMD_PREA: for (int i = 0; i < NumBanks; i++) idle_open[i] = 0;
+          default: ;
+        endcase
+      end
+    end
+    if (!rst_n) begin
+      for (int b = 0; b < NumBanks; b++) idle_open[b] = 0;
+    end
+  end
+
+  // An urgent refresh finishes within the spacings that can hold it
+  int unsigned claim_len[NumBanks];
+  int unsigned claim_worst = 0;
+  int unsigned claim_bound;
+
+  always @(posedge clk) begin
+    claim_bound = timing.t_ras + timing.t_wr + timing.t_rtp + timing.t_rp + 3 * timing.t_rrefd + 24;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (!rst_n || !ref_claim[b]) begin
+        claim_len[b] = 0;
+      end else begin
+        claim_len[b]++;
+        if (claim_len[b] > claim_worst) claim_worst = claim_len[b];
+        if (claim_len[b] == claim_bound + 1)
+          tb_fail($sformatf("urgent refresh of bank %0d takes more than %0d cycles", b, claim_bound
+                  ));
+      end
+    end
+  end
+
+  // Write tags in flight until confirmed
+  typedef struct {
+    wr_tag_t tag;
+    longint  cycle;
+  } write_t;
+
+  write_t      writes           [$];
+  longint      cycle = 0;
+  int unsigned errors = 0;
+  int unsigned confirms = 0;
+  longint      error_cycle = -1;
+
+  task automatic tb_fail(string msg);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cycle, msg);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      writes.delete();
+      for (int i = 0; i < WBUF_DEPTH; i++) wr_busy[i] = 0;
+      wr_tag_q <= '0;
+    end else begin
+      // Grants only for requests, and every granted pick on the PHY next cycle
+      if (col_gnt && !col_pick.valid) tb_fail("column grant without a pick");
+      if (col_gnt && col_pick.write) begin
+        wr_busy[col_pick.wr] = 1;
+        wr_tag_q <= wr_tag_q + 1'b1;
+      end else if (wr_busy[wr_tag_q]) begin
+        wr_tag_q <= wr_tag_q + 1'b1;
+      end
+
+      if (col_issue.valid && col_issue.write) begin
+        writes.push_back('{tag: col_issue.wr, cycle: cycle});
+      end
+      if (col_issue.valid != slots[SLOT_COL].valid) tb_fail("col_issue not aligned with slot 2");
+
+      if (wr_confirm.valid) begin
+        confirms++;
+        if (writes.size() == 0) begin
+          tb_fail("confirmation without a write");
+        end else begin
+          write_t w;
+          w = writes.pop_front();
+          if (w.tag != wr_confirm.entry)
+            tb_fail($sformatf("confirmed entry %0d, expected %0d", wr_confirm.entry, w.tag));
+          if (cycle - w.cycle <= longint'(timing.alert_lat) || cycle - w.cycle <= longint'(timing.wpe_lat))
+            tb_fail($sformatf("write of cycle %0d confirmed inside the error horizon", w.cycle));
+          if (error_cycle >= 0 && cycle > error_cycle + 1)
+            tb_fail("confirmation after an alert or write-parity error");
+          wr_busy[w.tag] = 0;
+        end
+      end
+      if (writes.size() != 0 && error_cycle < 0 &&
+          cycle - writes[0].cycle > longint'(timing.alert_lat) + longint'(timing.wpe_lat) + 8) begin
+        tb_fail($sformatf("write of cycle %0d never confirmed", writes[0].cycle));
+        void'(writes.pop_front());
+      end
+      if (error_cycle >= 0 && cycle > error_cycle + 1 && !error_unhandled)
+        tb_fail("error_unhandled not set");
+
+      // The design's own owed count stays within the limit while nothing
+      // holds refresh back
+      if (error_cycle < 0 && init_done) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (u_refresh.owed_q[b] > 4'(postpone == 0 ? 1 : postpone))
+            tb_fail($sformatf(
+                    "bank %0d owes %0d refreshes in the refresh manager", b, u_refresh.owed_q[b]));
+        end
+        if (u_refresh.owed_all_q > 4'(postpone == 0 ? 1 : postpone))
+          tb_fail($sformatf("the channel owes %0d all-bank refreshes", u_refresh.owed_all_q));
+      end
+    end
+  end
+
+  // A second issue stage takes random requests from every source against
+  // random legality, and its grants are checked against the grant rules
+  col_pick_t r_col_pick;
+  act_pick_t r_act_pick;
+  pre_pick_t r_pre_pick;
+  logic r_col_gnt, r_act_gnt, r_pre_gnt;
+  logic r_ref_pre_valid, r_ref_pre_urgent, r_ref_pre_gnt;
+  logic r_ref_valid, r_ref_urgent, r_ref_gnt;
+  phy_cmd_t r_ref_pre, r_ref_cmd, r_seq_cmd, r_rty_cmd;
+  logic r_seq_valid, r_seq_gnt, r_rty_valid, r_rty_gnt, r_room;
+  col_issue_t r_rty_col, r_col_now, r_col_issue;
+  logic [NumBanks-1:0] r_act_legal, r_pre_legal, r_rd_legal, r_wr_legal, r_refpb_legal;
+  logic r_prea_legal, r_refab_legal, r_mrw_legal, r_clear_legal;
+  phy_cmd_slots_t r_slots;
+  int unsigned    r_grants = 0;
+  int unsigned    r_refusals = 0;
+
+  ilo_cmd_issue #(
+      .NUM_SID(NUM_SID)
+  ) u_issue_rand (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .col_pick_i      (r_col_pick),
+      .col_gnt_o       (r_col_gnt),
+      .act_pick_i      (r_act_pick),
+      .act_gnt_o       (r_act_gnt),
+      .pre_pick_i      (r_pre_pick),
+      .pre_gnt_o       (r_pre_gnt),
+      .ref_pre_valid_i (r_ref_pre_valid),
+      .ref_pre_urgent_i(r_ref_pre_urgent),
+      .ref_pre_i       (r_ref_pre),
+      .ref_pre_gnt_o   (r_ref_pre_gnt),
+      .ref_valid_i     (r_ref_valid),
+      .ref_urgent_i    (r_ref_urgent),
+      .ref_cmd_i       (r_ref_cmd),
+      .ref_gnt_o       (r_ref_gnt),
+      .seq_valid_i     (r_seq_valid),
+      .seq_cmd_i       (r_seq_cmd),
+      .seq_gnt_o       (r_seq_gnt),
+      .rty_valid_i     (r_rty_valid),
+      .rty_cmd_i       (r_rty_cmd),
+      .rty_col_i       (r_rty_col),
+      .rty_gnt_o       (r_rty_gnt),
+      .win_room_i      (r_room),
+      .act_legal_i     (r_act_legal),
+      .pre_legal_i     (r_pre_legal),
+      .rd_legal_i      (r_rd_legal),
+      .wr_legal_i      (r_wr_legal),
+      .refpb_legal_i   (r_refpb_legal),
+      .prea_legal_i    (r_prea_legal),
+      .refab_legal_i   (r_refab_legal),
+      .mrw_legal_i     (r_mrw_legal),
+      .clear_legal_i   (r_clear_legal),
+      .slots_o         (r_slots),
+      .col_now_o       (r_col_now),
+      .col_issue_o     (r_col_issue)
+  );
+
+  // Few banks, so that requests meet on one bank or stack ID often
+  function automatic bank_addr_t rand_bank();
+    int b;
+    b = $urandom_range(3);
+    if (NUM_SID > 1) b += 16 * $urandom_range(1);
+    return bank_addr_t'(b);
+  endfunction
+
+  function automatic phy_cmd_t rand_cmd(cmd_e choices[$]);
+    phy_cmd_t c;
+    c = phy_cmd_t'({$urandom, $urandom});
+    c.cmd = choices[$urandom_range(choices.size()-1)];
+    c.bank = rand_bank();
+    if ($urandom_range(3) == 0) begin
+      c.mr_addr = MR_CLEAR_ADDR;
+      c.mr_data = MR_CLEAR_DATA;
+    end
+    return c;
+  endfunction
+
+  cmd_e any_cmd[$] = '{CMD_PRE, CMD_PREA, CMD_ACT, CMD_RD, CMD_WR, CMD_REFPB, CMD_REFAB, CMD_MRW};
+
+  always @(posedge clk) begin
+    bank_addr_t col_bank_r, act_bank_r, pre_bank_r;
+    phy_cmd_t   rty_cmd_r;
+    col_issue_t rty_col_r;
+    col_bank_r = rand_bank();
+    act_bank_r = rand_bank();
+    pre_bank_r = rand_bank();
+    r_col_pick       <= col_pick_t'({$urandom, $urandom, $urandom});
+    r_col_pick.valid <= $urandom_range(1);
+    r_col_pick.bank  <= col_bank_r;
+    r_act_pick       <= '{valid: 1'($urandom_range(1)), bank: act_bank_r, row: row_t'($urandom)};
+    r_pre_pick       <= '{valid: 1'($urandom_range(1)), bank: pre_bank_r};
+    r_ref_pre_valid  <= ($urandom_range(3) == 0);
+    r_ref_pre_urgent <= $urandom_range(1);
+    r_ref_pre        <= rand_cmd('{CMD_PRE, CMD_PREA});
+    r_ref_valid      <= ($urandom_range(3) == 0);
+    r_ref_urgent     <= $urandom_range(1);
+    r_ref_cmd        <= rand_cmd('{CMD_REFPB, CMD_REFAB});
+    // The sequencer holds its command until granted
+    if (!r_seq_valid || r_seq_gnt) begin
+      r_seq_valid <= ($urandom_range(3) == 0);
+      r_seq_cmd   <= rand_cmd(any_cmd);
+    end
+    rty_cmd_r       = rand_cmd(any_cmd);
+    rty_col_r       = col_issue_t'($urandom);
+    rty_col_r.write = (rty_cmd_r.cmd == CMD_WR);
+    r_rty_valid <= ($urandom_range(3) == 0);
+    r_rty_cmd   <= rty_cmd_r;
+    r_rty_col   <= rty_col_r;
+    r_room      <= ($urandom_range(7) != 0);
+    for (int b = 0; b < NumBanks; b++) begin
+      r_act_legal[b]   <= ($urandom_range(3) != 0);
+      r_pre_legal[b]   <= ($urandom_range(3) != 0);
+      r_rd_legal[b]    <= ($urandom_range(3) != 0);
+      r_wr_legal[b]    <= ($urandom_range(3) != 0);
+      r_refpb_legal[b] <= ($urandom_range(3) != 0);
+    end
+
+    // Picks arrive legal, as the two-stage check makes them
+    r_rd_legal[int'(col_bank_r)%NumBanks] <= 1'b1;
+    r_wr_legal[int'(col_bank_r)%NumBanks] <= 1'b1;
+    r_act_legal[int'(act_bank_r)%NumBanks] <= 1'b1;
+    r_pre_legal[int'(pre_bank_r)%NumBanks] <= 1'b1;
+    r_prea_legal <= $urandom_range(1);
+    r_refab_legal <= $urandom_range(1);
+    r_mrw_legal <= $urandom_range(1);
+    r_clear_legal <= $urandom_range(1);
+  end
+
+  // The grant rules, written from the unit document
+  typedef struct {
+    bit       valid;
+    bit       checked;
+    phy_cmd_t cmd;
+    bit       gnt;
+  } request_t;
+
+  function automatic int slot_class(cmd_e c);
+    case (c)
+      CMD_PRE, CMD_PREA: return 0;
+      CMD_ACT: return 1;
+      CMD_RD, CMD_WR: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic bit is_all_bank(cmd_e c);
+    return c inside {CMD_PREA, CMD_REFAB, CMD_MRW};
+  endfunction
+
+  function automatic bit clashes(phy_cmd_t a, phy_cmd_t b);
+    if (slot_class(a.cmd) == slot_class(b.cmd)) return 1;
+    if (is_all_bank(a.cmd) || is_all_bank(b.cmd)) return 1;
+    if (a.bank == b.bank) return 1;
+    if (((a.cmd == CMD_ACT && b.cmd == CMD_REFPB) || (a.cmd == CMD_REFPB && b.cmd == CMD_ACT)) &&
+        a.bank.sid == b.bank.sid)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit legal_now(phy_cmd_t c);
+    int b;
+    b = int'(c.bank) % NumBanks;
+    case (c.cmd)
+      CMD_PRE: return r_pre_legal[b];
+      CMD_PREA: return r_prea_legal;
+      CMD_ACT: return r_act_legal[b];
+      CMD_RD: return r_rd_legal[b];
+      CMD_WR: return r_wr_legal[b];
+      CMD_REFPB: return r_refpb_legal[b];
+      CMD_REFAB: return r_refab_legal;
+      CMD_MRW:
+      return (c.mr_addr == MR_CLEAR_ADDR && c.mr_data == MR_CLEAR_DATA) ? r_clear_legal : r_mrw_legal;
+      default: return 0;
+    endcase
+  endfunction
+
+  phy_cmd_t r_expect[NUM_SLOTS];
+
+  always @(negedge clk) begin
+    request_t req[9];
+    bit got[9];
+
+    // Slots granted in the cycle before
+    if (rst_n && cycle > 2) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (r_slots[s] != r_expect[s])
+          tb_fail($sformatf(
+                  "random issue slot %0d holds %h, expected %h", s, r_slots[s], r_expect[s]));
+      end
+    end
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) r_expect[s] = '0;
+    end
+
+    if (rst_n) begin
+      req[0] = '{r_rty_valid, 1, r_rty_cmd, 0};
+      req[1] = '{r_ref_pre_valid && r_ref_pre_urgent, 1, r_ref_pre, 0};
+      req[2] = '{r_ref_valid && r_ref_urgent, 1, r_ref_cmd, 0};
+      req[3] = '{r_seq_valid, 1, r_seq_cmd, 0};
+      req[4] = '{r_col_pick.valid, 0, '0, 0};
+      req[4].cmd.cmd = r_col_pick.write ? CMD_WR : CMD_RD;
+      req[4].cmd.bank = r_col_pick.bank;
+      req[4].cmd.col = r_col_pick.col;
+      req[5] = '{r_act_pick.valid, 0, '0, 0};
+      req[5].cmd.cmd = CMD_ACT;
+      req[5].cmd.bank = r_act_pick.bank;
+      req[5].cmd.row = r_act_pick.row;
+      req[6] = '{r_pre_pick.valid, 0, '0, 0};
+      req[6].cmd.cmd = CMD_PRE;
+      req[6].cmd.bank = r_pre_pick.bank;
+      req[7] = '{r_ref_pre_valid && !r_ref_pre_urgent, 1, r_ref_pre, 0};
+      req[8] = '{r_ref_valid && !r_ref_urgent, 1, r_ref_cmd, 0};
+
+      // Ready: legal when checked, window room for slots 2 and 3, and no
+      // picked activate beside an urgent per-bank refresh of its stack ID
+      for (int i = 0; i < 9; i++) begin
+        if (req[i].checked && !legal_now(req[i].cmd)) req[i].valid = 0;
+        if (slot_class(req[i].cmd.cmd) >= 2 && !r_room) req[i].valid = 0;
+      end
+      if (r_ref_valid && r_ref_urgent && r_ref_cmd.cmd == CMD_REFPB &&
+          r_act_pick.bank.sid == r_ref_cmd.bank.sid)
+        req[5].valid = 0;
+
+      for (int i = 0; i < 9; i++) begin
+        req[i].gnt = req[i].valid;
+        for (int j = 0; j < i; j++)
+        if (req[j].gnt && clashes(req[i].cmd, req[j].cmd)) req[i].gnt = 0;
+      end
+
+      got = '{
+          r_rty_gnt,
+          r_ref_pre_gnt && r_ref_pre_urgent,
+          r_ref_gnt && r_ref_urgent,
+          r_seq_gnt,
+          r_col_gnt,
+          r_act_gnt,
+          r_pre_gnt,
+          r_ref_pre_gnt && !r_ref_pre_urgent,
+          r_ref_gnt && !r_ref_urgent
+      };
+      for (int i = 0; i < 9; i++) begin
+        if (got[i] != req[i].gnt)
+          tb_fail($sformatf("request %0d grant %0d, expected %0d", i, got[i], req[i].gnt));
+        if (req[i].gnt) r_grants++;
+        else if (req[i].valid) r_refusals++;
+      end
+
+      for (int s = 0; s < NUM_SLOTS; s++) r_expect[s] = '0;
+      for (int i = 0; i < 9; i++) begin
+        if (req[i].gnt) begin
+          phy_cmd_t c;
+          c = '0;
+          c.valid = 1;
+          c.cmd = req[i].cmd.cmd;
+          if (c.cmd inside {CMD_PRE, CMD_ACT, CMD_RD, CMD_WR, CMD_REFPB}) c.bank = req[i].cmd.bank;
+          if (c.cmd == CMD_ACT) c.row = req[i].cmd.row;
+          if (c.cmd inside {CMD_RD, CMD_WR}) c.col = req[i].cmd.col;
+          if (c.cmd == CMD_MRW) begin
+            c.mr_addr = req[i].cmd.mr_addr;
+            c.mr_data = req[i].cmd.mr_data;
+          end
+          c.par = cmd_parity(c);
+          r_expect[slot_class(c.cmd)] = c;
+        end
+      end
+    end
+  end
+
+  // Timing sets
+  task automatic set_test_timing();
+    timing = '0;
+    timing.t_rcd = 6;
+    timing.t_rp = 6;
+    timing.t_ras = 14;
+    timing.t_rc = 20;
+    timing.t_rtp = 2;
+    timing.t_wr = 10;
+    timing.t_ccd_s = 1;
+    timing.t_ccd_l = 2;
+    timing.t_rrd_s = 2;
+    timing.t_rrd_l = 3;
+    timing.t_faw = 8;
+    timing.t_wtr_s = 5;
+    timing.t_wtr_l = 7;
+    timing.t_rtw = 6;
+    timing.t_rfc_pb = 64;
+    timing.t_rfc_ab = 140;
+    timing.t_rrefd = 4;
+    timing.t_mrd = 6;
+    timing.t_refi = 1560;
+    timing.rl = 8;
+    timing.wl = 3;
+    timing.alert_lat = 6;
+    timing.wpe_lat = 6;
+    timing.phy_rd_delay = 0;
+  endtask
+
+  // Short random spacings, so that spacings of zero to two cycles meet
+  // the one- and two-cycle-ahead checks
+  task automatic set_random_timing();
+    set_test_timing();
+    timing.t_rcd = timer_t'($urandom_range(6));
+    timing.t_rp = timer_t'($urandom_range(6));
+    timing.t_ras = timer_t'($urandom_range(12));
+    timing.t_rc = timer_t'($urandom_range(16));
+    timing.t_rtp = timer_t'($urandom_range(4));
+    timing.t_wr = timer_t'($urandom_range(8));
+    timing.t_ccd_s = timer_t'($urandom_range(3));
+    timing.t_ccd_l = timer_t'($urandom_range(4));
+    timing.t_rrd_s = timer_t'($urandom_range(3));
+    timing.t_rrd_l = timer_t'($urandom_range(4));
+    timing.t_faw = timer_t'($urandom_range(12));
+    timing.t_wtr_s = timer_t'($urandom_range(6));
+    timing.t_wtr_l = timer_t'($urandom_range(8));
+    timing.t_rtw = timer_t'($urandom_range(6));
+    timing.t_rfc_pb = timer_t'($urandom_range(1, 30));
+    timing.t_rfc_ab = 10'($urandom_range(1, 60));
+    timing.t_rrefd = timer_t'($urandom_range(5));
+    timing.t_mrd = timer_t'($urandom_range(5));
+    timing.t_refi = 16'($urandom_range(600, 1560));
+    timing.alert_lat = lat_t'($urandom_range(2, 31));
+    timing.wpe_lat = lat_t'($urandom_range(2, 31));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("POSTPONE=%d", postpone)) postpone = 8;
+    process::self().srandom(seed);
+    void'($urandom(seed));
+
+    all_bank = (test_name == "allbank");
+    random_timing = (test_name == "timing");
+    act_rate = 30;
+    pre_rate = 10;
+    wr_rate = 30;
+
+    // Banks stay open on row hits, so only urgent refreshes close them
+    if (test_name == "hot") begin
+      act_rate = 60;
+      pre_rate = 0;
+    end
+    if (random_timing) set_random_timing();
+    else set_test_timing();
+
+    sched_cfg = '0;
+    sched_cfg.enable = 1'b1;
+    sched_cfg.ref_enable = 1'b1;
+    sched_cfg.ref_mode = all_bank ? REF_ALL_BANK : REF_PER_BANK;
+    sched_cfg.ref_postpone = 4'(postpone);
+    sched_cfg.idle_close = 8'd32;
+
+    phy_alert = '0;
+    phy_wpe = 1'b0;
+    load_init();
+
+    $display("tb_issue: test %s seed %0d sids %0d postpone %0d", test_name, seed, NUM_SID,
+             postpone);
+    if (random_timing) begin
+      $display(
+          "  timing rcd %0d rp %0d ras %0d rc %0d rtp %0d wr %0d ccd %0d/%0d rrd %0d/%0d faw %0d",
+          timing.t_rcd, timing.t_rp, timing.t_ras, timing.t_rc, timing.t_rtp, timing.t_wr,
+          timing.t_ccd_s, timing.t_ccd_l, timing.t_rrd_s, timing.t_rrd_l, timing.t_faw);
+      $display(
+          "  timing wtr %0d/%0d rtw %0d rfc %0d/%0d rrefd %0d mrd %0d refi %0d alert %0d wpe %0d",
+          timing.t_wtr_s, timing.t_wtr_l, timing.t_rtw, timing.t_rfc_pb, timing.t_rfc_ab,
+          timing.t_rrefd, timing.t_mrd, timing.t_refi, timing.alert_lat, timing.wpe_lat);
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (test_name)
+      "random", "allbank", "timing", "hot": begin
+        repeat (run_cycles) @(posedge clk);
+      end
+      "reset": begin
+        repeat (run_cycles / 2) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        load_init();
+        rst_n <= 1'b1;
+        repeat (run_cycles / 2) @(posedge clk);
+      end
+      "alert", "wpe": begin
+        repeat (run_cycles / 2) @(posedge clk);
+        wait (slots[SLOT_COL].valid && slots[SLOT_COL].cmd == CMD_WR);
+        @(posedge clk);
+        error_cycle = cycle;
+        if (test_name == "alert") begin
+          phy_alert.valid <= 1'b1;
+          phy_alert.slot  <= 2'(SLOT_COL);
+        end else begin
+          phy_wpe <= 1'b1;
+        end
+        @(posedge clk);
+        phy_alert <= '0;
+        phy_wpe   <= 1'b0;
+        repeat (500) @(posedge clk);
+        if (!error_unhandled) tb_fail("error_unhandled not set");
+        if (!hold) tb_fail("pickers not held after an unhandled error");
+      end
+      default: begin
+        $display("FAIL: unknown test %s", test_name);
+        $fatal(1);
+      end
+    endcase
+
+    report();
+  end
+
+  task automatic report();
+    int unsigned min_columns;
+    $display("  commands: PRE %0d PREA %0d ACT %0d RD %0d WR %0d REFPB %0d REFAB %0d MRW %0d",
+             u_checker.commands[CMD_PRE], u_checker.commands[CMD_PREA], u_checker.commands[CMD_ACT],
+             u_checker.commands[CMD_RD], u_checker.commands[CMD_WR], u_checker.commands[CMD_REFPB],
+             u_checker.commands[CMD_REFAB], u_checker.commands[CMD_MRW]);
+    $display("  column cycles %0d of %0d, confirms %0d, worst refresh debt %0d (limit %0d)",
+             u_checker.column_cycles, cycle, confirms, u_checker.worst_debt, postpone + 1);
+    $display("  longest urgent refresh %0d cycles (bound %0d)", claim_worst, claim_bound);
+    $display("  random issue stage: %0d grants, %0d ready requests refused", r_grants, r_refusals);
+
+    // Traffic must have flowed, refresh must have run
+    min_columns = run_cycles / 10;
+    if (u_checker.column_cycles < min_columns) tb_fail("too few column commands, issue stalled");
+    if (!all_bank && u_checker.commands[CMD_REFPB] < NumBanks)
+      tb_fail("too few per-bank refreshes");
+    if (all_bank && u_checker.commands[CMD_REFAB] < postpone + 2)
+      tb_fail("too few all-bank refreshes");
+    if (error_cycle < 0 && confirms == 0) tb_fail("no write confirmed");
+
+    if (u_checker.violations != 0 || errors != 0) begin
+      $display("FAIL: %s seed %0d, %0d rule violations, %0d testbench errors", test_name, seed,
+               u_checker.violations, errors);
+      $fatal(1);
+    end
+    $display("PASS: %s seed %0d", test_name, seed);
+    $finish;
+  endtask
+
+endmodule

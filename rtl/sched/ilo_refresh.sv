@@ -1,0 +1,330 @@
+// Refresh manager of one pseudo-channel. A tick every tREFI / NUM_BANKS
+// cycles adds an owed refresh to the next bank in rotation (per-bank mode), or
+// every tREFI to the channel (all-bank mode), and every refresh in the slot
+// registers pays one, whoever sent it. A bank that owes a refresh takes no new
+// activate and is refreshed once closed. At the postponement limit it becomes
+// urgent, the scheduler drops it and we precharge and refresh it ourselves.
+// Counting starts at init_done, because the sequencer's catch-up covers
+// whatever the stack owed before.
+`include "ilo_assert.svh"
+
+module ilo_refresh
+  import ilo_pkg::*;
+#(
+    parameter  int unsigned NUM_SID  = 4,
+    localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Shared structs, of which a few fields are used. owed_back_i is a
+    // refresh that the stack dropped, owed again.
+    input  timing_cfg_t                   timing_i,
+    input  sched_cfg_t                    sched_cfg_i,
+    input  phy_cmd_t                      owed_back_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  phy_cmd_slots_t                slots_i,
+    input  logic           [NumBanks-1:0] bank_pending_i,
+    input  logic           [NumBanks-1:0] bank_ready_i,
+    input  logic           [NumBanks-1:0] pre_legal_i,
+    input  logic           [NumBanks-1:0] refpb_legal_i,
+    input  logic                          prea_legal_i,
+    input  logic                          refab_legal_i,
+    input  logic                          init_done_i,
+    input  logic                          hold_i,
+    input  logic                          recovery_block_i,
+    output logic           [NumBanks-1:0] ref_block_o,
+    output logic           [NumBanks-1:0] ref_claim_o,
+    output logic                          ref_owed_o,
+    // Requests to the issue stage, slot 0 and slot 3
+    output logic                          ref_pre_valid_o,
+    output logic                          ref_pre_urgent_o,
+    output phy_cmd_t                      ref_pre_o,
+    input  logic                          ref_pre_gnt_i,
+    output logic                          ref_valid_o,
+    output logic                          ref_urgent_o,
+    output phy_cmd_t                      ref_cmd_o,
+    input  logic                          ref_gnt_i
+);
+
+  localparam int BankIdxW = $clog2(NumBanks);
+  localparam int unsigned OwedW = 4;
+  localparam int unsigned OwedMax = (1 << OwedW) - 1;
+
+  typedef logic [OwedW-1:0] owed_t;
+  typedef logic [BankIdxW-1:0] bank_idx_t;
+  typedef logic [REFI_W-1:0] interval_t;
+
+  function automatic owed_t owed_step(owed_t owed, logic [1:0] add, logic pay);
+    logic [OwedW:0] sum;
+    sum = {1'b0, owed} + {{(OwedW - 1) {1'b0}}, add};
+    if (pay && (sum != '0)) sum = sum - 1'b1;
+    return (sum > (OwedW + 1)'(OwedMax)) ? owed_t'(OwedMax) : sum[OwedW-1:0];
+  endfunction
+
+  function automatic phy_cmd_t make_cmd(cmd_e cmd, bank_idx_t bank);
+    phy_cmd_t out;
+    out       = '0;
+    out.valid = 1'b1;
+    out.cmd   = cmd;
+    out.bank  = bank_addr_t'(BANK_W'(bank));
+    out.par   = cmd_parity(out);
+    return out;
+  endfunction
+
+  logic per_bank;
+  logic enabled;
+
+  assign per_bank = (sched_cfg_i.ref_mode == REF_PER_BANK);
+  assign enabled  = sched_cfg_i.ref_enable && init_done_i;
+
+  // Refresh interval, a shift because the bank count is a power of two
+  interval_t interval;
+  interval_t interval_q;
+  bank_idx_t rotation_q;
+  logic      tick;
+
+  assign interval = per_bank ? (timing_i.t_refi >> BankIdxW) : timing_i.t_refi;
+  assign tick     = enabled && (interval_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      interval_q <= '0;
+      rotation_q <= '0;
+    end else if (enabled) begin
+      if (interval_q == '0) begin
+        interval_q <= (interval > 1) ? interval - 1'b1 : '0;
+        if (per_bank) rotation_q <= rotation_q + 1'b1;
+      end else begin
+        interval_q <= interval_q - 1'b1;
+      end
+    end
+  end
+
+  // Refreshes on the PHY now and refreshes given back
+  logic      refpb_ev;
+  logic      refab_ev;
+  bank_idx_t refpb_bank;
+  logic      back_pb;
+  logic      back_ab;
+  bank_idx_t back_bank;
+
+  assign refpb_ev   = slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_REFPB);
+  assign refab_ev   = slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_REFAB);
+  assign refpb_bank = slots_i[SLOT_MNT].bank[BankIdxW-1:0];
+  assign back_pb    = owed_back_i.valid && (owed_back_i.cmd == CMD_REFPB);
+  assign back_ab    = owed_back_i.valid && (owed_back_i.cmd == CMD_REFAB);
+  assign back_bank  = owed_back_i.bank[BankIdxW-1:0];
+
+  // Owed refreshes per bank, and for the channel in all-bank mode
+  owed_t [NumBanks-1:0] owed_q;
+  owed_t                owed_all_q;
+  logic  [NumBanks-1:0] due;
+  logic  [NumBanks-1:0] urgent;
+  logic                 due_all;
+  logic                 urgent_all;
+  owed_t                limit;
+
+  assign limit = sched_cfg_i.ref_postpone;
+
+  logic [NumBanks-1:0][1:0] owed_add;
+  logic [NumBanks-1:0]      owed_pay;
+  logic [         1:0]      owed_all_add;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_owed
+    logic tick_here;
+    logic back_here;
+
+    assign tick_here   = tick && per_bank && (rotation_q == bank_idx_t'(b));
+    assign back_here   = back_ab || (back_pb && (back_bank == bank_idx_t'(b)));
+    assign owed_add[b] = {1'b0, tick_here} + {1'b0, back_here};
+    assign owed_pay[b] = refab_ev || (refpb_ev && (refpb_bank == bank_idx_t'(b)));
+  end
+
+  assign owed_all_add = {1'b0, tick && !per_bank} + {1'b0, back_ab};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q     <= '0;
+      owed_all_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        owed_q[b] <= owed_step(owed_q[b], owed_add[b], owed_pay[b]);
+      end
+      owed_all_q <= owed_step(owed_all_q, owed_all_add, refab_ev);
+    end
+  end
+
+  // Urgent one interval before the limit, and at the first owed refresh when
+  // the limit is zero
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    assign due[b]    = (owed_q[b] != '0);
+    assign urgent[b] = due[b] && (owed_q[b] >= limit);
+  end
+
+  assign due_all    = (owed_all_q != '0);
+  assign urgent_all = due_all && (owed_all_q >= limit);
+
+  assign ref_block_o = !enabled ? '0 : per_bank ? due : {NumBanks{due_all}};
+  assign ref_claim_o = !enabled ? '0 : per_bank ? urgent : {NumBanks{urgent_all}};
+  assign ref_owed_o  = enabled && (per_bank ? (due != '0) : due_all);
+
+  // Candidates, urgent first. An urgent refresh is requested as soon as its
+  // bank is closed and past its own timers, and the issue stage then keeps
+  // activates out of the stack ID until tRREFD lets it through. A bank whose
+  // refresh is due and that nothing waits for is closed early, so its refresh
+  // need not wait for idle close.
+  logic                allow_urgent;
+  logic                allow_normal;
+  logic [NumBanks-1:0] ref_urgent_cand;
+  logic [NumBanks-1:0] ref_normal_cand;
+  logic [NumBanks-1:0] pre_urgent_cand;
+  logic [NumBanks-1:0] pre_normal_cand;
+  logic                refab_cand;
+  logic                prea_cand;
+
+  assign allow_urgent = enabled && !recovery_block_i;
+  assign allow_normal = allow_urgent && !hold_i;
+  assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & bank_ready_i;
+  assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal_i;
+  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & pre_legal_i;
+  assign pre_normal_cand = {NumBanks{allow_normal && per_bank}} & due & pre_legal_i &
+                           ~bank_pending_i;
+
+  // All-bank mode: precharge-all only when urgent and some bank is open
+  assign refab_cand = !per_bank && due_all && refab_legal_i &&
+                      (urgent_all ? allow_urgent : allow_normal);
+  assign prea_cand = !per_bank && urgent_all && allow_urgent && prea_legal_i && (pre_legal_i != '0);
+
+  // Candidates are registered before the arbiters, and requests after them.
+  // A grant clears both stages, because neither yet shows the granted command.
+  logic                    ref_valid_q;
+  logic                    ref_urgent_q;
+  phy_cmd_t                ref_cmd_q;
+  logic                    pre_valid_q;
+  logic                    pre_urgent_q;
+  phy_cmd_t                pre_cmd_q;
+
+  logic                    ref_gnt_now;
+  logic                    pre_gnt_now;
+  logic     [NumBanks-1:0] ref_urgent_cand_q;
+  logic     [NumBanks-1:0] ref_normal_cand_q;
+  logic     [NumBanks-1:0] pre_urgent_cand_q;
+  logic     [NumBanks-1:0] pre_normal_cand_q;
+  logic                    refab_cand_q;
+  logic                    refab_urgent_q;
+  logic                    prea_cand_q;
+
+  assign ref_gnt_now = ref_valid_q && ref_gnt_i;
+  assign pre_gnt_now = pre_valid_q && ref_pre_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_urgent_cand_q <= '0;
+      ref_normal_cand_q <= '0;
+      pre_urgent_cand_q <= '0;
+      pre_normal_cand_q <= '0;
+      refab_cand_q      <= 1'b0;
+      refab_urgent_q    <= 1'b0;
+      prea_cand_q       <= 1'b0;
+    end else begin
+      ref_urgent_cand_q <= ref_gnt_now ? '0 : ref_urgent_cand;
+      ref_normal_cand_q <= ref_gnt_now ? '0 : ref_normal_cand;
+      refab_cand_q      <= refab_cand && !ref_gnt_now;
+      refab_urgent_q    <= urgent_all;
+      pre_urgent_cand_q <= pre_gnt_now ? '0 : pre_urgent_cand;
+      pre_normal_cand_q <= pre_gnt_now ? '0 : pre_normal_cand;
+      prea_cand_q       <= prea_cand && !pre_gnt_now;
+    end
+  end
+
+  logic [NumBanks-1:0] ref_cand;
+  logic [NumBanks-1:0] pre_cand;
+  logic                ref_cand_urgent;
+  logic                pre_cand_urgent;
+
+  assign ref_cand_urgent = (ref_urgent_cand_q != '0);
+  assign pre_cand_urgent = (pre_urgent_cand_q != '0);
+  assign ref_cand        = ref_cand_urgent ? ref_urgent_cand_q : ref_normal_cand_q;
+  assign pre_cand        = pre_cand_urgent ? pre_urgent_cand_q : pre_normal_cand_q;
+
+  logic                     ref_pick_valid;
+  logic                     pre_pick_valid;
+  logic      [NumBanks-1:0] ref_pick_hot;
+  logic      [NumBanks-1:0] pre_pick_hot;
+  bank_idx_t                ref_pick;
+  bank_idx_t                pre_pick;
+
+  ilo_rr_arb #(
+      .N(NumBanks)
+  ) u_ref_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ref_cand),
+      .accept_i   (1'b1),
+      .gnt_o      (ref_pick_hot),
+      .gnt_idx_o  (ref_pick),
+      .gnt_valid_o(ref_pick_valid)
+  );
+
+  ilo_rr_arb #(
+      .N(NumBanks)
+  ) u_pre_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pre_cand),
+      .accept_i   (1'b1),
+      .gnt_o      (pre_pick_hot),
+      .gnt_idx_o  (pre_pick),
+      .gnt_valid_o(pre_pick_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_valid_q  <= 1'b0;
+      ref_urgent_q <= 1'b0;
+      ref_cmd_q    <= '0;
+      pre_valid_q  <= 1'b0;
+      pre_urgent_q <= 1'b0;
+      pre_cmd_q    <= '0;
+    end else begin
+      if (per_bank) begin
+        ref_valid_q  <= ref_pick_valid && !ref_gnt_now;
+        ref_urgent_q <= ref_cand_urgent;
+        ref_cmd_q    <= make_cmd(CMD_REFPB, ref_pick);
+        pre_valid_q  <= pre_pick_valid && !pre_gnt_now;
+        pre_urgent_q <= pre_cand_urgent;
+        pre_cmd_q    <= make_cmd(CMD_PRE, pre_pick);
+      end else begin
+        ref_valid_q  <= refab_cand_q && !ref_gnt_now;
+        ref_urgent_q <= refab_urgent_q;
+        ref_cmd_q    <= make_cmd(CMD_REFAB, '0);
+        pre_valid_q  <= prea_cand_q && !pre_gnt_now;
+        pre_urgent_q <= 1'b1;
+        pre_cmd_q    <= make_cmd(CMD_PREA, '0);
+      end
+    end
+  end
+
+  assign ref_valid_o      = ref_valid_q;
+  assign ref_urgent_o     = ref_urgent_q;
+  assign ref_cmd_o        = ref_cmd_q;
+  assign ref_pre_valid_o  = pre_valid_q;
+  assign ref_pre_urgent_o = pre_urgent_q;
+  assign ref_pre_o        = pre_cmd_q;
+
+  // No bank falls more than one interval past the postponement limit
+  for (genvar b = 0; b < NumBanks; b++) begin : g_limit
+    `ILO_ASSERT(ref_within_limit, enabled && per_bank |-> (owed_q[b] <= limit + 1'b1))
+  end
+  `ILO_ASSERT(ref_all_within_limit, enabled && !per_bank |-> (owed_all_q <= limit + 1'b1))
+  `ILO_ASSERT(ref_urgent_first, ref_cand_urgent |-> ((ref_pick_hot & ~ref_urgent_cand_q) == '0))
+  `ILO_ASSERT(pre_urgent_first, pre_cand_urgent |-> ((pre_pick_hot & ~pre_urgent_cand_q) == '0))
+  `ILO_ASSERT(ref_gnt_requested, ref_gnt_i |-> ref_valid_q)
+  `ILO_ASSERT(ref_pre_gnt_requested, ref_pre_gnt_i |-> pre_valid_q)
+  `ILO_ASSERT(owed_back_refresh,
+              owed_back_i.valid |-> (owed_back_i.cmd inside {CMD_REFPB, CMD_REFAB}))
+  `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
+  `ILO_ASSERT_KNOWN(ref_pre_valid_known, pre_valid_q)
+
+endmodule
