@@ -119,14 +119,17 @@ Bits   Field            Access Reset Meaning
 1      ``REF_ENABLE``   RW     1     issue refreshes
 2      ``REF_MODE``     RW     0     0 per-bank refresh, 1 all-bank refresh
 3      ``BANK_HASH``    RW     0     XOR bank and bank group with row bits
-7:4    ``REF_POSTPONE`` RW     8     refreshes a bank may postpone (0 to 8)
+7:4    ``REF_POSTPONE`` RW     8     refreshes a bank may postpone (1 to 8)
 11:8   ``ALERT_FATAL``  RW     8     consecutive alerts without a completed
                                      replay that make a PC fatal
 ====== ================ ====== ===== =======================================
 
 ``REF_MODE`` and ``BANK_HASH`` may only change while ``STATUS.QUIESCED`` is
 set, because they change how lines map to banks and how refresh debt is
-counted. A write that leaves them unchanged is always accepted. Clearing
+counted. A write that leaves them unchanged is always accepted.
+``REF_POSTPONE`` written as 0 is stored as 1, and above 8 as 8. A limit of 0
+would leave no room for the phase between the per-bank rotation and the
+stack's own count. Clearing
 ``ENABLE`` stops new AXI requests from being accepted. Requests already
 accepted are completed.
 

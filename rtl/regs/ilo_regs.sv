@@ -461,7 +461,10 @@ module ilo_regs
             sched_q.ref_enable <= wr_word[1];
             sched_q.ref_mode <= ref_mode_e'(wr_word[2]);
             sched_q.bank_hash <= wr_word[3];
-            sched_q.ref_postpone <= wr_word[7:4];
+            // A limit of 0 leaves no room for the rotation's phase, so 1 is the floor
+            if (wr_word[7:4] == 4'd0) sched_q.ref_postpone <= 4'd1;
+            else if (wr_word[7:4] > 4'd8) sched_q.ref_postpone <= 4'd8;
+            else sched_q.ref_postpone <= wr_word[7:4];
             sched_q.alert_fatal <= wr_word[11:8];
           end
           ADDR_MRW_ARG: begin

@@ -437,6 +437,10 @@ module ilo_regs_tb;
     expect_read(12'h008, 32'h0000_0473, "CTRL unlocked fields written");
     check(sched_cfg.ref_postpone == 4'd7 && sched_cfg.alert_fatal == 4'd4 && sched_cfg.enable,
           "sched_cfg follows CTRL");
+    expect_write(12'h008, 32'h0000_0403, 1'b0, "CTRL postpone 0");
+    expect_read(12'h008, 32'h0000_0413, "CTRL postpone 0 stored as 1");
+    expect_write(12'h008, 32'h0000_04F3, 1'b0, "CTRL postpone 15");
+    expect_read(12'h008, 32'h0000_0483, "CTRL postpone 15 stored as 8");
     expect_write(12'h008, 32'h0000_0883, 1'b0, "CTRL back");
 
     // Disabled but a channel busy: still locked
