@@ -1,0 +1,169 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``ilo_hbmc`` from its ports only. Each PC gets
+an AXI master, a scoreboard with its own reference model and one stack model
+on its PHY port. One APB master reaches the registers, and a small responder
+answers ``phy_init_start_o`` and ``phy_train_req_o`` five cycles after they
+rise. Both builds are compiled from the same sources, and the build is
+chosen by the top parameters (``-G``).
+
+=========================== ======================================================
+File                        Contents
+=========================== ======================================================
+``dv/tb/ilo_tb_top.sv``     the DUT, interfaces, stack models, port checks, watchdog
+``dv/tb/ilo_axi_master.sv`` AXI master with random valid gaps and ready stalls
+``dv/tb/ilo_apb_master.sv`` APB4 master
+``dv/tb/ilo_ref_model.sv``  reference model of the AXI-visible memory
+``dv/tb/ilo_scoreboard.sv`` per-port transaction checks against the model
+``dv/tb/ilo_tests.sv``      the test bodies, included into the top
+``dv/tests.mk``             builds and the regression list
+=========================== ======================================================
+
+Reference model
+---------------
+
+The model is a single-step function over what software can see of a PC:
+for every line its 64 bytes and a poisoned flag. Unwritten lines read as
+zero. A full-line write sets the line and clears the poison. A partial write
+merges its bytes into a clean line and leaves a poisoned line poisoned.
+
+The specification leaves some orders free, so the model keeps the writes to
+each line in W order (which is their enqueue order) and checks a read visit
+against a window of them. The window's lower end is the last write whose B
+came back before the read's AR handshake. Its upper end is the last write
+whose final W beat came before the first R beat of the visit, because a write
+visit can only be enqueued after its last beat and a read's data only leaves
+after its enqueue. The read must return exactly the line after some prefix of
+the writes inside that window, as one whole line. Writes that every open and
+future read must see are folded into the line's base value.
+
+A controller reset drops posted writes that have not reached the stack. After
+a reset the model therefore allows every state of a line from the last one a
+read has shown to be in the stack onwards, and narrows again as full-line
+writes arrive.
+
+Scoreboard checks
+-----------------
+
+Every check below runs in every test.
+
+* Exactly one B per AW, in AW order across IDs, after the burst's last W beat, and BRESP OKAY.
+* R beats of one ID in AR order, the right number of beats, RLAST on the last beat only, RRESP OKAY or SLVERR.
+* Every beat of a read visit carries the same whole line, and that line is allowed by the reference model. SLVERR is accepted only where the model has the line poisoned.
+* No W beat is accepted before its AW.
+* While ``rst_ni`` is low, from its second clock edge on, every AXI ready, B and R valid, ``pready``, every PHY command slot and the write data valid are low. (A reset that is low when the random initial state is set makes no falling edge, so in simulation the flops take it at the first edge.) The stack models do not listen during a reset, because write data cut off by a controller reset is no stack rule violation.
+* No AXI transfer is accepted before the initialization sequence has put its 17 mode-register writes on every PC.
+* The stack models report no rule violation (timing, bank state, parity, slot class, write data, refresh debt above ``REF_POSTPONE + 1``).
+* A watchdog fails the test when no B or R arrives for 20,000 cycles with work open, or at the cycle limit.
+
+A test ends with one line, ``PASS <test> build=<build> seed=<seed>`` or
+``FAIL ...``, and a failing test also ends with ``$fatal``.
+
+Tests
+-----
+
+Every test runs on both builds with random valid gaps on AW, W and AR and
+random stalls on B and R, unless the table says otherwise. Cover points are
+counted by the scoreboard and checked with ``require``, so a test that did
+not reach its case fails.
+
+=================== ===================================================== =====================================
+Test                What it checks                                        Required cover
+=================== ===================================================== =====================================
+``bursts``          INCR, WRAP and FIXED at every size from 1 to 64       WRAP, FIXED and narrow bursts seen
+                    bytes and lengths 1, 2, 4 and 16, written, read back,
+                    then rewritten with partial strobes while read
+``narrow_wrap``     64-bit WRAP of 16 beats from address 72 (visits line  ten revisiting bursts
+                    1, line 0, line 1), read, written and both at once
+``partial``         random strobes on 16 lines with reads in between      100 partial line visits
+``hazard``          16 IDs on 8 lines, mixed sizes and strobes            reads racing a write, races resolved
+                                                                          both ways
+``refresh_pb``      2:1 traffic for eight refresh intervals with          enough REFPB, no REFAB, stack
+                    ``REF_POSTPONE`` 2 in per-bank mode                   debt check
+``refresh_ab``      as above in all-bank mode (set while quiesced)        enough REFAB, no REFPB
+``drain_hiwater``   600 narrow partial writes from 4 IDs, no gaps         at least ``WR_HI_MARK`` writes
+                                                                          queued at once, no hang
+``drain_wait_read`` one queued write, a read of its line, 16 IDs          the read completes within 800 cycles
+                    streaming reads, ``WR_AGE_LIMIT`` 1023                (below the age limit)
+``drain_r1wr2``     R1, W, R2 to one line while full-line writes stream   all three within 3,000 cycles,
+                    on 8 other IDs                                        R2 sees W
+``reset_traffic``   the controller reset twice under traffic, the stack   the accesses presented in the first
+                    running on, then an access in the first cycle after   cycle after reset complete
+``first_access``    AXI requests and an APB read presented from the first completion, ID read
+                    cycle after power-on reset
+``reg_lock``        reset values, PSLVERR on unmapped addresses, refused  every listed PSLVERR and value
+                    RWL, ``CTRL.REF_MODE`` and ``CMD`` writes under
+                    traffic, then drain, quiesce, write, resume
+``disable_traffic`` ``CTRL.ENABLE`` cleared while bursts are in flight,   open bursts complete within 3,000
+                    some with W beats still to come                       cycles, nothing new accepted,
+                                                                          ``STATUS.QUIESCED`` sets
+``poison``          lines made uncorrectable in the stack (galois         SLVERR on the read ahead of the
+                    vectors), read full and narrow, a full write behind   write, the partial write keeps the
+                    a poisoned read, a partial write, a full rewrite      poison, the full write clears it
+``poison_log``      as ``poison``, then the error log of each PC          ``CNT_UNCORRECTABLE``,
+                                                                          ``CNT_MERGE_UNCORRECTABLE`` and
+                                                                          ``FIRST_UE_ADDR`` match
+``random``          everything mixed, shapes drawn from the seed          traffic in both directions
+``random_hash``     ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
+=================== ===================================================== =====================================
+
+A refresh sits in the command window for a few cycles, and ``STATUS.QUIESCED``
+is clear while it does. The tests therefore retry a locked-register write that
+is refused after ``QUIESCED`` was read as set, after a random pause of up to 23
+cycles, and print a ``NOTE`` line for every retry. Twenty refusals in a row
+fail the test.
+
+Performance
+-----------
+
+The performance tests run on the large build with the test timing set,
+refresh on and scrubbing off. They drive without valid gaps or ready stalls,
+because a stalled master would measure itself. Utilization is the number of
+cycles with a RD or WR command in slot 2 over all cycles of the window, per
+PC. Each figure is printed on one line as ``PERF`` with its target and OK or
+MISS. A missed target does not fail the test and goes to the known-issues
+list.
+
+================ ======================================================== =================
+Test             Traffic and window                                       Target
+================ ======================================================== =================
+``perf_stream``  64-beat INCR reads of consecutive lines, 16 IDs,         90 %
+                 window of 4,000 cycles after 1,000 cycles of warm-up
+``perf_mixed``   single-line reads and full-line writes, 2 to 1, random   70 %
+                 lines of the whole port, 64 IDs, window of 6,000 cycles
+``perf_latency`` one read at a time after 200 idle cycles, AR handshake   26 cycles
+                 to first R beat, median and worst of 8, PHY read delay 0 (12 + t_rcd + rl)
+================ ======================================================== =================
+
+The worst idle read includes any read whose bank happens to be under a
+per-bank refresh when it arrives, which adds up to ``t_rfc_pb``. The median
+shows the latency of the pipeline itself.
+
+Random initial state
+--------------------
+
+Every build is compiled with ``--x-initial unique``. The runs of the list
+marked ``small_x`` use the small build with ``+verilator+rand+reset+2`` and
+``+verilator+seed+<seed>``, so every register that the reset does not set
+starts from a random value. ``random``, ``first_access`` and
+``reset_traffic`` run that way.
+
+Running
+-------
+
+``make test`` builds what the list needs under ``build/tb`` and runs every
+(build, test, seed) triple of ``TB_TESTS`` in ``dv/tests.mk``. Use ``-j4`` to
+run them in parallel. The target fails on any FAIL, crash or missing PASS
+line. One run is ``make tb-run TB_B=small TB_T=hazard TB_S=7``, and
+``+TIMEOUT=<cycles>`` changes the cycle limit.
+
+Not covered here
+----------------
+
+These tests inject no alert, write-parity, link, stuck-pin or cell error
+other than the uncorrectable lines of ``poison``, so recovery and correction
+are left to the unit tests and later top-level tests. Retraining
+(``CMD.RETRAIN``), single mode-register writes and the scrubber are not
+exercised. Every beat of a narrow read is compared over the whole line,
+as the interface specification requires, not only over its own lanes.

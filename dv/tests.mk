@@ -1,0 +1,74 @@
+# Top-level testbench: builds and the regression list, included by the Makefile
+
+TB_DIR     := dv/tb
+TB_BUILD   ?= $(BUILD)/tb
+TB_JOBS    ?= 2
+TB_TOP     := ilo_tb_top
+TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/ilo_scoreboard.sv \
+              $(TB_DIR)/ilo_apb_master.sv $(TB_DIR)/ilo_stack_pkg.sv $(TB_DIR)/ilo_stack_model.sv \
+              $(TB_DIR)/ilo_tb_top.sv
+TB_DEPS    := $(TB_SRC) $(TB_DIR)/ilo_tests.sv $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
+TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
+              -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS)
+
+# Builds. Every build leaves unreset state to +verilator+rand+reset, so the
+# random-initial-state runs (small_x) use the small build with random values.
+TB_G_large := $(LARGE_G)
+TB_G_small := $(SMALL_G)
+TB_BIN_small_x := small
+TB_RUN_small_x := +verilator+rand+reset+2
+
+tb_bin = $(TB_BUILD)/$(or $(TB_BIN_$(1)),$(1))/V$(TB_TOP)
+
+# Regression list, build:test:seed
+TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwater \
+              drain_wait_read drain_r1wr2 reset_traffic first_access reg_lock disable_traffic \
+              poison poison_log
+TB_TESTS   := $(foreach t,$(TB_FUNC),large:$(t):1 small:$(t):1) \
+              large:random:1 large:random:2 large:random:3 large:random_hash:4 \
+              small:random:1 small:random:2 small:random:3 small:random:4 small:random_hash:5 \
+              large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
+              small_x:random:11 small_x:first_access:12 small_x:reset_traffic:13
+
+TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
+TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
+
+.PHONY: test tb-test tb-build tb-clean tb-force
+
+test: tb-test
+
+tb-build: $(foreach b,$(TB_BUILDS),$(call tb_bin,$(b)))
+
+$(TB_BUILD)/%/V$(TB_TOP): $(TB_DEPS)
+	@mkdir -p $(@D)
+	verilator $(TB_VFLAGS) $(TB_G_$*) -Mdir $(@D) -f $(RTL_F) $(TB_SRC) \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+# One run: the log must end in PASS with exit status 0; anything else is FAIL
+.SECONDEXPANSION:
+$(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) tb-force
+	@mkdir -p $(@D)
+	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
+	  start=$$(date +%s); \
+	  timeout 900 $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 \
+	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
+	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
+	  secs=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t " $(TB_BUILD)/run/$*.log && ! grep -q "^FAIL" $(TB_BUILD)/run/$*.log; \
+	  then r=PASS; else r=FAIL; fi; \
+	  echo "$$r $$b $$t $$s ($${secs}s, exit $$rc)" > $@; cat $@; \
+	  grep "^PERF" $(TB_BUILD)/run/$*.log || true
+
+tb-test: $(TB_RESULTS)
+	@echo "== top-level tests"
+	@cat $(TB_RESULTS)
+	@grep -h "^PERF" $(TB_RESULTS:.result=.log) 2>/dev/null || true
+	@if grep -q "^FAIL" $(TB_RESULTS); then echo "tb-test: FAILED"; exit 1; fi
+	@echo "tb-test: $(words $(TB_RESULTS)) runs passed"
+
+# Single run: make tb-run TB_B=small TB_T=hazard TB_S=7
+tb-run: $(call tb_bin,$(TB_B))
+	$< +TEST=$(TB_T) +SEED=$(TB_S) +verilator+seed+$(TB_S) +verilator+error+limit+20 $(TB_RUN_$(TB_B)) $(TB_ARGS)
+
+tb-clean:
+	rm -rf $(TB_BUILD)
