@@ -225,7 +225,9 @@ module ilo_axi_wr
   // W is taken only for a known burst, and a beat that closes a visit needs
   // the output register.
   assign out_free = !out_valid_q || wr_line_ready_i;
-  assign w_ready_o = accept_i && cur_valid_q && (!visit_end || out_free);
+  // W of a burst already accepted keeps flowing when accept_i drops, so a
+  // disabled channel can still complete its open bursts and quiesce
+  assign w_ready_o = cur_valid_q && (!visit_end || out_free);
   assign w_fire = w_valid_i && w_ready_o;
 
   always_comb begin
@@ -360,7 +362,8 @@ module ilo_axi_wr
   `ILO_ASSERT_KNOWN(wr_w_ready_known, w_ready_o)
   `ILO_ASSERT_KNOWN(wr_b_valid_known, b_valid_o)
   `ILO_ASSERT_KNOWN(wr_line_valid_known, wr_line_valid_o)
-  `ILO_ASSERT(wr_closed_when_not_accepting, accept_i || (!aw_ready_o && !w_ready_o))
+  `ILO_ASSERT(wr_closed_when_not_accepting, accept_i || !aw_ready_o)
+  `ILO_ASSERT(wr_w_only_after_aw, !w_ready_o || cur_valid_q)
 
   `ILO_ASSERT(wr_aw_legal, !aw_fire || ax_legal(aw_i))
   `ILO_ASSERT(wr_w_last, !w_fire || (w_i.last == last_beat))

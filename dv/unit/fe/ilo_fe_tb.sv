@@ -483,7 +483,7 @@ module ilo_fe_tb
         fail($sformatf("W beat of burst %0d taken before its AW", w_burst_presented));
       if (aw_valid && aw_ready) aw_done++;
       if (ar_valid && ar_ready) last_ar_fire = cycle;
-      if (!accept && (aw_ready || w_ready || ar_ready)) fail("ready while not accepting");
+      if (!accept && (aw_ready || ar_ready)) fail("ready while not accepting");
 
       // Enqueue port
       if (enq_valid) begin
