@@ -1,0 +1,371 @@
+Scheduler
+=========
+
+Each pseudo-channel has one scheduler (``ilo_sched``). It holds every line
+request from enqueue to retirement in a read queue and a write queue built
+from flops, keeps accesses to one line in order, and picks one column
+command, one activate and one precharge per cycle for the issue stage. The
+pick is first-ready, first-come first-served (FR-FCFS): a row hit goes ahead
+of an older miss, and among equals the oldest entry wins. Writes are
+collected and drained in batches so that the bus turns around rarely.
+
+================== ==========================================================
+Module             Job
+================== ==========================================================
+``ilo_sched``      Enqueue, allocation and occupancy, per-bank terms shared by
+                   both queues, final choice between the queues, idle-close
+                   precharges.
+``ilo_hazard``     Same-line chains: line compare at enqueue, predecessor
+                   links, release at retirement.
+``ilo_sched_rdq``  Read queue entries, their stage-one eligibility and the
+                   three read pickers.
+``ilo_sched_wrq``  Write queue entries, the same for writes.
+``ilo_sched_age``  Age matrix of one queue and its oldest-first pickers.
+``ilo_sched_mode`` Read mode and write mode.
+================== ==========================================================
+
+Queues
+------
+
+The read queue has ``RD_ENTRIES + 3`` entries and the write queue
+``WR_ENTRIES + 1``. Write entry ``n`` owns write buffer entry ``n``, which is
+why ``wr_free_entry`` tells the front end where to put the data of the next
+write. An entry holds its decoded bank, row and column, its state, and what
+the column pick needs.
+
+============== ================================================================
+Field          Meaning
+============== ================================================================
+state          pending or issued, and for a write also merging
+addr           bank, row and column of the line
+dest           read only: ``DEST_AXI``, ``DEST_MERGE`` or ``DEST_SCRUB``
+rob            read only: reorder slot of an AXI read
+wr_entry       read only: the write entry a merge read belongs to
+tries          read only: column commands sent so far, minus one
+poison         write only: send a poison word (from ``merge_done``)
+open, hit      the entry's bank is open, and open on its row
+wait_count     cycles left until the entry has aged
+============== ================================================================
+
+``ilo_hazard`` keeps the line address, the predecessor link, a blocked bit
+and a tail bit of every entry.
+
+Enqueue
+-------
+
+The enqueue port fires when ``enq_valid`` and the ready of the request's kind
+are high. The readies and ``wr_free_entry`` are registers computed from the
+occupancy after the current cycle, so they never depend on ``enq_valid``.
+
+============ =========================================================== ========================
+Kind         Takes                                                       Ready while
+============ =========================================================== ========================
+AXI read     one read entry                                              reads < ``RD_ENTRIES``
+full write   one write entry                                             writes < ``WR_ENTRIES``
+                                                                         and reads < read queue
+partial      one write entry and a merge read                            as a full write
+write
+scrub        one write entry and a merge read (``DEST_SCRUB``)           writes < write queue and
+                                                                         reads < read queue
+============ =========================================================== ========================
+
+So AXI reads leave the last three read entries free and AXI writes the last
+write entry. A merge read takes any free read entry, the reserved ones
+included. Its write entry starts in the merging state and becomes pending
+when ``merge_done`` for it arrives, with the poison bit from ``merge_done``.
+The merge read never passes through the enqueue port.
+
+A new entry learns whether its bank is open on its row from ``bank_open`` and
+``bank_row``, corrected by the PRE, PREA and ACT in the slot registers. After
+that every entry follows its own bank by comparing its bank and row with the
+precharge and activate slots each cycle, so stage one needs no per-entry
+row multiplexer. Because the correction is idempotent it works whether
+``bank_open`` already shows the current slots or not.
+
+Same-line chains
+----------------
+
+At enqueue the line is compared in parallel with every valid entry that has
+its tail bit set. Only the youngest entry of a line carries the tail bit, so
+at most one entry matches. The new entry records it as its predecessor and
+stays blocked until the predecessor retires, and the match loses its tail
+bit. Retirement is broadcast: every blocked entry whose link names the
+retiring entry is released in that cycle.
+
+For example, take R1 (AXI read), W (partial write) and R2 (AXI read) to one
+line, enqueued in that order. R1 is the tail and unblocked. W links to R1,
+and its merge read M links to R1 too, because M takes W's place in the chain.
+R2 links to W, not to M, since M never becomes a tail. M issues once R1 has
+retired, ``merge_done`` turns W into a full write, W retires on
+``wr_confirm``, and only then is R2 released. R1 and R2 may come from
+different AXI IDs.
+
+If the predecessor retires in the enqueue cycle itself, the new entry starts
+unblocked. An AXI read that links to a write also marks that write as waited
+on, which raises its drain priority.
+
+=================== ============================== ===========================
+Completion          Input                          Effect
+=================== ============================== ===========================
+read retires        ``rd_done`` CLEAN, CORRECTED   entry freed, successor
+                    or POISON                      released
+read link failure   ``rd_done`` LINK_FAIL          entry pending again,
+                                                   ``tries`` + 1
+merge done          ``merge_done``                 write pending, poison set
+write retires       ``wr_confirm``                 entry freed, successor
+                                                   released
+=================== ============================== ===========================
+
+The fourth column command of a read carries ``last_try``, and a link failure
+is never expected after it. A merge read retires and is freed like any read.
+
+Picking
+-------
+
+Picking takes two register stages, as the issue stage expects. Stage one
+registers, per entry, whether it could take a column command, an activate or
+a precharge. Stage two masks those bits and runs the three oldest-first
+pickers. The picks go out combinationally to ``ilo_cmd_issue``, and the
+grants come back in the same cycle. Only a column grant changes an entry (it
+becomes issued). Activates and precharges are followed through the slot
+registers like any other command.
+
+An entry is ready when it is valid, pending and not blocked. Stage one then
+sets:
+
+=========== =====================================================================
+Kind        Condition in stage one (cycle T)
+=========== =====================================================================
+column      ready, bank open on its row, class of the current mode, ``rd_ok`` or
+            ``wr_ok``, bank not claimed
+activate    ready, bank closed, ``act_ok``, no ``ref_block``, bank not claimed
+            (an aged entry may activate a bank claimed by an aged miss)
+precharge   ready, bank open on another row, ``pre_ok``, and either no pending
+            hit of the current mode's class and no claim, or the entry aged and
+            its bank claimed
+=========== =====================================================================
+
+A bank in ``ref_claim`` drops all its candidates. The class of the current
+mode is AXI reads in read mode, and writes and merge reads in write mode.
+
+Stage two in cycle T + 1 keeps a candidate when its bank's ``*_ok_now`` bit
+is high and the slot registers hold no PRE, PREA, ACT, REFPB, REFAB or MRW
+for its bank. That second mask covers commands picked in cycle T, which
+stage one could not see, and commands of other sources. The oldest
+candidate of each kind wins, by an age matrix per queue that is written at
+allocation. Between the queues:
+
+- Column: in write mode a write goes before a merge read unless the merge
+  read has aged. In read mode only AXI reads are candidates. A write is not
+  picked while ``wr_pick_hold`` is high.
+- Activate and precharge: the current mode's queue first. Entries of the
+  other class are picked only in cycles whose stage one found no candidate
+  of the current class, so they use idle slots to open rows ahead.
+- Precharge: a bank with ``idle_expired`` and no queued entry is precharged
+  when no entry wants a precharge. Stage one chooses that bank, starting
+  after the bank served last, so idle banks take turns.
+
+``hold`` clears all three picks. ``bank_pending`` (registered) tells the
+bank state and the refresh manager which banks have queued entries.
+
+Row hits and age
+~~~~~~~~~~~~~~~~
+
+A miss may not precharge a bank while a ready hit of the current mode's class
+is queued for it, so hits are served first. An entry ages ``rd_age_limit``
+(reads) or ``wr_age_limit`` (writes) cycles after allocation. An aged entry
+that is not a row hit claims its bank. The claim is registered, so it holds
+from the cycle after, and it drops every other candidate of the bank in stage
+one. The aged miss may precharge only while the claim holds. That is what
+keeps a precharge from meeting a column command to the same bank in one
+cycle, because the column command would have to come from an eligibility
+registered before the claim. The claim stays until the aged entry is a hit,
+and while it holds only aged entries may activate the bank.
+
+A row opened under a claim holds further claims off until the first column
+command to that bank. Without that, two aged entries to different rows of one
+bank close each other's row forever: the older one is activated, the younger
+one claims and precharges before the older one's column command, and the
+older one is activated again. The unit test ``aged_pair`` shows the loop when
+the hold-off is removed.
+
+An activate and a precharge never target one bank in one cycle, because one
+needs the bank closed and the other open in the same stage-one view, and an
+idle-close precharge needs a bank with no queued entry.
+
+Read and write modes
+--------------------
+
+``ilo_sched_mode`` holds the mode. The write count it uses is the number of
+write entries not yet issued, merging ones included.
+
+=================== ===========================================================
+Condition           Effect
+=================== ===========================================================
+enter write mode    some write or merge read is ready, and the write count has
+                    reached ``wr_hi_mark``, or no AXI read is ready, or an
+                    urgent write is queued
+urgent write        queued, unblocked, and aged or waited on by an AXI read
+stay in write mode  while some write or merge read is ready, and until the
+                    count is down to ``wr_lo_mark``, an AXI read is ready and
+                    no urgent write is queued
+drain limit         after ``drain_limit`` cycles in write mode with an AXI read
+                    ready, read mode returns for a turn
+read turn           lasts until no AXI read is ready or ``drain_limit`` cycles
+                    have passed with a write waiting
+=================== ===========================================================
+
+The watermarks have hysteresis: the count must reach ``wr_hi_mark`` to start
+a watermark drain and fall to ``wr_lo_mark`` to end it. A drain opened by an
+urgent write holds until no urgent write is left, that is until it has
+issued. A write whose own predecessor has not retired is not ready and not
+urgent, so it cannot open or hold a drain. A ``drain_limit`` of zero turns
+the limit off.
+
+The drain limit is what breaks the R1, W, R2 case with a stream of writes to
+other lines. The writes keep the count above ``wr_hi_mark``, so without the
+limit write mode never ends and R1, and with it W and R2, wait forever. With
+the limit R1 gets a read turn after ``drain_limit`` cycles. Then W is urgent
+because R2 waits on it, and it issues in the next drain.
+
+The count follows the grants one cycle late, and mode changes reach the
+picks through stage one, so a drain overshoots the low mark by the writes
+picked in the four cycles after the count reached it. In the unit test
+``drain_mark`` a drain from 8 queued writes with a low mark of 3 ends at 0
+when all of them are row hits.
+Turnarounds are left to the ``ok`` vectors.
+
+Ports
+-----
+
+Parameters are ``NUM_SID``, ``RD_ENTRIES`` and ``WR_ENTRIES``, with the large
+build as default. ``NUM_BANKS`` is ``NUM_SID * 16``.
+
+======================= ===== ====================== ==========================================
+Port                    Dir   Type                   Meaning
+======================= ===== ====================== ==========================================
+``cfg_i``               in    ``sched_cfg_t``        watermarks, age and drain limits
+``hold_i``              in    logic                  no picks this cycle
+``enq_valid_i``         in    logic                  enqueue request
+``enq_i``               in    ``enq_req_t``          kind, line, decoded address, rob, full
+``enq_*_ready_o``       out   logic                  per-kind readies (registered)
+``wr_free_entry_o``     out   ``wr_tag_t``           write entry of the next write
+``bank_open_i``         in    [NUM_BANKS]            bank state from ``ilo_bank_state``
+``bank_row_i``          in    ``row_t`` [NUM_BANKS]  open rows
+``idle_expired_i``      in    [NUM_BANKS]            idle-close candidates
+``*_ok_i``              in    [NUM_BANKS]            stage-one legality (act, pre, rd, wr)
+``*_ok_now_i``          in    [NUM_BANKS]            stage-two legality (act, pre, rd, wr)
+``ref_block_i``         in    [NUM_BANKS]            refresh due, no new activate
+``ref_claim_i``         in    [NUM_BANKS]            refresh takes the bank, drop candidates
+``bank_pending_o``      out   [NUM_BANKS]            some queued entry targets the bank
+``col_pick_o``          out   ``col_pick_t``         column pick with its tag
+``act_pick_o``          out   ``act_pick_t``         activate pick
+``pre_pick_o``          out   ``pre_pick_t``         precharge pick
+``*_gnt_i``             in    logic                  same-cycle grants
+``slots_i``             in    ``phy_cmd_slots_t``    slot registers
+``col_issue_i``         in    ``col_issue_t``        tag of the column command in the slots
+``rd_done_i``           in    ``rd_done_t``          read result
+``merge_done_i``        in    ``merge_done_t``       merged line is in the buffer
+``wr_confirm_i``        in    ``wr_confirm_t``       write confirmed
+``wr_pick_hold_i``      in    logic                  no write pick this cycle
+``rd_pending_o``        out   [8]                    valid read entries
+``wr_pending_o``        out   [7]                    valid write entries
+``idle_o``              out   logic                  no valid entry
+======================= ===== ====================== ==========================================
+
+Timing
+------
+
+No stage should hold more than about two adder depths at 400 MHz in ASAP7.
+The hazard compare, the free-entry search and the occupancy counts end in
+registers, and the enqueue only selects between two free-entry searches made
+without it. Stage one is a slot compare, a per-bank OR over the entries for
+the pending-hit term, a 64-to-1 select of the per-bank terms and a few gates.
+Stage two is a 64-to-1 select of the ``*_ok_now`` terms, the age-matrix pick
+(an AND-OR over the queue) and the one-hot select of the winner's fields.
+Every wide OR is written as a reduction or a prefix so that it maps to a
+tree. The age counters are 10-bit down-counters.
+
+The longest path runs from the slot registers through stage two and the
+column grant to the entry state, and at the top level it also passes
+through ``ilo_timing`` and ``ilo_cmd_issue``. If it fails timing, the grant
+can update the entry a cycle later and stage two mask the entry picked in the
+cycle before, at no loss of rate.
+
+A generic gate-level synthesis (Yosys ``synth`` and ABC to two-input gates,
+no cell library) of ``ilo_sched`` alone gave these figures. They count
+gates, not picoseconds, and are only a guide until the ASAP7 run.
+
+======== ============= ========== ==========================================
+Build    Cells         Flops      Longest path between registers and ports
+======== ============= ========== ==========================================
+small    58,700        5,440      34 gates
+large    LARGE_CELLS   LARGE_FF   LARGE_PATH gates
+======== ============= ========== ==========================================
+
+The per-entry selects of eight per-bank vectors and the age matrices are
+most of the area of the large build.
+
+Assertions
+----------
+
+The modules assert one-hot picks that exist whenever a candidate does,
+allocation of free entries only, chain links to a valid older entry of the
+same line, that a granted column command finds its bank open on its row (by
+the entry's own tracking and by ``bank_open`` and ``bank_row``), that
+activates go to closed banks and precharges to open ones, that no two picks
+of a cycle target one bank, occupancy counts against the valid bits, the
+read and write reservations, and that every completion arrives for an entry
+in the matching state.
+
+Unit testbench
+--------------
+
+``dv/unit/sched`` runs ``ilo_sched`` against a trivial issue stage that
+grants picks (at random in the random test) and loads the slot registers, a
+bank model driven by those slots, a same-bank timing model (tRCD, tRAS, tRP,
+tRC, tRTP, tWR) or random ``ok`` vectors, and data paths that answer reads,
+merges and confirmations after fixed delays. It checks every pick against the
+bank state, the ``ok`` and ``ok_now`` vectors of the right cycles, refresh
+claims, ``hold`` and ``wr_pick_hold``. A transaction model checks that each
+column command is for the oldest unretired request of its line, with the
+right tag, ``last_try`` and poison bit, and checks the readies and counts
+every cycle. Every test must finish all its traffic.
+
+================ ===============================================================
+Test             Checks
+================ ===============================================================
+``frfcfs``       two hits pass an older miss, and the precharge waits for them
+``age_order``    column picks follow allocation age when entries are reused
+``aged_miss``    a miss behind a steady stream of hits waits its age limit,
+                 not much longer
+``aged_pair``    two aged misses to different rows of one bank are both served
+``drain_mark``   write drains start at ``wr_hi_mark`` and end at ``wr_lo_mark``
+``drain_wait``   a single write that a read waits on is drained at once
+``merge_fill``   three queues' worth of partial writes with reads all finish
+``merge_starve`` a merge read hit is not starved by write hits
+``starve``       R1, W, R2 to one line with a write stream: R1 within the
+                 drain limit
+``aged_write``   a lone write waits for its age limit while reads stream
+``random``       mixed reads, writes, partial writes and scrubs on few lines,
+                 link failures, poison, hold, refresh claims, grant refusals,
+                 reset in mid-traffic
+================ ===============================================================
+
+``make -C dv/unit/sched test`` runs the directed tests and four random seeds
+on the small build and three runs on the large build. Each directed test was
+also run against a copy of the RTL with its feature broken (the waited-on
+mark, the drain limit, the age counters, the pending-hit rule, the age
+matrix, the claim hold-off, the merge-read priority, the class order of
+activates, the watermark), and each of those copies failed its test.
+
+Open points
+-----------
+
+- ``rd_done`` is expected for merge and scrub reads as for AXI reads,
+  including link failures.
+- A scrub always writes its line back, also when it read clean.
+  ``merge_done_t`` has no cancel bit to drop the write, so a clean scrub
+  costs one write.
+- The testbench has no channel timing rules (tCCD, tFAW, turnarounds). Those
+  come from ``ilo_timing`` and are checked at the top level.
