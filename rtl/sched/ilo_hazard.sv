@@ -32,7 +32,11 @@ module ilo_hazard
 
     output logic [RD_QUEUE-1:0] rd_blocked_o,
     output logic [WR_QUEUE-1:0] wr_blocked_o,
-    output logic [WR_QUEUE-1:0] wr_waited_o
+    output logic [WR_QUEUE-1:0] wr_waited_o,
+
+    // Line of a read entry, for the error log
+    input  rd_tag_t    rd_lookup_i,
+    output line_addr_t rd_lookup_line_o
 );
 
   // Predecessor of an entry. Read tags are the wider, so they hold write tags too
@@ -155,6 +159,10 @@ module ilo_hazard
       end
     end
   end
+
+  localparam int unsigned RdIdxW = $clog2(RD_QUEUE);
+
+  assign rd_lookup_line_o = (32'(rd_lookup_i) < RD_QUEUE) ? rd_line_q[rd_lookup_i[RdIdxW-1:0]] : '0;
 
   // A write that an AXI read waits on raises the drain priority
   always_ff @(posedge clk_i or negedge rst_ni) begin

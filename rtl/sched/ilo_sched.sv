@@ -68,6 +68,9 @@ module ilo_sched
     input wr_confirm_t wr_confirm_i,
     input logic        wr_pick_hold_i,
 
+    // Line of the read in rd_done, for the error log
+    output line_addr_t rd_done_line_o,
+
     // Status
     output logic [7:0] rd_pending_o,
     output logic [6:0] wr_pending_o,
@@ -189,23 +192,25 @@ module ilo_sched
       .RD_QUEUE(RdQueue),
       .WR_QUEUE(WrQueue)
   ) u_hazard (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .line_i         (enq_i.line),
-      .rd_alloc_i     (rd_alloc),
-      .rd_idx_i       (rd_free_q),
-      .rd_tail_i      (fire_rd),
-      .wr_alloc_i     (wr_alloc),
-      .wr_idx_i       (wr_free_q),
-      .rd_valid_i     (rd_valid),
-      .wr_valid_i     (wr_valid),
-      .rd_retire_i    (rd_retire),
-      .rd_retire_idx_i(rd_done_i.entry),
-      .wr_retire_i    (wr_retire),
-      .wr_retire_idx_i(wr_confirm_i.entry),
-      .rd_blocked_o   (rd_blocked),
-      .wr_blocked_o   (wr_blocked),
-      .wr_waited_o    (wr_waited)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .line_i          (enq_i.line),
+      .rd_alloc_i      (rd_alloc),
+      .rd_idx_i        (rd_free_q),
+      .rd_tail_i       (fire_rd),
+      .wr_alloc_i      (wr_alloc),
+      .wr_idx_i        (wr_free_q),
+      .rd_valid_i      (rd_valid),
+      .wr_valid_i      (wr_valid),
+      .rd_retire_i     (rd_retire),
+      .rd_retire_idx_i (rd_done_i.entry),
+      .wr_retire_i     (wr_retire),
+      .wr_retire_idx_i (wr_confirm_i.entry),
+      .rd_blocked_o    (rd_blocked),
+      .wr_blocked_o    (wr_blocked),
+      .wr_waited_o     (wr_waited),
+      .rd_lookup_i     (rd_done_i.entry),
+      .rd_lookup_line_o(rd_done_line_o)
   );
 
   // Shared stage-one terms per bank
