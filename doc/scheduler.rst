@@ -268,6 +268,7 @@ Port                    Dir   Type                   Meaning
 ``merge_done_i``        in    ``merge_done_t``       merged line is in the buffer
 ``wr_confirm_i``        in    ``wr_confirm_t``       write confirmed
 ``wr_pick_hold_i``      in    logic                  no write pick this cycle
+``rd_done_line_o``      out   ``line_addr_t``        line of the read named in ``rd_done``
 ``rd_pending_o``        out   [8]                    valid read entries
 ``wr_pending_o``        out   [7]                    valid write entries
 ``idle_o``              out   logic                  no valid entry
@@ -286,25 +287,24 @@ Stage two is a 64-to-1 select of the ``*_ok_now`` terms, the age-matrix pick
 Every wide OR is written as a reduction or a prefix so that it maps to a
 tree. The age counters are 10-bit down-counters.
 
-The longest path runs from the slot registers through stage two and the
-column grant to the entry state, and at the top level it also passes
-through ``ilo_timing`` and ``ilo_cmd_issue``. If it fails timing, the grant
-can update the entry a cycle later and stage two mask the entry picked in the
-cycle before, at no loss of rate.
+The path to watch at the top level runs from the slot registers through
+``ilo_timing``, stage two, ``ilo_cmd_issue`` and the column grant back to the
+entry state. If it fails timing, the grant can update the entry a cycle
+later while stage two masks the entry picked in the cycle before, at no loss
+of rate.
 
 A generic gate-level synthesis (Yosys ``synth`` and ABC to two-input gates,
-no cell library) of ``ilo_sched`` alone gave these figures. They count
-gates, not picoseconds, and are only a guide until the ASAP7 run.
+no cell library and no delay target) of ``ilo_sched`` alone gave these
+figures. They count gates, not picoseconds, and are only a guide until the
+ASAP7 run. In the large build the longest path is the free-entry search from
+``rd_done``, in the small build the column pick from the slot registers.
 
 ======== ============= ========== ==========================================
 Build    Cells         Flops      Longest path between registers and ports
 ======== ============= ========== ==========================================
 small    58,700        5,440      34 gates
-large    LARGE_CELLS   LARGE_FF   LARGE_PATH gates
+large    396,100       19,610     47 gates
 ======== ============= ========== ==========================================
-
-The per-entry selects of eight per-bank vectors and the age matrices are
-most of the area of the large build.
 
 Assertions
 ----------
@@ -329,8 +329,9 @@ merges and confirmations after fixed delays. It checks every pick against the
 bank state, the ``ok`` and ``ok_now`` vectors of the right cycles, refresh
 claims, ``hold`` and ``wr_pick_hold``. A transaction model checks that each
 column command is for the oldest unretired request of its line, with the
-right tag, ``last_try`` and poison bit, and checks the readies and counts
-every cycle. Every test must finish all its traffic.
+right tag, ``last_try`` and poison bit, that ``rd_done_line`` names the line
+of each finished read, and checks the readies and counts every cycle. Every
+test must finish all its traffic.
 
 ================ ===============================================================
 Test             Checks
@@ -349,7 +350,7 @@ Test             Checks
 ``aged_write``   a lone write waits for its age limit while reads stream
 ``random``       mixed reads, writes, partial writes and scrubs on few lines,
                  link failures, poison, hold, refresh claims, grant refusals,
-                 reset in mid-traffic
+                 idle-close precharges, reset in mid-traffic
 ================ ===============================================================
 
 ``make -C dv/unit/sched test`` runs the directed tests and four random seeds

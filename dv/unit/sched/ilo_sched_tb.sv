@@ -81,6 +81,7 @@ module ilo_sched_tb
   merge_done_t merge_done;
   wr_confirm_t wr_confirm;
   logic wr_pick_hold;
+  line_addr_t rd_done_line;
   logic [7:0] rd_pending;
   logic [6:0] wr_pending;
   logic idle;
@@ -130,6 +131,7 @@ module ilo_sched_tb
       .merge_done_i     (merge_done),
       .wr_confirm_i     (wr_confirm),
       .wr_pick_hold_i   (wr_pick_hold),
+      .rd_done_line_o   (rd_done_line),
       .rd_pending_o     (rd_pending),
       .wr_pending_o     (wr_pending),
       .idle_o           (idle)
@@ -424,6 +426,7 @@ module ilo_sched_tb
     int h;
     if (rd_done.valid) begin
       h = rd_owner[int'(rd_done.entry)];
+      if (rd_done_line != ops[h].line) error("rd_done_line is not the line of the finished read");
       if (rd_is_merge[int'(rd_done.entry)]) begin
         if (rd_done.status == RD_LINK_FAIL) begin
           ops[h].merge = MG_READ;
