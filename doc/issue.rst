@@ -194,34 +194,11 @@ owed again. ``ref_owed`` tells the sequencer that some refresh is owed.
 Command window
 --------------
 
-``ilo_retry`` keeps one row for every cycle with a command in slot 2 or slot
-3: the stamp (an 8-bit cycle count), both commands as they went out, the tag
-of the column command, and an owed mark per command. Activates and
-precharges are not kept. Rows retire in order once they are
-
-    ``max(alert_lat, wpe_lat) + 2``
-
-cycles old. One of the two extra cycles is for the registered error inputs.
-A write is confirmed (``wr_confirm``) in the cycle after its row retires, at
-most one per cycle. At most one row enters per cycle, so 48 rows cover the
-longest horizon of 33 cycles with room to spare. ``win_room`` is low from 47
-rows on, and ``win_empty`` feeds the channel's idle status.
-
-An alert on the pins in cycle A blames the command of cycle
-``A - alert_lat``. It marks owed every command of later rows, and those of
-that cycle in the failing slot or a later one.
-Rows added while the stack drops commands (from the alert to the next
-clearing write) are owed as they enter. A write-parity error in cycle A marks
-the write of cycle ``A - wpe_lat``. An owed row never retires.
-
-Alert recovery and write replay are not built yet. Until they are, the first
-alert or write-parity error sets ``error_unhandled`` (sticky until reset),
-freezes the window so that nothing more is confirmed, and raises ``busy``,
-which holds the pickers. The recovery outputs (``rty_valid``,
-``recovery_block``, ``owed_back``, ``ref_cancel``, ``refab_cancel``) are
-driven inactive. ``ref_cancel`` and ``refab_cancel`` clear the refresh timers
-of dropped refreshes in ``ilo_bank_state`` and ``ilo_timing`` (design review
-finding 10).
+``ilo_retry`` keeps the command window and runs alert recovery, write-parity
+resends and the fatal state. It has its own unit document (Retry engine).
+The issue stage gives its commands the highest priority, and ``ref_cancel``
+and ``refab_cancel`` clear the refresh timers of dropped refreshes in
+``ilo_bank_state`` and ``ilo_timing`` (design review finding 10).
 
 Connections
 -----------
@@ -287,12 +264,11 @@ Test         Stimulus
 ``timing``   short random spacings (most of 0 to 16 cycles), latencies and tREFI
 ``hot``      no precharge from the pickers, so most refreshes are urgent
 ``reset``    controller reset in mid-traffic, the checker keeps its record
-``alert``    an alert in mid-traffic: ``error_unhandled``, no confirmation after
-``wpe``      a write-parity error, likewise
+``alert``    alerts and write-parity errors, see the Retry engine document
 ============ ====================================================================
 
-``make -C dv/unit/issue test`` builds both builds and runs 22 runs in about
-three minutes, most of which is compilation. All pass.
+``make -C dv/unit/issue test`` builds both builds and runs every run of
+both this table and the recovery runs of the Retry engine document.
 
 Known limits
 ------------
@@ -302,8 +278,6 @@ Known limits
   the whole interval of slack that the stack allows, so nothing is left for
   the time an urgent refresh takes, nor for the first round after a reset.
   The unit testbench found it on the small build. All-bank mode and every
-  other limit pass. ``REF_POSTPONE`` should be at least 1 in per-bank mode.
-- Recovery is not built, so any alert or write-parity error stops the
-  channel until reset.
+  other limit pass. The register block therefore stores a 0 as 1.
 - The MRW check waits for tRP and tRFCpb on every bank, which the stack does
   not require.

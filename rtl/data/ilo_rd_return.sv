@@ -14,6 +14,9 @@ module ilo_rd_return
     input  col_issue_t  col_issue_i,
     input  timing_cfg_t timing_i,
     input  phy_data_t   phy_rdata_i,
+    // A read with no data that the stack dropped is replayed by the retry engine
+    output rd_tag_t     owed_query_o,
+    input  logic        owed_hit_i,
     output rob_wr_t     rob_wr_o,
     output merge_data_t merge_data_o,
     output rd_done_t    rd_done_o,
@@ -88,8 +91,15 @@ module ilo_rd_return
 
   tag_slot_t expected;
   side_t     in_side;
+  logic      dropped;
 
-  assign expected         = tag_q[0];
+  // A dropped read leaves no trace here, so it is never also a link failure.
+  // This relies on the alert being taken by the time its data is due, that is
+  // RL plus the PHY read delay at least the alert latency.
+  assign owed_query_o     = tag_q[0].tag.entry;
+  assign dropped          = tag_q[0].valid && !cap_valid_q && owed_hit_i;
+  assign expected.valid   = tag_q[0].valid && !dropped;
+  assign expected.tag     = tag_q[0].tag;
   assign in_side.tag      = expected.tag;
   assign in_side.missing  = !cap_valid_q;
   assign in_side.par_fail = cap_valid_q && (beat_parity(cap_data_q, cap_check_q) != cap_par_q);
@@ -196,6 +206,7 @@ module ilo_rd_return
   `ILO_ASSERT(rd_status_known, !dec_valid || !$isunknown(rd_done_o))
   `ILO_COVER(rd_link_retry, dec_valid && retry)
   `ILO_COVER(rd_last_try_poison, dec_valid && link_bad && dec_side.tag.last_try)
-  `ILO_COVER(rd_data_without_tag, cap_valid_q && !expected.valid)
+  `ILO_COVER(rd_data_without_tag, cap_valid_q && !tag_q[0].valid)
+  `ILO_COVER(rd_dropped_read, dropped)
 
 endmodule

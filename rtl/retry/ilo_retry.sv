@@ -1,10 +1,11 @@
 // Retry engine of one pseudo-channel. The command window keeps a row for every
-// cycle with a read, write, refresh or mode-register write on the PHY and
-// retires rows in order once they are past the alert and write-parity
-// horizons, which confirms their writes. Alerts and write-parity errors mark
-// the commands they drop owed, and an owed row never retires. Recovery and
-// replay are not built yet, so the first error sets error_unhandled, freezes
-// the window and holds the pickers until reset.
+// cycle with a read, write, refresh or mode-register write on the PHY, retires
+// rows in order once they are past both error horizons and confirms their
+// writes. An alert marks the failing command and everything after it owed, and
+// the engine then sends the clearing write, a precharge-all and replays the
+// owed entries oldest first, each behind its own precharge and activate where
+// the bank needs them. A write-parity error marks its write owed, and the write
+// is resent the same way while normal issue goes on.
 `include "ilo_assert.svh"
 
 module ilo_retry
@@ -17,18 +18,25 @@ module ilo_retry
     input  logic                          clk_i,
     input  logic                          rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Shared configuration struct, of which the latencies are used
+    // Shared configuration struct, of which the latencies and tREFI are used
     input  timing_cfg_t                   timing_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic           [         3:0] alert_fatal_i,
     input  phy_cmd_slots_t                slots_i,
     input  col_issue_t                    col_issue_i,
+    input  logic           [NumBanks-1:0] bank_open_i,
+    input  row_t           [NumBanks-1:0] bank_row_i,
     input  phy_alert_t                    phy_alert_i,
     input  logic                          phy_wpe_i,
     output wr_confirm_t                   wr_confirm_o,
     output logic                          win_room_o,
     output logic                          win_empty_o,
     output logic                          busy_o,
-    output logic                          error_unhandled_o,
+    output logic                          fatal_o,
+    output err_event_t                    err_event_o,
+    // Missing read data: was this read dropped by the stack
+    input  rd_tag_t                       owed_query_i,
+    output logic                          owed_hit_o,
     // Recovery commands to the issue stage and hooks to the refresh manager
     output logic                          rty_valid_o,
     output phy_cmd_t                      rty_cmd_o,
@@ -44,29 +52,87 @@ module ilo_retry
   localparam int unsigned HorizonW = LAT_W + 1;
   // Cycles past the later latency: one for the registered error inputs, one spare
   localparam int unsigned Margin = 2;
+  localparam int unsigned MaxResends = 3;
+  // Rows kept back from the other sources, for the clearing writes of
+  // restarted recoveries while an owed row holds the window
+  localparam int unsigned Reserve = 12;
   localparam int PtrW = $clog2(WIN_DEPTH);
   localparam int CountW = $clog2(WIN_DEPTH + 1);
+  localparam int BankIdxW = $clog2(NumBanks);
 
   typedef logic [StampW-1:0] stamp_t;
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [HorizonW-1:0] horizon_t;
+  typedef logic [BankIdxW-1:0] bank_idx_t;
+  typedef logic [1:0] resend_t;
 
-  // Rows keep each command whole so that dropped commands can be reissued
-  // from them
+  typedef enum logic [2:0] {
+    RTY_IDLE   = 3'd0,
+    RTY_CLEAR  = 3'd1,
+    RTY_PREA   = 3'd2,
+    RTY_REPLAY = 3'd3,
+    RTY_HALT   = 3'd4
+  } rty_state_e;
+
+  // Each row keeps its commands whole, with the open row of the column
+  // command, so that dropped commands can be rebuilt from it
   typedef struct packed {
-    stamp_t     stamp;
+    stamp_t     col_stamp;
     phy_cmd_t   col_cmd;
+    row_t       col_row;
     col_issue_t col_tag;
+    stamp_t     mnt_stamp;
     phy_cmd_t   mnt_cmd;
   } win_row_t;
 
-  if (WIN_DEPTH < (1 << LAT_W) + Margin + 2) begin : g_depth_check
+  if (WIN_DEPTH < (1 << LAT_W) + Margin + 2 + Reserve) begin : g_depth_check
     $error("WIN_DEPTH must hold every row inside the longest horizon");
   end
 
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (ptr == ptr_t'(WIN_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Command tests look at a few fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_clear(phy_cmd_t cmd);
+    return (cmd.cmd == CMD_MRW) && (cmd.mr_addr == MR_CLEAR_ADDR) && (cmd.mr_data == MR_CLEAR_DATA);
+  endfunction
+
+  function automatic logic is_refresh(phy_cmd_t cmd);
+    return (cmd.cmd == CMD_REFPB) || (cmd.cmd == CMD_REFAB);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic phy_cmd_t make_cmd(cmd_e cmd, bank_addr_t bank, row_t row);
+    phy_cmd_t out;
+    out       = '0;
+    out.valid = 1'b1;
+    out.cmd   = cmd;
+    out.bank  = bank;
+    out.row   = row;
+    return out;
+  endfunction
+
+  // Lowest set bit, or the lowest at or above a start index when there is one
+  function automatic ptr_t first_from(logic [WIN_DEPTH-1:0] vec, ptr_t start);
+    logic [WIN_DEPTH-1:0] upper;
+    ptr_t                 low_idx;
+    ptr_t                 up_idx;
+    logic                 up_any;
+    low_idx = '0;
+    up_idx  = '0;
+    up_any  = 1'b0;
+    for (int unsigned i = 0; i < WIN_DEPTH; i++) upper[i] = vec[i] && (ptr_t'(i) >= start);
+    for (int i = WIN_DEPTH - 1; i >= 0; i--) begin
+      if (vec[i]) low_idx = ptr_t'(i);
+      if (upper[i]) begin
+        up_idx = ptr_t'(i);
+        up_any = 1'b1;
+      end
+    end
+    return up_any ? up_idx : low_idx;
   endfunction
 
   // Horizons in cycles after the command
@@ -83,152 +149,467 @@ module ilo_retry
   // Error inputs, registered before the window looks at them
   phy_alert_t alert_q;
   logic       wpe_q;
-  logic       error_q;
   logic       dropping_q;
-  logic       frozen;
+  logic       fatal_q;
   logic       clear_now;
+  logic       insert_owed;
 
-  assign frozen = error_q || phy_alert_i.valid || phy_wpe_i;
-  assign clear_now = slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_MRW) &&
-                     (slots_i[SLOT_MNT].mr_addr == MR_CLEAR_ADDR) &&
-                     (slots_i[SLOT_MNT].mr_data == MR_CLEAR_DATA);
+  assign clear_now   = slots_i[SLOT_MNT].valid && is_clear(slots_i[SLOT_MNT]);
+  assign insert_owed = dropping_q || alert_q.valid;
 
   // Window state
-  // verilator lint_off UNUSEDSIGNAL
   win_row_t [WIN_DEPTH-1:0] rows_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic     [WIN_DEPTH-1:0] row_valid_q;
+  logic     [WIN_DEPTH-1:0] col_valid_q;
+  logic     [WIN_DEPTH-1:0] mnt_valid_q;
   logic     [WIN_DEPTH-1:0] col_owed_q;
   logic     [WIN_DEPTH-1:0] mnt_owed_q;
+  logic     [WIN_DEPTH-1:0] col_old_q;
+  logic     [WIN_DEPTH-1:0] mnt_old_q;
+  resend_t  [WIN_DEPTH-1:0] resends_q;
   ptr_t                     head_q;
   ptr_t                     tail_q;
   count_t                   count_q;
   stamp_t                   now_q;
 
+  // Replayed commands now on the PHY update their own row instead of a new one
+  logic                     rep_col_q;
+  logic                     rep_mnt_q;
+  ptr_t                     rep_ptr_q;
+
+  logic                     ins_col;
+  logic                     ins_mnt;
   logic                     insert;
-  logic                     retire;
-  logic                     head_write;
-  wr_tag_t                  head_entry;
-  stamp_t                   head_age;
-  logic                     insert_owed;
 
-  assign insert = slots_i[SLOT_COL].valid || slots_i[SLOT_MNT].valid;
-  assign head_write = rows_q[head_q].col_tag.valid && rows_q[head_q].col_tag.write;
-  assign head_entry = rows_q[head_q].col_tag.wr;
-  assign head_age = now_q - rows_q[head_q].stamp;
-  assign retire      = row_valid_q[head_q] && (head_age >= StampW'(horizon)) &&
-                       !col_owed_q[head_q] && !mnt_owed_q[head_q] && !frozen;
-  assign insert_owed = dropping_q || alert_q.valid;
+  assign ins_col = slots_i[SLOT_COL].valid && !rep_col_q;
+  assign ins_mnt = slots_i[SLOT_MNT].valid && !rep_mnt_q;
+  assign insert  = ins_col || ins_mnt;
 
-  // Owed marks from the alert or write-parity error of this cycle
+  // Ages, horizon flags and error marks per row
+  logic [WIN_DEPTH-1:0] col_settled;
+  logic [WIN_DEPTH-1:0] mnt_settled;
   logic [WIN_DEPTH-1:0] col_mark;
   logic [WIN_DEPTH-1:0] mnt_mark;
+  logic [WIN_DEPTH-1:0] wpe_mark;
+  logic [WIN_DEPTH-1:0] wpe_spent;
+  logic [WIN_DEPTH-1:0] col_is_rd;
+  logic [WIN_DEPTH-1:0] mnt_is_ref;
+  logic [WIN_DEPTH-1:0] mnt_is_mrw;
 
   always_comb begin
-    col_mark = '0;
-    mnt_mark = '0;
     for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-      stamp_t age;
-      age = now_q - rows_q[i].stamp;
-      if (row_valid_q[i] && alert_q.valid) begin
-        col_mark[i] = rows_q[i].col_cmd.valid &&
-                      ((age < StampW'(alert_age)) ||
-                       ((age == StampW'(alert_age)) && (alert_q.slot <= 2'(SLOT_COL))));
-        mnt_mark[i] = rows_q[i].mnt_cmd.valid && (age <= StampW'(alert_age));
-      end
-      if (row_valid_q[i] && wpe_q && (age == StampW'(wpe_age)) &&
-          rows_q[i].col_cmd.valid && (rows_q[i].col_cmd.cmd == CMD_WR)) begin
-        col_mark[i] = 1'b1;
-      end
+      stamp_t col_age;
+      stamp_t mnt_age;
+      logic   col_live;
+      logic   mnt_live;
+      logic   wpe_hit;
+      col_age = now_q - rows_q[i].col_stamp;
+      mnt_age = now_q - rows_q[i].mnt_stamp;
+      col_settled[i] = col_old_q[i] || (col_age >= StampW'(horizon));
+      mnt_settled[i] = mnt_old_q[i] || (mnt_age >= StampW'(horizon));
+      col_live = row_valid_q[i] && col_valid_q[i] && !col_old_q[i];
+      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old_q[i] && !is_clear(rows_q[i].mnt_cmd);
+      col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
+      mnt_is_ref[i] = is_refresh(rows_q[i].mnt_cmd);
+      mnt_is_mrw[i] = (rows_q[i].mnt_cmd.cmd == CMD_MRW);
+
+      // The failing slot and every later one of that cycle, and every later cycle
+      col_mark[i]    = alert_q.valid && col_live &&
+                       ((col_age < StampW'(alert_age)) ||
+                        ((col_age == StampW'(alert_age)) && (alert_q.slot <= 2'(SLOT_COL))));
+      mnt_mark[i] = alert_q.valid && mnt_live && (mnt_age <= StampW'(alert_age));
+
+      wpe_hit = wpe_q && col_live && !col_is_rd[i] && (col_age == StampW'(wpe_age));
+      wpe_mark[i] = wpe_hit && (resends_q[i] != resend_t'(MaxResends));
+      wpe_spent[i] = wpe_hit && (resends_q[i] == resend_t'(MaxResends));
     end
+
+    // After a fatal error only refreshes are given back, nothing is replayed
+    if (fatal_q) begin
+      col_mark = '0;
+      wpe_mark = '0;
+      mnt_mark = mnt_mark & mnt_is_ref;
+    end
+  end
+
+  // Head retirement
+  logic    retire;
+  logic    head_done;
+  logic    head_write;
+  wr_tag_t head_entry;
+
+  assign head_write = col_valid_q[head_q] && rows_q[head_q].col_tag.valid &&
+                      rows_q[head_q].col_tag.write;
+  assign head_entry = rows_q[head_q].col_tag.wr;
+  assign head_done = col_settled[head_q] && !col_owed_q[head_q];
+  assign retire = row_valid_q[head_q] &&
+                  (!col_valid_q[head_q] || (col_settled[head_q] && !col_owed_q[head_q])) &&
+                  (!mnt_valid_q[head_q] || (mnt_settled[head_q] && !mnt_owed_q[head_q]));
+
+  // Dropped refreshes go back to the refresh manager, one per cycle
+  logic [WIN_DEPTH-1:0] ref_owed;
+  logic                 ref_back;
+  ptr_t                 ref_ptr;
+
+  assign ref_owed = row_valid_q & mnt_valid_q & mnt_owed_q & mnt_is_ref;
+  assign ref_back = (ref_owed != '0);
+  assign ref_ptr  = first_from(ref_owed, '0);
+
+  // Oldest owed read, write or mode-register write, registered for the replay
+  logic [WIN_DEPTH-1:0] replay_owed;
+  logic                 replay_any;
+  ptr_t                 replay_ptr;
+
+  assign replay_owed = row_valid_q & ((col_valid_q & col_owed_q) |
+                                      (mnt_valid_q & mnt_owed_q & mnt_is_mrw));
+  assign replay_any = (replay_owed != '0);
+  assign replay_ptr = first_from(replay_owed, head_q);
+
+  logic       cur_valid_q;
+  logic       cur_col_q;
+  ptr_t       cur_ptr_q;
+  phy_cmd_t   cur_cmd_q;
+  row_t       cur_row_q;
+  col_issue_t cur_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_col_q   <= 1'b0;
+      cur_ptr_q   <= '0;
+    end else begin
+      cur_valid_q <= replay_any;
+      cur_col_q   <= col_valid_q[replay_ptr] && col_owed_q[replay_ptr];
+      cur_ptr_q   <= replay_ptr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ? rows_q[replay_ptr].col_cmd :
+                                                                       rows_q[replay_ptr].mnt_cmd;
+    cur_row_q <= rows_q[replay_ptr].col_row;
+    cur_tag_q <= rows_q[replay_ptr].col_tag;
+  end
+
+  // Recovery sequence
+  rty_state_e state_q;
+  rty_state_e state_d;
+  logic [3:0] alerts_q;
+  horizon_t quiet_q;
+  logic [REFI_W-1:0] halt_wait_q;
+  logic issued_q;
+  logic fatal_now;
+
+  assign fatal_now = alert_q.valid && !fatal_q && (alert_fatal_i != '0) &&
+                     ((alerts_q + 1'b1) >= alert_fatal_i);
+
+  // Next command of the engine
+  bank_idx_t cur_bank;
+  logic      cur_open;
+  logic      cur_hit;
+  logic      req_replay;
+  logic      req_valid;
+  logic      req_is_replay;
+  phy_cmd_t  req_cmd;
+  logic      gnt_replay;
+
+  assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
+  assign cur_open = bank_open_i[cur_bank];
+  assign cur_hit = cur_open && (bank_row_i[cur_bank] == cur_row_q);
+
+  // Owed entries go out in recovery, and write-parity resends in normal issue
+  assign req_replay = ((state_q == RTY_REPLAY) || ((state_q == RTY_IDLE) && !fatal_q)) &&
+                      cur_valid_q && !issued_q;
+
+  always_comb begin
+    req_valid     = 1'b0;
+    req_is_replay = 1'b0;
+    req_cmd       = '0;
+    case (state_q)
+      RTY_CLEAR: begin
+        req_valid       = (count_q < count_t'(WIN_DEPTH));
+        req_cmd         = make_cmd(CMD_MRW, '0, '0);
+        req_cmd.mr_addr = MR_CLEAR_ADDR;
+        req_cmd.mr_data = MR_CLEAR_DATA;
+      end
+      RTY_PREA: begin
+        // Refresh timers of dropped refreshes are cancelled first
+        req_valid = !ref_back && !owed_back_o.valid;
+        req_cmd   = make_cmd(CMD_PREA, '0, '0);
+      end
+      RTY_IDLE, RTY_REPLAY: begin
+        req_valid = req_replay;
+        if (!req_replay) begin
+          req_cmd = '0;
+        end else if (cur_col_q) begin
+          if (cur_hit) begin
+            req_cmd       = cur_cmd_q;
+            req_is_replay = 1'b1;
+          end else if (cur_open) begin
+            req_cmd = make_cmd(CMD_PRE, cur_cmd_q.bank, '0);
+          end else begin
+            req_cmd = make_cmd(CMD_ACT, cur_cmd_q.bank, cur_row_q);
+          end
+        end else if (bank_open_i != '0) begin
+          req_cmd = make_cmd(CMD_PREA, '0, '0);
+        end else begin
+          req_cmd       = cur_cmd_q;
+          req_is_replay = 1'b1;
+        end
+      end
+      RTY_HALT: ;
+      default:  ;
+    endcase
+  end
+
+  // Nothing is sent in the cycle an alert is taken
+  assign rty_valid_o = req_valid && !alert_q.valid;
+  assign rty_cmd_o   = req_cmd;
+  assign rty_col_o   = (req_is_replay && cur_col_q) ? cur_tag_q : '0;
+  assign gnt_replay  = rty_gnt_i && req_is_replay;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      RTY_IDLE:   ;
+      RTY_CLEAR:  if (rty_gnt_i) state_d = RTY_PREA;
+      RTY_PREA:   if (rty_gnt_i) state_d = fatal_q ? RTY_HALT : RTY_REPLAY;
+      RTY_REPLAY: if (!replay_any && !issued_q && !cur_valid_q) state_d = RTY_IDLE;
+      RTY_HALT:   if (halt_wait_q == '0) state_d = RTY_CLEAR;
+      default:    state_d = RTY_IDLE;
+    endcase
+    if (alert_q.valid) state_d = RTY_CLEAR;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      state_q     <= RTY_IDLE;
+      alerts_q    <= '0;
+      quiet_q     <= '0;
+      halt_wait_q <= '0;
+      issued_q    <= 1'b0;
+      fatal_q     <= 1'b0;
+    end else begin
+      state_q  <= state_d;
+      issued_q <= gnt_replay;
+      if (fatal_now) fatal_q <= 1'b1;
+
+      // Consecutive alerts, forgotten one horizon into normal issue
+      if (alert_q.valid) begin
+        alerts_q <= (alerts_q == '1) ? alerts_q : alerts_q + 1'b1;
+        quiet_q  <= '0;
+      end else if (state_q != RTY_IDLE) begin
+        quiet_q <= '0;
+      end else if (quiet_q < horizon) begin
+        quiet_q <= quiet_q + 1'b1;
+      end else begin
+        alerts_q <= '0;
+      end
+
+      // After a fatal error the clearing write goes out once per refresh tick
+      if (state_q != RTY_HALT) halt_wait_q <= timing_i.t_refi >> BankIdxW;
+      else if (halt_wait_q != '0) halt_wait_q <= halt_wait_q - 1'b1;
+    end
+  end
+
+  // Window update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       alert_q     <= '0;
       wpe_q       <= 1'b0;
-      error_q     <= 1'b0;
       dropping_q  <= 1'b0;
       row_valid_q <= '0;
+      col_valid_q <= '0;
+      mnt_valid_q <= '0;
       col_owed_q  <= '0;
       mnt_owed_q  <= '0;
+      col_old_q   <= '0;
+      mnt_old_q   <= '0;
+      resends_q   <= '0;
       head_q      <= '0;
       tail_q      <= '0;
       count_q     <= '0;
       now_q       <= '0;
+      rep_col_q   <= 1'b0;
+      rep_mnt_q   <= 1'b0;
+      rep_ptr_q   <= '0;
     end else begin
-      alert_q <= phy_alert_i;
-      wpe_q   <= phy_wpe_i;
-      error_q <= frozen;
-      now_q   <= now_q + 1'b1;
+      alert_q   <= phy_alert_i;
+      wpe_q     <= phy_wpe_i;
+      now_q     <= now_q + 1'b1;
+      rep_col_q <= gnt_replay && cur_col_q;
+      rep_mnt_q <= gnt_replay && !cur_col_q;
+      rep_ptr_q <= cur_ptr_q;
 
       // The stack drops everything after an alert until the clearing write
       if (clear_now) dropping_q <= 1'b0;
       else if (alert_q.valid) dropping_q <= 1'b1;
 
-      col_owed_q <= col_owed_q | col_mark;
+      col_old_q  <= col_settled & col_valid_q;
+      mnt_old_q  <= mnt_settled & mnt_valid_q;
+      col_owed_q <= col_owed_q | col_mark | wpe_mark;
       mnt_owed_q <= mnt_owed_q | mnt_mark;
+      for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+        if (wpe_mark[i]) resends_q[i] <= resends_q[i] + 1'b1;
+      end
+
+      // A fatal error drops every owed read, write and mode-register write
+      if (fatal_now || fatal_q) begin
+        col_owed_q <= '0;
+        mnt_owed_q <= (mnt_owed_q | mnt_mark) & mnt_is_ref;
+      end
+
+      // A replay leaves the owed list when granted, takes the stamp of its
+      // cycle on the PHY, and is owed again if the stack is still dropping then
+      if (gnt_replay && cur_col_q) begin
+        col_owed_q[cur_ptr_q] <= 1'b0;
+        col_old_q[cur_ptr_q]  <= 1'b0;
+      end
+      if (gnt_replay && !cur_col_q) begin
+        mnt_owed_q[cur_ptr_q] <= 1'b0;
+        mnt_old_q[cur_ptr_q]  <= 1'b0;
+      end
+      if (rep_col_q) col_owed_q[rep_ptr_q] <= insert_owed && !fatal_q;
+      if (rep_mnt_q) mnt_owed_q[rep_ptr_q] <= insert_owed && !fatal_q;
+
+      if (ref_back) begin
+        mnt_valid_q[ref_ptr] <= 1'b0;
+        mnt_owed_q[ref_ptr]  <= 1'b0;
+      end
 
       if (retire) begin
         row_valid_q[head_q] <= 1'b0;
+        col_valid_q[head_q] <= 1'b0;
+        mnt_valid_q[head_q] <= 1'b0;
         head_q              <= ptr_next(head_q);
       end
       if (insert) begin
         row_valid_q[tail_q] <= 1'b1;
-        col_owed_q[tail_q]  <= slots_i[SLOT_COL].valid && insert_owed;
-        mnt_owed_q[tail_q]  <= slots_i[SLOT_MNT].valid && insert_owed && !clear_now;
-        tail_q              <= ptr_next(tail_q);
+        col_valid_q[tail_q] <= ins_col;
+        mnt_valid_q[tail_q] <= ins_mnt;
+        col_owed_q[tail_q] <= ins_col && insert_owed && !fatal_q;
+        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && !clear_now && (!fatal_q || is_refresh(
+            slots_i[SLOT_MNT]
+        ));
+        col_old_q[tail_q] <= 1'b0;
+        mnt_old_q[tail_q] <= 1'b0;
+        resends_q[tail_q] <= '0;
+        tail_q <= ptr_next(tail_q);
       end
       if (insert && !retire) count_q <= count_q + 1'b1;
       else if (retire && !insert) count_q <= count_q - 1'b1;
     end
   end
 
-  // Row payload is read only while its valid bit is set
+  // Row payload is read only while its valid bits are set
   always_ff @(posedge clk_i) begin
     if (insert) begin
-      rows_q[tail_q].stamp   <= now_q;
-      rows_q[tail_q].col_cmd <= slots_i[SLOT_COL];
-      rows_q[tail_q].col_tag <= col_issue_i;
-      rows_q[tail_q].mnt_cmd <= slots_i[SLOT_MNT];
+      rows_q[tail_q].col_stamp <= now_q;
+      rows_q[tail_q].col_cmd   <= slots_i[SLOT_COL];
+      rows_q[tail_q].col_row   <= bank_row_i[slots_i[SLOT_COL].bank[BankIdxW-1:0]];
+      rows_q[tail_q].col_tag   <= col_issue_i;
+      rows_q[tail_q].mnt_stamp <= now_q;
+      rows_q[tail_q].mnt_cmd   <= slots_i[SLOT_MNT];
     end
+    if (gnt_replay && cur_col_q) rows_q[cur_ptr_q].col_stamp <= now_q + 1'b1;
+    if (gnt_replay && !cur_col_q) rows_q[cur_ptr_q].mnt_stamp <= now_q + 1'b1;
   end
 
-  // Confirmation of the write in the retiring row
-  wr_confirm_t confirm_q;
+  // Read with no data: dropped if its row is owed, else a link failure
+  logic [WIN_DEPTH-1:0] query_hit;
+
+  for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_query
+    assign query_hit[i] = row_valid_q[i] && col_valid_q[i] && col_is_rd[i] &&
+                          (col_owed_q[i] || col_mark[i]) &&
+                          (rows_q[i].col_tag.rd.entry == owed_query_i);
+  end
+
+  assign owed_hit_o = (query_hit != '0);
+
+  // Confirmation of the write in the retiring row, refreshes given back
+  wr_confirm_t                confirm_q;
+  phy_cmd_t                   back_q;
+  logic        [NumBanks-1:0] cancel_q;
+  logic                       refab_cancel_q;
+  err_event_t                 event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      confirm_q <= '0;
+      confirm_q      <= '0;
+      back_q         <= '0;
+      cancel_q       <= '0;
+      refab_cancel_q <= 1'b0;
+      event_q        <= '0;
     end else begin
-      confirm_q.valid <= retire && head_write;
+      confirm_q.valid <= retire && head_write && !fatal_q;
       confirm_q.entry <= head_entry;
+
+      back_q          <= '0;
+      cancel_q        <= '0;
+      refab_cancel_q  <= 1'b0;
+      if (ref_back) begin
+        back_q       <= rows_q[ref_ptr].mnt_cmd;
+        back_q.valid <= 1'b1;
+        if (rows_q[ref_ptr].mnt_cmd.cmd == CMD_REFAB) refab_cancel_q <= 1'b1;
+        else cancel_q[rows_q[ref_ptr].mnt_cmd.bank[BankIdxW-1:0]] <= 1'b1;
+      end
+
+      event_q                <= '0;
+      event_q.alert          <= alert_q.valid;
+      event_q.fatal          <= fatal_now;
+      event_q.wpe_replay     <= (wpe_mark != '0);
+      event_q.link_exhausted <= (wpe_spent != '0);
     end
   end
 
-  assign wr_confirm_o      = confirm_q;
-  assign win_room_o        = (count_q <= count_t'(WIN_DEPTH - 2));
-  assign win_empty_o       = (count_q == '0);
-  assign busy_o            = error_q;
-  assign error_unhandled_o = error_q;
+  assign wr_confirm_o     = confirm_q;
+  assign win_room_o       = (count_q < count_t'(WIN_DEPTH - Reserve));
+  assign win_empty_o      = (count_q == '0);
+  assign busy_o           = alert_q.valid || (state_q != RTY_IDLE);
+  assign fatal_o          = fatal_q;
+  assign err_event_o      = event_q;
+  assign owed_back_o      = back_q;
+  assign ref_cancel_o     = cancel_q;
+  assign refab_cancel_o   = refab_cancel_q;
 
-  // Recovery is not built, so the engine never drives the command bus
-  assign rty_valid_o       = 1'b0;
-  assign rty_cmd_o         = '0;
-  assign rty_col_o         = '0;
-  assign recovery_block_o  = 1'b0;
-  assign owed_back_o       = '0;
-  assign ref_cancel_o      = '0;
-  assign refab_cancel_o    = 1'b0;
+  // No refresh from the alert until the recovery precharge-all is on the PHY
+  assign recovery_block_o = alert_q.valid || (state_q == RTY_CLEAR) || (state_q == RTY_PREA);
 
+  // Window bookkeeping
   `ILO_ASSERT(win_no_overflow, insert |-> (count_q < count_t'(WIN_DEPTH)) || retire)
   `ILO_ASSERT(win_count_matches, count_q == count_t'($countones(row_valid_q)))
-  `ILO_ASSERT(win_no_confirm_after_error, error_q |-> !confirm_q.valid)
-  `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> ($past(head_age) >= StampW'($past
-                                      (horizon))))
+  `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> $past(head_done))
   `ILO_ASSERT(win_col_tag_aligned, col_issue_i.valid |-> slots_i[SLOT_COL].valid)
+  `ILO_ASSERT(win_parts_in_rows, ((col_valid_q | mnt_valid_q) & ~row_valid_q) == '0)
+
+  // Owed entries never leave the window, and nothing is confirmed after a fatal error
+  `ILO_ASSERT(win_owed_kept, retire |-> !col_owed_q[head_q] && !mnt_owed_q[head_q])
+  `ILO_ASSERT(win_owed_in_rows, ((col_owed_q | mnt_owed_q) & ~row_valid_q) == '0)
+  `ILO_ASSERT(win_no_confirm_when_fatal, fatal_q |-> !confirm_q.valid)
+
+  // Replays go out oldest first: the replayed row is the first owed one from the head
+  for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_order
+    logic older;
+    assign older = (head_q <= cur_ptr_q) ? (ptr_t'(i) >= head_q) && (ptr_t'(i) < cur_ptr_q) :
+                                           (ptr_t'(i) >= head_q) || (ptr_t'(i) < cur_ptr_q);
+    `ILO_ASSERT(replay_oldest_first, gnt_replay |-> !(older && replay_owed[i]))
+  end
+
+  // Replayed commands match the window and go where the engine means them to
+  `ILO_ASSERT(
+      replay_col_matches,
+      rep_col_q |-> slots_i[SLOT_COL].valid && (slots_i[SLOT_COL].cmd == rows_q[rep_ptr_q].col_cmd.cmd) && (slots_i[SLOT_COL].bank == rows_q[rep_ptr_q].col_cmd.bank) && (col_issue_i == rows_q[rep_ptr_q].col_tag))
+  `ILO_ASSERT(replay_mnt_matches,
+              rep_mnt_q |-> slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_MRW))
   `ILO_ASSERT(rty_gnt_requested, rty_gnt_i |-> rty_valid_o)
+  `ILO_ASSERT(rty_no_replay_when_fatal, fatal_q |-> !gnt_replay)
+  `ILO_ASSERT(refresh_blocked, $past(recovery_block_o) |-> !(slots_i[SLOT_MNT].valid && is_refresh(
+                               slots_i[SLOT_MNT])))
   `ILO_ASSERT_KNOWN(wr_confirm_known, confirm_q.valid)
-  `ILO_ASSERT_KNOWN(error_known, error_q)
+  `ILO_ASSERT_KNOWN(rty_valid_known, rty_valid_o)
+  `ILO_ASSERT_KNOWN(state_known, state_q)
+  `ILO_COVER(cover_restart_in_replay, alert_q.valid && (state_q == RTY_REPLAY))
+  `ILO_COVER(cover_alert_on_clear, alert_q.valid && (state_q == RTY_PREA))
+  `ILO_COVER(cover_wpe_spent, wpe_spent != '0)
 
 endmodule

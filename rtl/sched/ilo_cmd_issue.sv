@@ -233,7 +233,9 @@ module ilo_cmd_issue
   end
 
   // Picks are legal by construction, every other source is checked here.
-  // Column and maintenance commands need room in the command window.
+  // Column and maintenance commands need room in the command window, except
+  // those of the retry engine, whose replays keep their own rows and whose
+  // clearing writes use rows held in reserve.
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     if ((r == ReqCol) || (r == ReqAct) || (r == ReqPre)) begin : g_pick
       assign req_checked[r] = 1'b1;
@@ -242,7 +244,7 @@ module ilo_cmd_issue
     end
 
     assign req_ready[r] = req_valid[r] && req_checked[r] && !(act_held && (r == ReqAct)) &&
-                          (win_room_i || (req_slot[r] < slot_idx_t'(SLOT_COL)));
+                          (win_room_i || (req_slot[r] < slot_idx_t'(SLOT_COL)) || (r == ReqRetry));
   end
 
   // Grant in order against everything granted before

@@ -306,10 +306,11 @@ module ilo_refresh
     end
   end
 
-  assign ref_valid_o      = ref_valid_q;
+  // Requests already registered when recovery starts are held back too
+  assign ref_valid_o      = ref_valid_q && !recovery_block_i;
   assign ref_urgent_o     = ref_urgent_q;
   assign ref_cmd_o        = ref_cmd_q;
-  assign ref_pre_valid_o  = pre_valid_q;
+  assign ref_pre_valid_o  = pre_valid_q && !recovery_block_i;
   assign ref_pre_urgent_o = pre_urgent_q;
   assign ref_pre_o        = pre_cmd_q;
 

@@ -182,6 +182,7 @@ module ilo_channel
   logic                owed_hit;
 
   // Scheduler status
+  line_addr_t rd_done_line;
   logic [7:0] rd_pending;
   logic [6:0] wr_pending;
   logic       sched_idle;
@@ -307,6 +308,7 @@ module ilo_channel
       .merge_done_i     (merge_done),
       .wr_confirm_i     (wr_confirm),
       .wr_pick_hold_i   (wr_pick_hold),
+      .rd_done_line_o   (rd_done_line),
       .rd_pending_o     (rd_pending),
       .wr_pending_o     (wr_pending),
       .idle_o           (sched_idle)
@@ -513,8 +515,12 @@ module ilo_channel
   assign error_unhandled_o = rty_fatal;
 
   // The engine raises only flags that the read path never raises, except an
-  // exhausted write-parity resend, which shares the exhausted-retry count
-  assign err_event_o = rd_event | rty_event;
+  // exhausted write-parity resend, which shares the exhausted-retry count.
+  // The read data path knows the entry, the scheduler its line.
+  always_comb begin
+    err_event_o = rd_event | rty_event;
+    err_event_o.line = rd_done_line;
+  end
   assign rd_data_valid_o = phy_rdata_i.valid;
 
   // Quiesced: no new work, nothing queued and nothing in the window

@@ -32,10 +32,12 @@ run: run-dec run-data
 build: $(DEC_SIM) $(DATA_SIM)
 
 $(DEC_SIM): $(RTL) ilo_rs_dec_tb.sv
+	@mkdir -p $(BUILD)/dec
 	verilator $(VFLAGS) --top-module ilo_rs_dec_tb --Mdir $(BUILD)/dec -o Vilo_rs_dec_tb \
 	  $(RTL) ilo_rs_dec_tb.sv
 
 $(DATA_SIM): $(RTL) $(DATA_RTL) ilo_datapath_tb.sv
+	@mkdir -p $(BUILD)/data
 	verilator $(VFLAGS) --top-module ilo_datapath_tb --Mdir $(BUILD)/data -o Vilo_datapath_tb \
 	  $(RTL) $(DATA_RTL) ilo_datapath_tb.sv
 

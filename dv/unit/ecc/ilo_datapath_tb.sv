@@ -108,7 +108,9 @@ module ilo_datapath_tb;
       .rob_wr_o    (rob_wr),
       .merge_data_o(merge_data),
       .rd_done_o   (rd_done),
-      .err_event_o (err_event)
+      .err_event_o (err_event),
+      .owed_query_o(),
+      .owed_hit_i  (1'b0)
   );
 
   initial clk = 1'b0;

@@ -16,12 +16,17 @@ SRCS := $(ROOT)/rtl/pkg/ilo_pkg.sv \
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -I$(ROOT)/rtl/prim --top-module tb_issue
 
-# build:test:seed:postpone
+# build:test:seed:postpone[:write-parity failures]
 RUNS := large:random:1:8 large:random:2:2 large:random:3:1 large:allbank:1:8 \
         large:allbank:2:0 large:timing:1:8 large:timing:2:2 large:timing:3:1 \
-        large:hot:1:8 large:hot:2:1 large:reset:1:8 large:alert:1:8 large:wpe:1:8 \
+        large:hot:1:8 large:hot:2:1 large:reset:1:8 \
+        large:alert:1:8 large:alert_clear:1:8 large:alert_replay:1:8 large:alert_edge:1:8 \
+        large:alert_ref:1:8 large:alert_ref:2:8 large:wpe:1:8:1 large:wpe:2:8:3 \
+        large:wpe:3:8:4 large:fatal:1:8 large:recover:1:8 large:recover:2:2 \
         small:random:1:8 small:random:2:1 small:allbank:1:0 small:timing:1:8 \
-        small:timing:2:2 small:hot:1:2 small:reset:1:1 small:alert:1:8 small:wpe:1:8
+        small:timing:2:2 small:hot:1:2 small:reset:1:1 small:alert:1:8 small:alert_clear:2:8 \
+        small:alert_ref:1:8 small:alert_ref:2:4 small:wpe:1:8:3 small:fatal:1:8 \
+        small:recover:1:4 small:recover:2:8
 
 .PHONY: test build
 
@@ -29,8 +34,8 @@ test: build
 	@fail=0; \
 	for r in $(RUNS); do \
 	  set -- $$(echo $$r | tr ':' ' '); \
-	  log=$(BUILD)/$$1_$$2_$$3_$$4.log; \
-	  $(BUILD)/$$1/tb_issue +TEST=$$2 +SEED=$$3 +POSTPONE=$$4 > $$log 2>&1; \
+	  log=$(BUILD)/$$1_$$2_$$3_$$4$${5:+_$$5}.log; \
+	  $(BUILD)/$$1/tb_issue +TEST=$$2 +SEED=$$3 +POSTPONE=$$4 +FAILS=$${5:-1} > $$log 2>&1; \
 	  if grep -q '^PASS' $$log; then echo "PASS $$r"; \
 	  else echo "FAIL $$r (see $$log)"; fail=1; fi; \
 	done; \

@@ -1,13 +1,19 @@
-// Stack rules on the slot registers, kept apart from the design's own timers
+// Stack side of the unit testbench: the stack rules on the slot registers,
+// kept apart from the design's own timers, plus the stack's error behaviour
+// (command parity faults, dropping until the clearing write, alerts and
+// write-parity errors) and a count of how often each read and write executed
 module issue_rule_checker
   import ilo_pkg::*;
 #(
     parameter int unsigned NUM_SID = 4
 ) (
-    input logic           clk_i,
-    input phy_cmd_slots_t slots_i,
-    input timing_cfg_t    timing_i,
-    input int unsigned    postpone_i
+    input  logic           clk_i,
+    input  phy_cmd_slots_t slots_i,
+    input  col_issue_t     col_issue_i,
+    input  timing_cfg_t    timing_i,
+    input  int unsigned    postpone_i,
+    output phy_alert_t     alert_o,
+    output logic           wpe_o
 );
 
   localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
@@ -40,6 +46,36 @@ module issue_rule_checker
   longint      last_wr_any;
   longint      last_refab;
   longint      last_mrw;
+
+  // Error state and injected faults. A fault hits the first command at or
+  // after its cycle that matches its slot and command (-1 matches any).
+  typedef struct {
+    longint at;
+    int     slot;
+    int     cmd;
+  } fault_t;
+
+  fault_t      faults            [$];
+  bit          in_error = 0;
+  int          alert_due         [longint];
+  bit          wpe_due           [longint];
+  int unsigned alerts = 0;
+  int unsigned dropped           [cmd_e];
+  int unsigned clears_executed = 0;
+  longint      last_alert_cmd = -1;
+  longint      first_drop = -1;
+  real         fault_rate = 0.0;
+
+  // Executions per read entry and write tag, write-parity failures per write,
+  // and whether each read was dropped, by cycle
+  int unsigned rd_exec           [rd_tag_t];
+  int unsigned wr_exec           [wr_tag_t];
+  int unsigned wr_fails          [wr_tag_t];
+  int unsigned wr_plan           [wr_tag_t];
+  longint      wr_last_ok        [wr_tag_t];
+  bit          rd_dropped_at     [longint];
+  real         wpe_rate = 0.0;
+  int unsigned wpe_injected = 0;
 
   // Refresh debt, counted from the first refresh seen
   longint      first_refresh;
@@ -101,15 +137,26 @@ module issue_rule_checker
     return cmd.cmd == CMD_MRW && cmd.mr_addr == MR_CLEAR_ADDR && cmd.mr_data == MR_CLEAR_DATA;
   endfunction
 
-  task automatic check_slot(int slot, phy_cmd_t cmd);
-    int b, g, s;
+  function automatic bit take_fault(int slot, phy_cmd_t cmd);
+    foreach (faults[i]) begin
+      if (faults[i].at > cycle) continue;
+      if (faults[i].slot >= 0 && faults[i].slot != slot) continue;
+      if (faults[i].cmd >= 0 && faults[i].cmd != int'(cmd.cmd)) continue;
+      faults.delete(i);
+      return 1;
+    end
+    // Random faults spare the error state, as on the stack model
+    if (!in_error && fault_rate > 0.0 && $urandom_range(999999) < int'(fault_rate * 1e6)) return 1;
+    return 0;
+  endfunction
+
+  // What the stack does with a command: drop it, or execute it under the rules
+  task automatic take_slot(int slot, phy_cmd_t cmd);
+    bit fault;
     longint t;
     t = cycle;
-    b = bank_of(cmd.bank);
-    g = group_of(cmd.bank);
-    s = sid_of(cmd.bank);
 
-    // Slot class and parity
+    // Slot class and parity as sent
     case (slot)
       SLOT_PRE: need(cmd.cmd inside {CMD_PRE, CMD_PREA}, "slot class", slot, cmd, t);
       SLOT_ACT: need(cmd.cmd == CMD_ACT, "slot class", slot, cmd, t);
@@ -118,6 +165,65 @@ module issue_rule_checker
     endcase
     need(cmd.par == cmd_parity(cmd), "parity", slot, cmd, t);
     need(int'(cmd.bank.sid) < NUM_SID, "stack ID range", slot, cmd, t);
+
+    fault = take_fault(slot, cmd);
+    if (fault) begin
+      // In the error state only a bad clearing write raises a new alert
+      if (!in_error || is_clear(cmd)) begin
+        alert_due[t+longint'(timing_i.alert_lat)] = slot;
+        alerts++;
+        last_alert_cmd = t;
+      end
+      in_error = 1;
+    end
+    if (fault || (in_error && !is_clear(cmd))) begin
+      dropped[cmd.cmd]++;
+      if (first_drop < 0) first_drop = t;
+      if (cmd.cmd == CMD_RD && col_issue_i.valid) rd_dropped_at[t] = 1;
+      return;
+    end
+    if (is_clear(cmd)) begin
+      in_error = 0;
+      clears_executed++;
+    end
+
+    // Executed reads and writes, and write-parity errors on writes
+    if (cmd.cmd == CMD_RD && col_issue_i.valid) begin
+      rd_dropped_at[t] = 0;
+      rd_exec[col_issue_i.rd.entry]++;
+    end
+    if (cmd.cmd == CMD_WR && col_issue_i.valid) begin
+      wr_tag_t tag;
+      bit fail;
+      tag = col_issue_i.wr;
+      wr_exec[tag]++;
+      fail = 0;
+      if (wr_plan.exists(tag) && wr_plan[tag] > 0) begin
+        wr_plan[tag]--;
+        fail = 1;
+      end else if (wpe_rate > 0.0 && $urandom_range(999999) < int'(wpe_rate * 1e6)) begin
+        fail = 1;
+      end
+      if (fail) begin
+        wr_fails[tag]++;
+        wpe_due[t+longint'(timing_i.wpe_lat)] = 1;
+        wpe_injected++;
+        wr_last_ok.delete(tag);
+      end else begin
+        wr_last_ok[tag] = t;
+      end
+    end
+
+    check_slot(slot, cmd);
+  endtask
+
+  task automatic check_slot(int slot, phy_cmd_t cmd);
+    int b, g, s;
+    longint t;
+    t = cycle;
+    b = bank_of(cmd.bank);
+    g = group_of(cmd.bank);
+    s = sid_of(cmd.bank);
 
     // Quiet times after all-bank commands
     if (!is_clear(cmd)) need(t - last_refab >= timing_i.t_rfc_ab, "tRFCab", slot, cmd, last_refab);
@@ -250,11 +356,25 @@ module issue_rule_checker
           if (touched[bank_of(cmd.bank)]) fail("one command per bank per cycle", slot, cmd, cycle);
           touched[bank_of(cmd.bank)] = 1;
         end
-        check_slot(slot, cmd);
+        take_slot(slot, cmd);
       end
     end
     check_refresh();
+
+    // Returns due in the next cycle
+    alert_o <= '0;
+    if (alert_due.exists(cycle + 1)) begin
+      alert_o <= '{valid: 1'b1, slot: 2'(alert_due[cycle+1])};
+      alert_due.delete(cycle + 1);
+    end
+    wpe_o <= wpe_due.exists(cycle + 1);
+    if (wpe_due.exists(cycle + 1)) wpe_due.delete(cycle + 1);
     cycle++;
+  end
+
+  initial begin
+    alert_o = '0;
+    wpe_o   = 1'b0;
   end
 
 endmodule

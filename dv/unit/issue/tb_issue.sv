@@ -51,7 +51,11 @@ module tb_issue
   logic rty_valid, rty_gnt;
   phy_cmd_t   rty_cmd;
   col_issue_t rty_col;
-  logic win_room, win_empty, rty_busy, error_unhandled, recovery_block;
+  logic win_room, win_empty, rty_busy, rty_fatal, recovery_block;
+  err_event_t rty_event;
+  rd_tag_t     owed_query;
+  logic        owed_hit;
+  logic [3:0]  alert_fatal;
   wr_confirm_t wr_confirm;
   phy_alert_t  phy_alert;
   logic        phy_wpe;
@@ -204,15 +208,21 @@ module tb_issue
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .timing_i         (timing),
+      .alert_fatal_i    (alert_fatal),
       .slots_i          (slots),
       .col_issue_i      (col_issue),
+      .bank_open_i      (bank_open),
+      .bank_row_i       (bank_row),
       .phy_alert_i      (phy_alert),
       .phy_wpe_i        (phy_wpe),
       .wr_confirm_o     (wr_confirm),
       .win_room_o       (win_room),
       .win_empty_o      (win_empty),
       .busy_o           (rty_busy),
-      .error_unhandled_o(error_unhandled),
+      .fatal_o          (rty_fatal),
+      .err_event_o      (rty_event),
+      .owed_query_i     (owed_query),
+      .owed_hit_o       (owed_hit),
       .rty_valid_o      (rty_valid),
       .rty_cmd_o        (rty_cmd),
       .rty_col_o        (rty_col),
@@ -226,10 +236,13 @@ module tb_issue
   issue_rule_checker #(
       .NUM_SID(NUM_SID)
   ) u_checker (
-      .clk_i     (clk),
-      .slots_i   (slots),
-      .timing_i  (timing),
-      .postpone_i(postpone)
+      .clk_i      (clk),
+      .slots_i    (slots),
+      .col_issue_i(col_issue),
+      .timing_i   (timing),
+      .postpone_i (postpone),
+      .alert_o    (phy_alert),
+      .wpe_o      (phy_wpe)
   );
 
   assign hold = seq_busy || rty_busy;
@@ -349,10 +362,14 @@ module tb_issue
   int col_bank, act_bank, pre_bank;
   logic [NumBanks-1:0] col_cand;
 
+  // Reads carry a running entry number, so that every read is known by its tag
+  rd_tag_t rd_tag_q;
+  bit      draining = 0;
+
   always_comb begin
     col_cand = (elig_rd_q & rd_ok_now) | (elig_wr_q & wr_ok_now);
-    col_bank = hold ? -1 : pick_from(col_cand, pick_start_q);
-    act_bank = hold ? -1 : pick_from(elig_act_q & act_ok_now, pick_start_q + 7);
+    col_bank = (hold || draining) ? -1 : pick_from(col_cand, pick_start_q);
+    act_bank = (hold || draining) ? -1 : pick_from(elig_act_q & act_ok_now, pick_start_q + 7);
     pre_bank = hold ? -1 : pick_from(elig_pre_q & pre_ok_now, pick_start_q + 13);
 
     col_pick = '0;
@@ -362,7 +379,7 @@ module tb_issue
       col_pick.bank  = bank_addr(col_bank);
       col_pick.row   = bank_row[col_bank];
       col_pick.col   = col_t'(pick_start_q);
-      col_pick.rd.entry = rd_tag_t'(pick_start_q);
+      col_pick.rd.entry = rd_tag_q;
       col_pick.wr    = wr_tag_q;
       col_pick.valid = !elig_wr_q[col_bank] || !wr_busy[wr_tag_q];
     end
@@ -432,17 +449,21 @@ module tb_issue
     end
   end
 
-  // Write tags in flight until confirmed
-  typedef struct {
-    wr_tag_t tag;
-    longint  cycle;
-  } write_t;
-
-  write_t      writes           [$];
+  // Write tags in flight until confirmed, in the order the pickers issued them
+  wr_tag_t     writes           [$];
+  longint      wr_sent          [wr_tag_t];
   longint      cycle = 0;
   int unsigned errors = 0;
   int unsigned confirms = 0;
-  longint      error_cycle = -1;
+  longint      fatal_cycle = -1;
+  longint      last_replay = -1000;
+  longint      last_error = -1000;
+  int unsigned reads_checked = 0;
+  int unsigned dropped_reads_seen = 0;
+  int unsigned wpe_events = 0;
+  int unsigned exhausted_events = 0;
+  int unsigned alert_events = 0;
+  int unsigned fatal_events = 0;
 
   task automatic tb_fail(string msg);
     errors++;
@@ -452,60 +473,129 @@ module tb_issue
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
+      // A reset drops every command not yet on the PHY
       writes.delete();
+      wr_sent.delete();
+      u_checker.rd_exec.delete();
       for (int i = 0; i < WBUF_DEPTH; i++) wr_busy[i] = 0;
       wr_tag_q <= '0;
+      rd_tag_q <= '0;
     end else begin
       // Grants only for requests, and every granted pick on the PHY next cycle
       if (col_gnt && !col_pick.valid) tb_fail("column grant without a pick");
       if (col_gnt && col_pick.write) begin
         wr_busy[col_pick.wr] = 1;
+        writes.push_back(col_pick.wr);
+        u_checker.wr_exec[col_pick.wr] = 0;
+        u_checker.wr_fails[col_pick.wr] = 0;
+        u_checker.wr_last_ok.delete(col_pick.wr);
         wr_tag_q <= wr_tag_q + 1'b1;
       end else if (wr_busy[wr_tag_q]) begin
         wr_tag_q <= wr_tag_q + 1'b1;
       end
 
-      if (col_issue.valid && col_issue.write) begin
-        writes.push_back('{tag: col_issue.wr, cycle: cycle});
+      // A new read takes its entry over from a read that must have executed once
+      if (col_gnt && !col_pick.write) begin
+        if (u_checker.rd_exec.exists(col_pick.rd.entry)) begin
+          if (u_checker.rd_exec[col_pick.rd.entry] != 1)
+            tb_fail($sformatf("read entry %0d executed %0d times", col_pick.rd.entry,
+                              u_checker.rd_exec[col_pick.rd.entry]));
+          reads_checked++;
+        end
+        u_checker.rd_exec[col_pick.rd.entry] = 0;
+        rd_tag_q <= rd_tag_q + 1'b1;
       end
+
+      if (col_issue.valid && col_issue.write) wr_sent[col_issue.wr] = cycle;
       if (col_issue.valid != slots[SLOT_COL].valid) tb_fail("col_issue not aligned with slot 2");
 
+      // Confirmations in issue order, after the last send is past both
+      // horizons, once per send that failed write parity plus one, at most four
       if (wr_confirm.valid) begin
         confirms++;
         if (writes.size() == 0) begin
           tb_fail("confirmation without a write");
         end else begin
-          write_t w;
+          wr_tag_t w;
+          int unsigned fails, expect_exec;
           w = writes.pop_front();
-          if (w.tag != wr_confirm.entry)
-            tb_fail($sformatf("confirmed entry %0d, expected %0d", wr_confirm.entry, w.tag));
-          if (cycle - w.cycle <= longint'(timing.alert_lat) || cycle - w.cycle <= longint'(timing.wpe_lat))
-            tb_fail($sformatf("write of cycle %0d confirmed inside the error horizon", w.cycle));
-          if (error_cycle >= 0 && cycle > error_cycle + 1)
-            tb_fail("confirmation after an alert or write-parity error");
-          wr_busy[w.tag] = 0;
+          if (w != wr_confirm.entry)
+            tb_fail($sformatf("confirmed entry %0d, expected %0d", wr_confirm.entry, w));
+          if (cycle - wr_sent[w] <= longint'(timing.alert_lat) ||
+              cycle - wr_sent[w] <= longint'(timing.wpe_lat))
+            tb_fail($sformatf("write of cycle %0d confirmed inside the error horizon", wr_sent[w]));
+          fails = u_checker.wr_fails[w];
+          expect_exec = (fails > 3 ? 3 : fails) + 1;
+          if (fails > 4 || u_checker.wr_exec[w] != expect_exec)
+            tb_fail($sformatf("write %0d confirmed after %0d executions and %0d parity failures",
+                              w, u_checker.wr_exec[w], fails));
+          if (fatal_cycle >= 0) tb_fail("confirmation after a fatal error");
+          wr_busy[w] = 0;
         end
       end
-      if (writes.size() != 0 && error_cycle < 0 &&
-          cycle - writes[0].cycle > longint'(timing.alert_lat) + longint'(timing.wpe_lat) + 8) begin
-        tb_fail($sformatf("write of cycle %0d never confirmed", writes[0].cycle));
+
+      // A write whose last send executed cleanly is confirmed within the
+      // horizon plus the rows queued ahead of it. An older command that is
+      // owed holds the window, so the bound counts from the last replay, and
+      // a resend that needs its row reopened may take up to 120 cycles after
+      // the error.
+      if (u_retry.rep_col_q || u_retry.rep_mnt_q) last_replay = cycle;
+      if (phy_alert.valid || phy_wpe) last_error = cycle;
+      if (writes.size() != 0 && u_checker.wr_last_ok.exists(writes[0]) &&
+          cycle - u_checker.wr_last_ok[writes[0]] > longint'(timing.alert_lat) +
+          longint'(timing.wpe_lat) + 56 && cycle - last_replay > longint'(timing.alert_lat) +
+          longint'(timing.wpe_lat) + 56 && cycle - last_error > 120 && fatal_cycle < 0) begin
+        tb_fail($sformatf("write %0d sent at cycle %0d never confirmed", writes[0],
+                          u_checker.wr_last_ok[writes[0]]));
         void'(writes.pop_front());
       end
-      if (error_cycle >= 0 && cycle > error_cycle + 1 && !error_unhandled)
-        tb_fail("error_unhandled not set");
+
+      if (rty_fatal && fatal_cycle < 0) fatal_cycle = cycle;
+      if (rty_event.wpe_replay) wpe_events++;
+      if (rty_event.link_exhausted) exhausted_events++;
+      if (rty_event.alert) alert_events++;
+      if (rty_event.fatal) fatal_events++;
 
       // The design's own owed count stays within the limit while nothing
-      // holds refresh back
-      if (error_cycle < 0 && init_done) begin
+      // holds refresh back, and one more across a recovery
+      if (init_done) begin
+        int unsigned allowed;
+        allowed = (postpone == 0 ? 1 : postpone) + (u_checker.alerts != 0 ? 1 : 0);
         for (int b = 0; b < NumBanks; b++) begin
-          if (u_refresh.owed_q[b] > 4'(postpone == 0 ? 1 : postpone))
+          if (u_refresh.owed_q[b] > 4'(allowed))
             tb_fail($sformatf(
                     "bank %0d owes %0d refreshes in the refresh manager", b, u_refresh.owed_q[b]));
         end
-        if (u_refresh.owed_all_q > 4'(postpone == 0 ? 1 : postpone))
+        if (u_refresh.owed_all_q > 4'(allowed))
           tb_fail($sformatf("the channel owes %0d all-bank refreshes", u_refresh.owed_all_q));
       end
     end
+  end
+
+  // The read data path asks about each read RL + 1 cycles after it went out,
+  // and the engine must call it dropped exactly when the stack dropped it
+  rd_tag_t rd_at   [64];
+  bit      rd_at_ok[64];
+  int      query_back;
+
+  always_comb begin
+    query_back = int'(timing.rl) + 1;
+    owed_query = rd_at[(cycle - longint'(query_back)) % 64];
+  end
+
+  always @(posedge clk) begin
+    longint asked;
+    asked = cycle - longint'(query_back);
+    if (rst_n && asked >= 0 && rd_at_ok[asked%64] && timing.rl >= timing.alert_lat) begin
+      bit was_dropped;
+      was_dropped = u_checker.rd_dropped_at.exists(asked) && u_checker.rd_dropped_at[asked];
+      if (was_dropped) dropped_reads_seen++;
+      if (owed_hit != was_dropped)
+        tb_fail($sformatf("read of cycle %0d: owed_hit %0d but the stack %s it", asked, owed_hit,
+                          was_dropped ? "dropped" : "executed"));
+    end
+    rd_at_ok[cycle%64] = rst_n && col_issue.valid && !col_issue.write;
+    rd_at[cycle%64]    = col_issue.rd.entry;
   end
 
   // A second issue stage takes random requests from every source against
@@ -722,11 +812,12 @@ module tb_issue
       req[7] = '{r_ref_pre_valid && !r_ref_pre_urgent, 1, r_ref_pre, 0};
       req[8] = '{r_ref_valid && !r_ref_urgent, 1, r_ref_cmd, 0};
 
-      // Ready: legal when checked, window room for slots 2 and 3, and no
+      // Ready: legal when checked, window room for slots 2 and 3 except for
+      // the retry engine, and no
       // picked activate beside an urgent per-bank refresh of its stack ID
       for (int i = 0; i < 9; i++) begin
         if (req[i].checked && !legal_now(req[i].cmd)) req[i].valid = 0;
-        if (slot_class(req[i].cmd.cmd) >= 2 && !r_room) req[i].valid = 0;
+        if (slot_class(req[i].cmd.cmd) >= 2 && !r_room && i != 0) req[i].valid = 0;
       end
       if (r_ref_valid && r_ref_urgent && r_ref_cmd.cmd == CMD_REFPB &&
           r_act_pick.bank.sid == r_ref_cmd.bank.sid)
@@ -838,6 +929,7 @@ module tb_issue
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("POSTPONE=%d", postpone)) postpone = 8;
+    if (!$value$plusargs("FAILS=%d", wpe_fails)) wpe_fails = 1;
     process::self().srandom(seed);
     void'($urandom(seed));
 
@@ -855,6 +947,17 @@ module tb_issue
     if (random_timing) set_random_timing();
     else set_test_timing();
 
+    // The alert comes at the very end of the window, and reads wait for it
+    if (test_name == "alert_edge") begin
+      timing.alert_lat = 31;
+      timing.wpe_lat = 4;
+      timing.rl = 31;
+    end
+    if (test_name == "alert_ref") begin
+      wr_rate = 100;
+      act_rate = 60;
+    end
+
     sched_cfg = '0;
     sched_cfg.enable = 1'b1;
     sched_cfg.ref_enable = 1'b1;
@@ -862,8 +965,7 @@ module tb_issue
     sched_cfg.ref_postpone = 4'(postpone);
     sched_cfg.idle_close = 8'd32;
 
-    phy_alert = '0;
-    phy_wpe = 1'b0;
+    alert_fatal = 4'd8;
     load_init();
 
     $display("tb_issue: test %s seed %0d sids %0d postpone %0d", test_name, seed, NUM_SID,
@@ -894,23 +996,35 @@ module tb_issue
         rst_n <= 1'b1;
         repeat (run_cycles / 2) @(posedge clk);
       end
-      "alert", "wpe": begin
+      "alert", "alert_clear", "alert_replay", "alert_edge", "alert_ref": begin
+        repeat (run_cycles / 4) @(posedge clk);
+        run_alert(test_name, 3);
+        repeat (run_cycles / 4) @(posedge clk);
+        run_alert(test_name, 3);
         repeat (run_cycles / 2) @(posedge clk);
-        wait (slots[SLOT_COL].valid && slots[SLOT_COL].cmd == CMD_WR);
-        @(posedge clk);
-        error_cycle = cycle;
-        if (test_name == "alert") begin
-          phy_alert.valid <= 1'b1;
-          phy_alert.slot  <= 2'(SLOT_COL);
-        end else begin
-          phy_wpe <= 1'b1;
+      end
+      "wpe": begin
+        repeat (run_cycles / 4) @(posedge clk);
+        for (int i = 0; i < 6; i++) begin
+          run_wpe(wpe_fails);
+          repeat (run_cycles / 16) @(posedge clk);
         end
-        @(posedge clk);
-        phy_alert <= '0;
-        phy_wpe   <= 1'b0;
-        repeat (500) @(posedge clk);
-        if (!error_unhandled) tb_fail("error_unhandled not set");
-        if (!hold) tb_fail("pickers not held after an unhandled error");
+        repeat (run_cycles / 4) @(posedge clk);
+      end
+      "recover": begin
+        // Random parity faults and write-parity errors all through the run
+        repeat (run_cycles / 10) @(posedge clk);
+        u_checker.fault_rate = 0.002;
+        u_checker.wpe_rate = 0.02;
+        repeat (run_cycles * 8 / 10) @(posedge clk);
+        u_checker.fault_rate = 0.0;
+        u_checker.wpe_rate = 0.0;
+        repeat (run_cycles / 10) @(posedge clk);
+      end
+      "fatal": begin
+        repeat (run_cycles / 4) @(posedge clk);
+        run_fatal();
+        repeat (run_cycles * 3 / 4) @(posedge clk);
       end
       default: begin
         $display("FAIL: unknown test %s", test_name);
@@ -918,8 +1032,123 @@ module tb_issue
       end
     endcase
 
+    drain();
     report();
   end
+
+  // Stimulus of the recovery tests
+  int unsigned wpe_fails;
+  longint      alert_at[$];
+  longint      replay_at[$];
+  int unsigned worst_replay = 0;
+
+  // Time from an alert on the pins to the first replayed read or write
+  always @(posedge clk) begin
+    if (phy_alert.valid) alert_at.push_back(cycle);
+    if (u_retry.rep_col_q && alert_at.size() != 0) begin
+      int unsigned took;
+      took = int'(cycle - alert_at[$]);
+      replay_at.push_back(cycle);
+      if (took > worst_replay) worst_replay = took;
+      alert_at.delete();
+    end
+  end
+
+  task automatic wait_column(cmd_e cmd);
+    do @(posedge clk); while (!(slots[SLOT_COL].valid && slots[SLOT_COL].cmd == cmd && !rty_busy));
+  endtask
+
+  // One recovery: a fault on a command in mid-traffic, then whatever the test adds
+  task automatic run_alert(string kind, int unsigned budget_slack);
+    longint t0;
+    int unsigned alerts_before;
+    alerts_before = u_checker.alerts;
+    case (kind)
+      "alert_edge": begin
+        // The failing command is a refresh in slot 3 beside a column command
+        // of the same cycle, which executed and must not come back
+        do @(posedge clk);
+        while (!(slots[SLOT_COL].valid && !rty_busy && ref_valid && !ref_urgent &&
+                 ref_cmd.cmd == CMD_REFPB));
+        u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: int'(CMD_REFPB)});
+      end
+      "alert_ref": begin
+        // Either the refresh itself fails, or the column command after it
+        do @(posedge clk); while (!(slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB));
+        if (seed % 2 == 1) u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: -1});
+        else u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
+      end
+      default: begin
+        wait_column(CMD_WR);
+        u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
+      end
+    endcase
+    t0 = cycle;
+
+    if (kind == "alert_clear") begin
+      // The clearing write of the recovery fails as well
+      u_checker.faults.push_back('{at: cycle, slot: SLOT_MNT, cmd: int'(CMD_MRW)});
+    end
+    if (kind == "alert_replay") begin
+      // The first replayed column command fails
+      wait (u_checker.alerts != alerts_before);
+      do @(posedge clk); while (!u_retry.rep_col_q);
+      u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
+    end
+
+    // Back to normal issue with nothing owed
+    wait (u_checker.alerts != alerts_before);
+    repeat (int'(timing.alert_lat) + 30) @(posedge clk);
+    wait (!rty_busy);
+    if (u_checker.alerts == alerts_before) tb_fail("no alert was raised");
+    if (u_checker.in_error) tb_fail("the stack is still in its error state");
+    $display("  %s: %0d alerts, recovered %0d cycles after the fault", kind,
+             u_checker.alerts - alerts_before, cycle - t0);
+  endtask
+
+  // A write that fails write parity a given number of times
+  task automatic run_wpe(int unsigned fails);
+    do @(posedge clk); while (!(col_gnt && col_pick.write && !rty_busy));
+    u_checker.wr_plan[col_pick.wr] = fails;
+  endtask
+
+  // Alerts on the clearing write until the consecutive-alert limit is reached
+  task automatic run_fatal();
+    longint t0;
+    int unsigned clears;
+    alert_fatal = 4'd3;
+    wait_column(CMD_WR);
+    u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
+    u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: int'(CMD_MRW)});
+    u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: int'(CMD_MRW)});
+    t0 = cycle;
+    repeat (200) @(posedge clk);
+    if (!rty_fatal) tb_fail("three consecutive alerts did not make the channel fatal");
+    if (!hold) tb_fail("pickers not held after a fatal error");
+    clears = u_checker.clears_executed;
+    repeat (20 * int'(timing.t_refi >> $clog2(NumBanks))) @(posedge clk);
+    if (u_checker.clears_executed < clears + 10)
+      tb_fail("the clearing write is not repeated after a fatal error");
+    if (u_checker.in_error) tb_fail("the stack is still in its error state");
+    $display("  fatal after %0d alerts, %0d clearing writes since", u_checker.alerts,
+             u_checker.clears_executed - clears);
+  endtask
+
+  // Traffic stops, and every write must then be confirmed and every read
+  // have executed exactly once
+  task automatic drain();
+    draining = 1;
+    repeat (400) @(posedge clk);
+    if (rty_busy && fatal_cycle < 0) tb_fail("the retry engine is still busy after the drain");
+    if (fatal_cycle < 0 && writes.size() != 0)
+      tb_fail($sformatf("%0d writes never confirmed, the first is entry %0d", writes.size(),
+                        writes[0]));
+    foreach (u_checker.rd_exec[e]) begin
+      if (u_checker.rd_exec[e] != 1 && fatal_cycle < 0)
+        tb_fail($sformatf("read entry %0d executed %0d times", e, u_checker.rd_exec[e]));
+      else reads_checked++;
+    end
+  endtask
 
   task automatic report();
     int unsigned min_columns;
@@ -933,13 +1162,34 @@ module tb_issue
     $display("  random issue stage: %0d grants, %0d ready requests refused", r_grants, r_refusals);
 
     // Traffic must have flowed, refresh must have run
-    min_columns = run_cycles / 10;
+    min_columns = (fatal_cycle >= 0) ? run_cycles / 50 : run_cycles / 10;
     if (u_checker.column_cycles < min_columns) tb_fail("too few column commands, issue stalled");
     if (!all_bank && u_checker.commands[CMD_REFPB] < NumBanks)
       tb_fail("too few per-bank refreshes");
     if (all_bank && u_checker.commands[CMD_REFAB] < postpone + 2)
       tb_fail("too few all-bank refreshes");
-    if (error_cycle < 0 && confirms == 0) tb_fail("no write confirmed");
+    if (confirms == 0) tb_fail("no write confirmed");
+    $display("  alerts %0d, dropped RD %0d WR %0d REFPB %0d REFAB %0d MRW %0d, parity failures on writes %0d",
+             u_checker.alerts, u_checker.dropped[CMD_RD], u_checker.dropped[CMD_WR],
+             u_checker.dropped[CMD_REFPB], u_checker.dropped[CMD_REFAB], u_checker.dropped[CMD_MRW],
+             u_checker.wpe_injected);
+    $display("  reads checked %0d, dropped reads seen by the query %0d, replays %0d",
+             reads_checked, dropped_reads_seen, replay_at.size());
+    $display("  events: alert %0d wpe_replay %0d exhausted %0d fatal %0d", alert_events, wpe_events,
+             exhausted_events, fatal_events);
+    if (u_checker.alerts != 0)
+      $display("  alert to first replayed column command: worst %0d cycles", worst_replay);
+
+    // Recovery figures
+    if (alert_events != u_checker.alerts) tb_fail("alert events do not match the alerts raised");
+    if (fatal_events != (fatal_cycle >= 0 ? 1 : 0)) tb_fail("fatal event count");
+    if (test_name inside {"alert", "alert_clear", "alert_replay", "alert_edge"} &&
+        worst_replay > 64)
+      tb_fail($sformatf("first replay %0d cycles after the alert, more than 64", worst_replay));
+    if (test_name == "wpe" && wpe_fails > 3 && exhausted_events == 0)
+      tb_fail("no exhausted event for a write that failed four times");
+    if (test_name == "wpe" && wpe_events == 0) tb_fail("no write-parity resend");
+    if (test_name == "fatal" && fatal_cycle < 0) tb_fail("never fatal");
 
     if (u_checker.violations != 0 || errors != 0) begin
       $display("FAIL: %s seed %0d, %0d rule violations, %0d testbench errors", test_name, seed,

@@ -1,0 +1,208 @@
+Retry engine
+============
+
+The retry engine (``ilo_retry``) sits beside the issue stage of each
+pseudo-channel. It keeps the command window, confirms writes, and recovers
+from command-parity alerts, write-parity errors and reads whose data the stack
+never sent. It drives the command bus through the retry source of the issue
+stage, which has the highest priority, so a recovery needs no help from the
+scheduler beyond holding its pickers. The rules it follows are those of the
+interface specification (section Error recovery) and of the recovery model
+document (section Decisions).
+
+Command window
+--------------
+
+The window holds one row for every cycle with a command in slot 2 or slot 3.
+A row has two parts, the column part and the maintenance part, and each part
+has its own stamp (an 8-bit cycle count), owed mark and a flag that is set
+once the part is past the horizon of ``max(alert_lat, wpe_lat) + 2`` cycles.
+The column part also keeps the open row of its bank, taken from the bank
+state when the command went out, and the whole column tag. Rows retire in
+order once both parts are past the horizon and neither is owed, and a
+retiring write is confirmed in the next cycle.
+
+The past-horizon flag keeps the 8-bit stamps honest. A row can wait behind
+an owed row for longer than 256 cycles, and without the flag its age would
+wrap and a later alert could mark a command that the stack executed long ago.
+
+A replayed command does not take a new row. It updates the stamp of its own
+row when it is granted, so the owed entries stay in their original order
+across any number of restarts (design review finding 6).
+
+``win_room`` tells the other sources to stop sending column and maintenance
+commands once 36 of the 48 rows are in use. The last 12 rows are kept for the
+clearing writes of the engine, which must get out even while an owed row at
+the head holds the window. Replays need no room, so the issue stage does not
+ask the engine for it.
+
+Alert recovery
+--------------
+
+Take a write W on the PHY in cycle 100 with bad parity, with the test timing
+set. The stack drops W and everything after it and raises the alert in cycle
+106. The engine registers it, so in cycle 107 it marks every part whose
+stamp is at least 100 owed (in cycle 100 only slot 2 and later), holds the
+pickers and blocks the refresh manager. Commands that reach the PHY while the
+stack is still dropping are marked owed as they enter.
+
+============= =============================================================
+State         What the engine does
+============= =============================================================
+``CLEAR``     requests the clearing write (legal after tMRD only)
+``PREA``      waits until every dropped refresh is back with the refresh
+              manager, then requests a precharge-all (legal once every open
+              bank is past tRAS, tRTP and tWR, and tMRD)
+``REPLAY``    replays the owed parts oldest first, then returns to ``IDLE``
+``IDLE``      normal issue, resends of writes that failed write parity
+``HALT``      after a fatal error, waits one refresh tick and goes to
+              ``CLEAR``
+============= =============================================================
+
+An alert in any state sends the engine back to ``CLEAR``. The oldest owed
+part is found by a priority encoder that starts at the head, and is
+registered with its command and row before the engine acts on it. For a
+column part the engine looks at the bank state: with the right row open it
+sends the column command with its original tag, with another row open it
+sends a precharge, and with the bank closed an activate. For a mode-register
+write it sends a precharge-all first if any bank is open. Activates and
+precharges of the engine are not window entries. After each replayed command
+the engine waits one cycle, because the registered pick still shows the part
+it has just sent. Dropped activates and precharges are never replayed, since
+the precharge-all and the bank-state lookup rebuild whatever the replay needs.
+
+Dropped refreshes leave the window one per cycle. Each goes back to the
+refresh manager on ``owed_back`` with its timer cleared in the same cycle
+(``ref_cancel`` for a per-bank refresh, ``refab_cancel`` for an all-bank
+refresh), so a refresh that the stack never ran cannot hold the recovery
+back (design review finding 10). ``recovery_block`` is high from the alert
+until the precharge-all is granted. The refresh manager also holds back its
+registered requests while it is high. A refresh after the precharge-all waits
+tRP like any other command.
+
+Write parity
+------------
+
+A write-parity error in cycle A blames the write whose stamp is
+``A - wpe_lat``. If the row has been resent fewer than three times, its
+column part is marked owed and the engine resends it from the buffer at top
+priority, behind a precharge and an activate where needed, while the pickers
+go on. The fourth failure is not resent: the write is confirmed as stored
+and ``err_event.link_exhausted`` is raised. Every resend raises
+``err_event.wpe_replay``. The resend count is kept per row and is separate
+from the link-retry count of the scheduler.
+
+Missing read data
+-----------------
+
+The read data path asks the engine about every read whose beat did not come
+(``owed_query``, the read entry). If a row holds that read and its column
+part is owed, or is being marked owed in this cycle, the answer
+(``owed_hit``) is high and the read data path drops the tag without a
+result, because the engine will replay the read. Otherwise the missing beat
+is a link failure, as before. A read is never both. The answer is right only
+if the alert is known by the time the data is due, that is when ``rl`` plus
+the PHY read delay is at least ``alert_lat``. The test timing set (8 and 6)
+meets this.
+
+Fatal state
+-----------
+
+Alerts are counted from the first one until the engine has been back in
+``IDLE`` for one horizon. The alert that brings the count to
+``CTRL.ALERT_FATAL`` (0 turns the limit off) makes the channel fatal. The
+engine then drops every owed read, write and mode-register write, stops
+confirming writes, and goes through ``CLEAR`` and ``PREA`` to ``HALT``. It
+repeats the clearing write once per refresh tick (``t_refi >> log2`` of the
+bank count) and returns dropped refreshes as before, so the refresh manager
+keeps the stack refreshed. The channel closes its AXI ports,
+``ilo_axi_rd`` answers every outstanding read with SLVERR, and
+``status.fatal`` and ``err_event.fatal`` are set. Only a reset ends this.
+
+Ports
+-----
+
+==================== ===== =================================================
+Port                 Dir   Purpose
+==================== ===== =================================================
+``alert_fatal_i``    in    consecutive-alert limit (``CTRL.ALERT_FATAL``)
+``bank_open_i``,     in    bank state, to rebuild rows for replays
+``bank_row_i``
+``phy_alert_i``,     in    returns of the stack, registered here
+``phy_wpe_i``
+``busy_o``           out   holds the pickers during a recovery
+``fatal_o``          out   the channel is fatal until reset
+``err_event_o``      out   alert, wpe_replay, link_exhausted and fatal flags
+``owed_query_i``,    in,   dropped-read query of the read data path
+``owed_hit_o``       out
+``rty_*``            both  one command per cycle to the issue stage
+``recovery_block_o`` out   no refresh until the precharge-all
+``owed_back_o``      out   a dropped refresh, owed again
+``ref_cancel_o``,    out   timers of dropped refreshes cleared
+``refab_cancel_o``
+==================== ===== =================================================
+
+Assertions
+----------
+
+``ilo_retry`` asserts that an owed part never retires, that owed marks and
+parts live only in valid rows, that the replayed row is the first owed one
+from the head, that a replayed command reaches the slots with the command
+and tag of its row, that no refresh follows a cycle with ``recovery_block``
+high, and that nothing is confirmed or replayed after a fatal error. The
+issue stage keeps its checks of slot classes, parity and legality for every
+source.
+
+Tests
+-----
+
+The unit testbench of the issue stage (``dv/unit/issue``) models the stack
+side. It fails commands on request or at random, drops everything after a
+fault until a good clearing write, raises alerts and write-parity errors at
+their latencies, and checks every executed command against the stack rules.
+It counts the executions of every read and write by tag, and checks that
+every read ran exactly once, that every write ran once plus once per
+write-parity failure (at most four times) before its confirmation, that
+confirmations come in issue order, and that ``owed_hit`` is high exactly for
+the reads the stack dropped.
+
+================= ===========================================================
+Test              Stimulus
+================= ===========================================================
+``alert``         a write with bad parity in mid-traffic, twice
+``alert_clear``   the clearing write of the recovery fails too
+``alert_replay``  the first replayed column command fails
+``alert_edge``    ``alert_lat`` 31 (horizon 33), the failing command is a
+                  refresh in slot 3 beside an executed column command
+``alert_ref``     in write mode, either a refresh fails or the column
+                  command right after an executed refresh fails
+``wpe``           six writes that fail write parity 1, 3 or 4 times
+``fatal``         a fault and two failing clearing writes with a limit of 3
+``recover``       random command faults (0.2 %) and write-parity failures
+                  (2 %) for most of the run
+================= ===========================================================
+
+The directed alert tests require the first replayed read or write within 64
+cycles of the alert. The worst we measure is 27 cycles with the test timing
+set: the clearing write is on the PHY 3 cycles after the alert, the
+precharge-all waits for tRAS of the last activate before the freeze, and the
+first replay then needs tRP and tRCD. A replay to a bank that the stack is
+really refreshing waits for tRFCpb on top, which no controller can shorten.
+
+Known limits
+------------
+
+- A dropped read is recognized only when ``rl`` plus the PHY read delay is
+  at least ``alert_lat``. With a longer alert latency a dropped read would
+  also be reported as a link failure.
+- The window retires one row per cycle, so a backlog built up behind an owed
+  row drains only as fast as new rows come in. Confirmations are then later
+  than the horizon, by up to the 36 usable rows.
+- An exhausted write-parity resend and an exhausted link retry share
+  ``err_event.link_exhausted``. If both come in one cycle, the error log
+  counts one.
+- Replays wait one cycle after each replayed command, so the replay runs at
+  half the column rate at most.
+- The reserve of 12 rows covers 12 restarts while an owed row holds the
+  window. With ``CTRL.ALERT_FATAL`` above 12 a longer chain of failing
+  clearing writes waits for rows.
