@@ -11,7 +11,7 @@ VLT_WAIVE  := rtl/lint/verilator.vlt
 LARGE_G    := -GNUM_PC=2 -GNUM_SID=4 -GRD_ENTRIES=96 -GWR_ENTRIES=48 -GROB_SLOTS=128 -GADDR_W=31
 SMALL_G    := -GNUM_PC=1 -GNUM_SID=1 -GRD_ENTRIES=32 -GWR_ENTRIES=16 -GROB_SLOTS=32 -GADDR_W=29
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test model synth clean
 
 all: lint elab test
 
@@ -47,7 +47,21 @@ model:
 	  timeout 300 $(BUILD)/model/$$n || exit 1; \
 	done
 
+# Unit testbenches, each with its own make file
+UNIT_BUILD := $(abspath $(BUILD))/unit
+
+unit-test:
+	$(MAKE) -C dv/unit/fe test BUILD_DIR=$(UNIT_BUILD)/fe
+	$(MAKE) -C dv/unit/sched test BUILD_DIR=$(UNIT_BUILD)/sched
+	$(MAKE) -C dv/unit/issue test BUILD=$(UNIT_BUILD)/issue
+	$(MAKE) -C dv/unit/ecc run BUILD=$(UNIT_BUILD)/ecc
+	$(MAKE) -C dv/unit/regs test BUILD=$(UNIT_BUILD)/regs
+	$(MAKE) -C dv/unit/stack test BUILD=$(UNIT_BUILD)/stack
+
+test: unit-test
+
 include dv/tests.mk
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

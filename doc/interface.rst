@@ -90,7 +90,7 @@ Every beat of a read visit carries the whole 64-byte line, so the bytes of a
 narrow beat sit on their own address lanes as AXI requires. R beats of one ID
 come in AR order. Beats of different IDs may interleave. RRESP is SLVERR for
 every beat of a visit whose line was uncorrectable or poisoned, and OKAY
-otherwise. After a fatal error (see Error recovery) every outstanding read is
+otherwise. An SLVERR beat carries all-zero data. After a fatal error (see Error recovery) every outstanding read is
 answered with SLVERR.
 
 While the controller is in reset, and until initialization has finished and

@@ -585,6 +585,7 @@ module ilo_fe_tb
             if (!line_poisoned(e.line) && r.data != line_content(e.line))
               fail($sformatf("id %0d R data is not line %h", r.id, e.line));
           end
+          if (r.resp == RESP_SLVERR && r.data != '0) fail($sformatf("id %0d SLVERR beat with data", r.id));
           if (r.resp == RESP_SLVERR) slverr_beats++;
         end
         if (last_r_open && r.id != last_r_id && id_open[last_r_id]) interleaves++;

@@ -753,6 +753,7 @@ module ilo_regs_tb;
     check(!apb_rsp.pready && !apb_rsp.pslverr, "pready low in reset");
     wait_cycles(3);
     check(!apb_rsp.pready && !phy_init_start && seq_busy_any && !init_done, "outputs in reset");
+    check(!irq, "irq low in reset");
     apb_req = '0;
 
     // Setup phase in the first cycle after reset
@@ -766,6 +767,7 @@ module ilo_regs_tb;
     apb_req.pstrb = 4'hF;
     #1;
     check(!apb_rsp.pready, "pready low in the first cycle after reset");
+    check(!irq, "irq low in the first cycle after reset");
     @(posedge clk);
     #1;
     apb_req.penable = 1'b1;
