@@ -68,51 +68,87 @@ random stalls on B and R, unless the table says otherwise. Cover points are
 counted by the scoreboard and checked with ``require``, so a test that did
 not reach its case fails.
 
-=================== ===================================================== =====================================
-Test                What it checks                                        Required cover
-=================== ===================================================== =====================================
-``bursts``          INCR, WRAP and FIXED at every size from 1 to 64       WRAP, FIXED and narrow bursts seen
-                    bytes and lengths 1, 2, 4 and 16, written, read back,
-                    then rewritten with partial strobes while read
-``narrow_wrap``     64-bit WRAP of 16 beats from address 72 (visits line  ten revisiting bursts
-                    1, line 0, line 1), read, written and both at once
-``partial``         random strobes on 16 lines with reads in between      100 partial line visits
-``hazard``          16 IDs on 8 lines, mixed sizes and strobes            reads racing a write, races resolved
-                                                                          both ways
-``refresh_pb``      2:1 traffic for eight refresh intervals with          enough REFPB, no REFAB, stack
-                    ``REF_POSTPONE`` 2 in per-bank mode                   debt check
-``refresh_ab``      as above in all-bank mode (set while quiesced)        enough REFAB, no REFPB
-``drain_hiwater``   600 narrow partial writes from 4 IDs, no gaps         at least ``WR_HI_MARK`` writes
-                                                                          queued at once, no hang
-``drain_wait_read`` one queued write, a read of its line, 16 IDs          the read completes within 800 cycles
-                    streaming reads, ``WR_AGE_LIMIT`` 1023                (below the age limit)
-``drain_r1wr2``     R1, W, R2 to one line while full-line writes stream   all three within 3,000 cycles,
-                    on 8 other IDs                                        R2 sees W
-``reset_traffic``   the controller reset twice under traffic, the stack   the accesses presented in the first
-                    running on, then an access in the first cycle after   cycle after reset complete
-``first_access``    AXI requests and an APB read presented from the first completion, ID read
-                    cycle after power-on reset
-``reg_lock``        reset values, PSLVERR on unmapped addresses, refused  every listed PSLVERR and value
-                    RWL, ``CTRL.REF_MODE`` and ``CMD`` writes under
-                    traffic, then drain, quiesce, write, resume
-``disable_traffic`` ``CTRL.ENABLE`` cleared while bursts are in flight,   open bursts complete within 3,000
-                    some with W beats still to come                       cycles, nothing new accepted,
-                                                                          ``STATUS.QUIESCED`` sets
-``poison``          lines made uncorrectable in the stack (galois         SLVERR on the read ahead of the
-                    vectors), read full and narrow, a full write behind   write, the partial write keeps the
-                    a poisoned read, a partial write, a full rewrite      poison, the full write clears it
-``poison_log``      as ``poison``, then the error log of each PC          ``CNT_UNCORRECTABLE``,
-                                                                          ``CNT_MERGE_UNCORRECTABLE`` and
-                                                                          ``FIRST_UE_ADDR`` match
-``random``          everything mixed, shapes drawn from the seed          traffic in both directions
-``random_hash``     ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
-=================== ===================================================== =====================================
+==================== ===================================================== =====================================
+Test                 What it checks                                        Required cover
+==================== ===================================================== =====================================
+``bursts``           INCR, WRAP and FIXED at every size from 1 to 64       WRAP, FIXED and narrow bursts seen
+                     bytes and lengths 1, 2, 4 and 16, written, read back,
+                     then rewritten with partial strobes while read
+``narrow_wrap``      64-bit WRAP of 16 beats from address 72 (visits line  ten revisiting bursts
+                     1, line 0, line 1), read, written and both at once
+``partial``          random strobes on 16 lines with reads in between      100 partial line visits
+``hazard``           16 IDs on 8 lines, mixed sizes and strobes            reads racing a write, races resolved
+                                                                           both ways
+``refresh_pb``       2:1 traffic for eight refresh intervals with          enough REFPB, no REFAB, stack
+                     ``REF_POSTPONE`` 2 in per-bank mode                   debt check
+``refresh_ab``       as above in all-bank mode (set while quiesced)        enough REFAB, no REFPB
+``drain_hiwater``    600 narrow partial writes from 4 IDs, no gaps         at least ``WR_HI_MARK`` writes
+                                                                           queued at once, no hang
+``drain_wait_read``  one queued write, a read of its line, 16 IDs          the read completes within 800 cycles
+                     streaming reads, ``WR_AGE_LIMIT`` 1023                (below the age limit)
+``drain_r1wr2``      R1, W, R2 to one line while full-line writes stream   all three within 3,000 cycles,
+                     on 8 other IDs                                        R2 sees W
+``reset_traffic``    the controller reset twice under traffic, the stack   the accesses presented in the first
+                     running on, then an access in the first cycle after   cycle after reset complete
+``first_access``     AXI requests and an APB read presented from the first completion, ID read
+                     cycle after power-on reset
+``reg_lock``         reset values, PSLVERR on unmapped addresses, refused  every listed PSLVERR and value
+                     RWL, ``CTRL.REF_MODE`` and ``CMD`` writes under
+                     traffic, then drain, quiesce, write, resume
+``disable_traffic``  ``CTRL.ENABLE`` cleared while bursts are in flight,   open bursts complete within 3,000
+                     some with W beats still to come                       cycles, nothing new accepted,
+                                                                           ``STATUS.QUIESCED`` sets
+``poison``           lines made uncorrectable in the stack (galois         SLVERR on the read ahead of the
+                     vectors), read full and narrow, a full write behind   write, the partial write keeps the
+                     a poisoned read, a partial write, a full rewrite      poison, the full write clears it
+``poison_log``       as ``poison``, then the error log of each PC          ``CNT_UNCORRECTABLE``,
+                                                                           ``CNT_MERGE_UNCORRECTABLE`` and
+                                                                           ``FIRST_UE_ADDR`` match
+``link_retry``       reads of written lines with 1, 2 or 3 link errors     RD count and ``CNT_LINK_RETRY`` per
+                     caught by parity (OKAY, right data), a fourth copy    failure, ``CNT_LINK_EXHAUSTED``,
+                     with one symbol error per codeword (OKAY) and one     ``CNT_CORRECTED`` and
+                     uncorrectable (SLVERR), two errors in a 4-line burst  ``CNT_UNCORRECTABLE`` exact,
+                                                                           ``FIRST_CE_*``, ``FIRST_UE_ADDR``
+``link_retry_order`` an older read of one ID fails the link once, four     the error hits the older read, at
+                     younger reads of that ID on the same row are sent     least one younger RD before the
+                     once it is on the PHY, three rounds                   retry, R in AR order
+``merge_link_fail``  8-byte write to a good line whose merge read fails    one WR to the line, SLVERR on full
+                     the link four times and decodes uncorrectable, then   and narrow reads, merge counters
+                     reads, then a full-line write                         and ``FIRST_UE_ADDR``, OKAY after
+                                                                           the full write
+``random``           everything mixed, shapes drawn from the seed          traffic in both directions
+``random_hash``      ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
+==================== ===================================================== =====================================
 
 A refresh sits in the command window for a few cycles, and ``STATUS.QUIESCED``
 is clear while it does. The tests therefore retry a locked-register write that
 is refused after ``QUIESCED`` was read as set, after a random pause of up to 23
 cycles, and print a ``NOTE`` line for every retry. Twenty refusals in a row
 fail the test.
+
+Read-link errors
+----------------
+
+The link tests inject through the stack model. A link error that parity
+catches hits the next RD on the PHY, so every test keeps a single read (or
+one burst) in flight while its errors are pending, and it logs the RD and WR
+commands of slot 2 to count them per line. RD and WR carry no row, so the
+lines of one test that share a bank use distinct columns. The first three
+failures of a read use random symbol errors. On the fourth copy the
+correctable error is one symbol per codeword at known positions, and the
+uncorrectable one is a received word from the galois vectors (three or four
+symbol errors, reported uncorrectable) whose beat-group parity, computed from
+the data layout of the interface specification, is not zero. The decoder
+sees only the syndrome, so that word stays uncorrectable on top of any stored
+line.
+
+The reference model has no transient errors, so a test marks a line
+poisoned in the model just before a read that must answer SLVERR. After the
+uncorrectable read in ``link_retry`` a full-line write clears it again. In
+``merge_link_fail`` the mark goes in before the partial write, so that the
+old data with OKAY, or the merged data with OKAY, fails the check.
+``CNT_UNCORRECTABLE`` may or may not count the merge read itself, and the
+test accepts both.
 
 Performance
 -----------
@@ -155,15 +191,19 @@ Running
 ``make test`` builds what the list needs under ``build/tb`` and runs every
 (build, test, seed) triple of ``TB_TESTS`` in ``dv/tests.mk``. Use ``-j4`` to
 run them in parallel. The target fails on any FAIL, crash or missing PASS
-line. One run is ``make tb-run TB_B=small TB_T=hazard TB_S=7``, and
+line. A run listed in ``TB_KNOWN_FAIL`` (``build:test:seed``) is still run and
+reports ``KNOWN`` while it fails, which does not fail the target. Once it
+passes it reports ``FIXED`` and should be taken off that list. One run is ``make tb-run TB_B=small TB_T=hazard TB_S=7``, and
 ``+TIMEOUT=<cycles>`` changes the cycle limit.
 
 Not covered here
 ----------------
 
-These tests inject no alert, write-parity, link, stuck-pin or cell error
-other than the uncorrectable lines of ``poison``, so recovery and correction
-are left to the unit tests and later top-level tests. Retraining
+These tests inject no alert, write-parity, stuck-pin or cell error other
+than the uncorrectable lines of ``poison``, and link errors only in the three
+link tests, so the rest of recovery and correction is left to the unit tests
+and later top-level tests. A read whose data does not arrive (``read_loss``)
+is not injected yet. Retraining
 (``CMD.RETRAIN``), single mode-register writes and the scrubber are not
 exercised. Every beat of a narrow read is compared over the whole line,
 as the interface specification requires, not only over its own lanes.

@@ -24,11 +24,17 @@ tb_bin = $(TB_BUILD)/$(or $(TB_BIN_$(1)),$(1))/V$(TB_TOP)
 TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwater \
               drain_wait_read drain_r1wr2 reset_traffic first_access reg_lock disable_traffic \
               poison poison_log
-TB_TESTS   := $(foreach t,$(TB_FUNC),large:$(t):1 small:$(t):1) \
+TB_ERR     := link_retry link_retry_order merge_link_fail
+TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               large:random:1 large:random:2 large:random:3 large:random_hash:4 \
               small:random:1 small:random:2 small:random:3 small:random:4 small:random_hash:5 \
               large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
               small_x:random:11 small_x:first_access:12 small_x:reset_traffic:13
+
+# Runs that fail on the design as it stands, build:test:seed. Each is still
+# run: it reports KNOWN while it fails and FIXED once it passes (then take it
+# off this list), and neither result fails the target.
+TB_KNOWN_FAIL :=
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
@@ -56,6 +62,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) tb-force
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t " $(TB_BUILD)/run/$*.log && ! grep -q "^FAIL" $(TB_BUILD)/run/$*.log; \
 	  then r=PASS; else r=FAIL; fi; \
+	  case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) if [ $$r = PASS ]; then r=FIXED; else r=KNOWN; fi;; esac; \
 	  echo "$$r $$b $$t $$s ($${secs}s, exit $$rc)" > $@; cat $@; \
 	  grep "^PERF" $(TB_BUILD)/run/$*.log || true
 
@@ -64,7 +71,8 @@ tb-test: $(TB_RESULTS)
 	@cat $(TB_RESULTS)
 	@grep -h "^PERF" $(TB_RESULTS:.result=.log) 2>/dev/null || true
 	@if grep -q "^FAIL" $(TB_RESULTS); then echo "tb-test: FAILED"; exit 1; fi
-	@echo "tb-test: $(words $(TB_RESULTS)) runs passed"
+	@echo "tb-test: $(words $(TB_RESULTS)) runs without a new failure," \
+	  "$$(cat $(TB_RESULTS) | grep -c '^KNOWN') known failures, $$(cat $(TB_RESULTS) | grep -c '^FIXED') fixed"
 
 # Single run: make tb-run TB_B=small TB_T=hazard TB_S=7
 tb-run: $(call tb_bin,$(TB_B))

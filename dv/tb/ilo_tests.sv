@@ -986,6 +986,439 @@ task automatic test_perf_latency();
   end
 endtask
 
+// Read-link errors
+
+localparam logic [APB_ADDR_W-1:0] REG_CNT_CORRECTED = 12'h000;
+localparam logic [APB_ADDR_W-1:0] REG_CNT_LINK_RETRY = 12'h008;
+localparam logic [APB_ADDR_W-1:0] REG_CNT_LINK_EXHAUSTED = 12'h014;
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_CE_ADDR = 12'h030;
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_CE_SYM0 = 12'h034;
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_CE_SYM1 = 12'h038;
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_CE_SYMC = 12'h03C;
+
+typedef struct {
+  int unsigned corrected;
+  int unsigned uncorrectable;
+  int unsigned link_retry;
+  int unsigned link_exhausted;
+  int unsigned merge_uncorrectable;
+} ilo_errlog_t;
+
+// Column commands on the PHY, kept while col_log_on is set
+typedef struct {
+  longint unsigned cycle;
+  cmd_e            cmd;
+  bank_addr_t      bank;
+  col_t            col;
+} ilo_col_cmd_t;
+
+bit           col_log_on = 0;
+ilo_col_cmd_t col_log[NUM_PC][$];
+
+always @(posedge clk) begin : column_log
+  if (col_log_on) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      phy_cmd_t c;
+      c = phy_cmd[p][SLOT_COL];
+      if (c.valid && (c.cmd == CMD_RD || c.cmd == CMD_WR))
+        col_log[p].push_back('{cycle: cycle, cmd: c.cmd, bank: c.bank, col: c.col});
+    end
+  end
+end
+
+function automatic dram_addr_t stack_addr(int unsigned pc, longint unsigned addr);
+  line_addr_t line = line_addr_t'(sb[pc].line_of(addr));
+  return pc == 0 ? u_stack0.map_line(line, 1'b0) : u_stack1.map_line(line, 1'b0);
+endfunction
+
+// RD and WR carry no row, so the tests keep their lines of one bank on distinct columns
+function automatic bit col_hits(int unsigned pc, int unsigned index, longint unsigned addr, cmd_e kind);
+  dram_addr_t where = stack_addr(pc, addr);
+  return col_log[pc][index].cmd == kind && col_log[pc][index].bank == where.bank &&
+         col_log[pc][index].col == where.col;
+endfunction
+
+// Column commands of one kind to the line of addr, from log entry `from` on
+function automatic int unsigned col_count(int unsigned pc, int unsigned from, longint unsigned addr, cmd_e kind);
+  int unsigned count = 0;
+  for (int unsigned i = from; i < col_log[pc].size(); i++) if (col_hits(pc, i, addr, kind)) count++;
+  return count;
+endfunction
+
+function automatic int unsigned link_injected(int unsigned pc);
+  return pc == 0 ? u_stack0.injected("link") : u_stack1.injected("link");
+endfunction
+
+// A link error that parity catches, on the next read of the PC
+function automatic void inject_link(int unsigned pc, int symbols);
+  if (pc == 0) u_stack0.link_error(symbols, -1, 1'b1);
+  else u_stack1.link_error(symbols, -1, 1'b1);
+endfunction
+
+function automatic void inject_link_mask(int unsigned pc, line_data_t data, check_t check);
+  if (pc == 0) u_stack0.link_error_mask(data, check, 1'b1);
+  else u_stack1.link_error_mask(data, check, 1'b1);
+endfunction
+
+// Beat-group parity of a word, from the data layout of the interface
+// specification and independent of the stack model
+function automatic beat_par_t layout_parity(line_data_t data, check_t check);
+  beat_par_t par = '0;
+  for (int g = 0; g < BEAT_GROUPS; g++) begin
+    int cw = g / 2;
+    int low = 4 * (g % 2);
+    for (int s = 0; s < RS_K; s++) par[g] ^= ^data[8*(RS_K*cw+s)+low+:4];
+    for (int j = 0; j < RS_CHECK; j++) par[g] ^= ^check[8*(RS_CHECK*cw+j)+low+:4];
+  end
+  return par;
+endfunction
+
+// Received words that galois reports uncorrectable (three or four symbol
+// errors in a codeword) and whose beat-group parity is not all zero. We XOR
+// the whole word onto the read. The decoder sees only the syndrome, which is
+// the word's own because the stored line is a codeword, and the parity
+// sent with the line no longer matches.
+function automatic void load_link_patterns(ref ilo_raw_word_t patterns[$], input int unsigned count);
+  string         path;
+  int            fd;
+  string         text;
+  int unsigned   kind0;
+  int unsigned   kind1;
+  int unsigned   status0;
+  int unsigned   status1;
+  ilo_raw_word_t pattern;
+  if (!$value$plusargs("RS_VECTORS=%s", path)) path = "dv/tests/cases/rs_vectors.txt";
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    tb_error($sformatf("cannot open %s", path));
+    return;
+  end
+  while (patterns.size() < count && $fgets(text, fd) != 0) begin
+    if (text.len() < 2 || text.substr(0, 1) != "V ") continue;
+    if ($sscanf(text, "V %d %d %h %h %d %d", kind0, kind1, pattern.data, pattern.check, status0, status1) != 6)
+      continue;
+    if (!((status0 == 2 && kind0 inside {3, 4}) || (status1 == 2 && kind1 inside {3, 4}))) continue;
+    if (layout_parity(pattern.data, pattern.check) != '0) patterns.push_back(pattern);
+  end
+  $fclose(fd);
+  if (patterns.size() < count)
+    tb_error($sformatf("only %0d usable uncorrectable patterns in %s", patterns.size(), path));
+endfunction
+
+function automatic logic [APB_ADDR_W-1:0] errlog_reg(int unsigned pc, logic [APB_ADDR_W-1:0] offset);
+  return REG_PC_BASE + pc * REG_PC_STRIDE + offset;
+endfunction
+
+// Any write clears a counter or a first-error capture
+task automatic errlog_clear(int unsigned pc);
+  logic [APB_ADDR_W-1:0] offsets[7] = '{REG_CNT_CORRECTED, REG_CNT_UNCORRECTABLE, REG_CNT_LINK_RETRY,
+                                         REG_CNT_LINK_EXHAUSTED, REG_CNT_MERGE_UNCORRECTABLE,
+                                         REG_FIRST_CE_ADDR, REG_FIRST_UE_ADDR};
+  foreach (offsets[i]) apb.write_ok(errlog_reg(pc, offsets[i]), 32'h0);
+endtask
+
+task automatic errlog_read(int unsigned pc, output ilo_errlog_t log);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, REG_CNT_CORRECTED), value);
+  log.corrected = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_UNCORRECTABLE), value);
+  log.uncorrectable = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_LINK_RETRY), value);
+  log.link_retry = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_LINK_EXHAUSTED), value);
+  log.link_exhausted = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_MERGE_UNCORRECTABLE), value);
+  log.merge_uncorrectable = value[15:0];
+  $display("PC%0d: error log corrected %0d uncorrectable %0d link_retry %0d link_exhausted %0d merge_uncorrectable %0d",
+           pc, log.corrected, log.uncorrectable, log.link_retry, log.link_exhausted, log.merge_uncorrectable);
+endtask
+
+// Posted writes are only in the write buffer at B, so tests that count
+// column commands wait for the WR commands too
+task automatic wait_written(int unsigned pc, int unsigned count, int unsigned limit);
+  int unsigned waited = 0;
+  while (commands(pc, CMD_WR) < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (commands(pc, CMD_WR) < count) tb_error($sformatf("PC%0d: writes not on the PHY within %0d cycles", pc, limit));
+endtask
+
+task automatic write_lines(int unsigned pc, longint unsigned addr[$]);
+  int unsigned target = commands(pc, CMD_WR) + addr.size();
+  foreach (addr[i]) axi[pc].push(line_write(1, addr[i]));
+  wait_idle();
+  wait_written(pc, target, 2000);
+endtask
+
+function automatic int first_read_after(int unsigned pc, int unsigned from);
+  for (int unsigned i = from; i < col_log[pc].size(); i++) if (col_log[pc][i].cmd == CMD_RD) return int'(i);
+  return -1;
+endfunction
+
+// A symbol error value that changes the parity of a beat group
+function automatic symbol_t caught_symbol();
+  symbol_t value;
+  do value = symbol_t'(rng.range(1, 255)); while (!(^value[3:0]) && !(^value[7:4]));
+  return value;
+endfunction
+
+// Reads retried on link parity failures: each failure before the fourth copy
+// costs exactly one more RD, and the fourth copy goes to ECC
+task automatic test_link_retry();
+  ilo_raw_word_t uncorrectable[$];
+  load_link_patterns(uncorrectable, NUM_PC);
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    // Failures per read; 4 ends in ECC, corrected (-4) or uncorrectable (4)
+    int              failures[6] = '{1, 2, 3, 1, -4, 4};
+    longint unsigned base = 64'h0500_0000 + 64'h1000 * rng.range(0, 1023);
+    longint unsigned addr[$];
+    longint unsigned burst_lines[$];
+    ilo_errlog_t     log;
+    ilo_errlog_t     expect_log = '{default: 0};
+    int unsigned     ce_symbol[2];
+    logic [31:0]     value;
+
+    for (int i = 0; i < 6; i++) addr.push_back(base + 64'h40 * (5 * i + 1));
+    write_lines(p, addr);
+    errlog_clear(p);
+
+    foreach (failures[i]) begin
+      int unsigned fails = failures[i] < 0 ? -failures[i] : failures[i];
+      int unsigned reads = fails > 3 ? 4 : fails + 1;
+      int unsigned from = col_log[p].size();
+      int unsigned rd_before = commands(p, CMD_RD);
+      int unsigned injected_before = link_injected(p);
+      ilo_axi_txn  rd;
+
+      for (int unsigned f = 0; f < fails; f++) begin
+        if (f < 3) begin
+          inject_link(p, rng.range(1, 6));
+        end else if (failures[i] < 0) begin
+          // One symbol per codeword, on known positions, odd in the low nibble
+          line_data_t data = '0;
+          check_t     check = '0;
+          ce_symbol[0] = rng.range(0, RS_K - 1);
+          ce_symbol[1] = rng.range(0, RS_K - 1);
+          data[8*ce_symbol[0]+:8] = caught_symbol();
+          data[8*(RS_K+ce_symbol[1])+:8] = caught_symbol();
+          require(layout_parity(data, check) != '0, "correctable link error caught by parity");
+          inject_link_mask(p, data, check);
+        end else begin
+          inject_link_mask(p, uncorrectable[p].data, uncorrectable[p].check);
+        end
+      end
+      // A transient uncorrectable read returns SLVERR, which the model only
+      // accepts for a poisoned line; a full-line write restores it below
+      if (failures[i] == 4) sb[p].poison_line(sb[p].line_of(addr[i]));
+
+      rd = line_read(axi_id_t'(2 + i), addr[i]);
+      axi[p].push(rd);
+      wait_done(rd, 3000, "read with link failures");
+      wait_cycles(20);
+      $display("PC%0d: read 0x%08h with %0d link failures: %0d RD commands, %s", p, addr[i], fails,
+               col_count(p, from, addr[i], CMD_RD), rd.slverr_beats != 0 ? "SLVERR" : "OKAY");
+      require(link_injected(p) - injected_before == fails, "every injected link error applied");
+      require(col_count(p, from, addr[i], CMD_RD) == reads, "one more RD per link failure, four at most");
+      require(commands(p, CMD_RD) - rd_before == reads, "no other RD while one read is retried");
+      require(rd.slverr_beats == (failures[i] == 4 ? 1 : 0), "RRESP decided by ECC on the fourth copy");
+
+      expect_log.link_retry += reads - 1;
+      if (fails > 3) expect_log.link_exhausted++;
+      if (failures[i] == -4) expect_log.corrected++;
+      if (failures[i] == 4) expect_log.uncorrectable++;
+
+      if (failures[i] == 4) begin
+        ilo_axi_txn      again;
+        longint unsigned one[$] = '{addr[i]};
+        write_lines(p, one);
+        again = line_read(axi_id_t'(2 + i), addr[i]);
+        axi[p].push(again);
+        wait_idle();
+        require(again.slverr_beats == 0, "line reads OKAY again after a full-line write");
+      end
+    end
+
+    // Two failures among the four reads of one burst, whichever reads they hit
+    begin
+      longint unsigned start = base + 64'h1000;
+      int unsigned     rd_before;
+      ilo_axi_txn      rd = make_burst(1'b0, 9, start, 3, 6, BURST_INCR);
+      for (int unsigned l = 0; l < 4; l++) burst_lines.push_back(start + 64 * l);
+      write_lines(p, burst_lines);
+      rd_before = commands(p, CMD_RD);
+      inject_link(p, 2);
+      inject_link(p, 2);
+      axi[p].push(rd);
+      wait_done(rd, 3000, "burst with two link failures");
+      wait_cycles(20);
+      require(commands(p, CMD_RD) - rd_before == 6, "two link failures in a burst cost two RD");
+      require(rd.slverr_beats == 0, "burst with retried lines answers OKAY");
+      expect_log.link_retry += 2;
+    end
+
+    errlog_read(p, log);
+    require(log.link_retry == expect_log.link_retry, "CNT_LINK_RETRY counts every retry");
+    require(log.link_exhausted == expect_log.link_exhausted, "CNT_LINK_EXHAUSTED counts reads sent to ECC");
+    require(log.corrected == expect_log.corrected, "CNT_CORRECTED counts the corrected fourth copy");
+    require(log.uncorrectable == expect_log.uncorrectable, "CNT_UNCORRECTABLE counts the uncorrectable fourth copy");
+    apb.read_ok(errlog_reg(p, REG_FIRST_CE_ADDR), value);
+    require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[4])), "FIRST_CE_ADDR holds the corrected line");
+    apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYM0), value);
+    require(value == 32'(1) << ce_symbol[0], "FIRST_CE_SYM0 names the corrected symbol");
+    apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYM1), value);
+    require(value == 32'(1) << ce_symbol[1], "FIRST_CE_SYM1 names the corrected symbol");
+    apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYMC), value);
+    require(value == 32'h0, "FIRST_CE_SYMC empty");
+    apb.read_ok(errlog_reg(p, REG_FIRST_UE_ADDR), value);
+    require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[5])), "FIRST_UE_ADDR holds the uncorrectable line");
+  end
+  col_log_on = 0;
+endtask
+
+// An older read of one ID retried on a link failure while younger reads of
+// that ID have already been read from the stack: R must stay in AR order
+task automatic test_link_retry_order();
+  localparam int unsigned YOUNGER = 4;
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 20);
+    for (int round = 0; round < 3; round++) begin
+      // One row: the older read on column 0, the younger ones on later columns
+      longint unsigned base = 64'h0600_0000 + 64'h1_0000 * rng.range(0, 255) + 64'h40 * rng.range(0, 3);
+      axi_id_t         id = axi_id_t'(rng.range(0, 63));
+      ilo_axi_txn      older;
+      ilo_axi_txn      younger[YOUNGER];
+      longint unsigned lines[$];
+      int unsigned     from;
+      int              first;
+      int unsigned     first_rd = 0;
+      int unsigned     retry_rd = 0;
+      int unsigned     before_retry = 0;
+      int unsigned     seen = 0;
+
+      for (int i = 0; i <= YOUNGER; i++) lines.push_back(base + 64'h100 * i);
+      write_lines(p, lines);
+
+      // The younger reads follow once the older one is on the PHY
+      from = col_log[p].size();
+      inject_link(p, rng.range(1, 4));
+      older = line_read(id, base);
+      axi[p].push(older);
+      for (int waited = 0; waited < 1000 && first_read_after(p, from) < 0; waited++) @(posedge clk);
+      for (int i = 0; i < YOUNGER; i++) begin
+        younger[i] = line_read(id, base + 64'h100 * (i + 1));
+        axi[p].push(younger[i]);
+      end
+      wait_idle();
+
+      // Where the older read and its retry sit among the RD commands
+      for (int unsigned i = from; i < col_log[p].size(); i++) begin
+        if (col_hits(p, i, base, CMD_RD)) begin
+          if (seen == 0) first_rd = i;
+          else retry_rd = i;
+          seen++;
+        end
+      end
+      first = first_read_after(p, from);
+      require(first >= 0 && col_hits(p, first, base, CMD_RD), "the link error hit the older read");
+      require(seen == 2, "the older read retried once");
+      for (int i = 0; i < YOUNGER; i++) begin
+        int unsigned reads = 0;
+        for (int unsigned k = from; k < col_log[p].size(); k++) begin
+          if (col_hits(p, k, base + 64'h100 * (i + 1), CMD_RD)) begin
+            reads++;
+            if (seen == 2 && k > first_rd && k < retry_rd) before_retry++;
+          end
+        end
+        require(reads == 1, "younger read issued once");
+      end
+      $display("PC%0d: id %0d, %0d of %0d younger reads left the stack before the retry of the older read", p, id,
+               before_retry, YOUNGER);
+      require(before_retry > 0, "younger reads read from the stack before the retry");
+
+      require(older.slverr_beats == 0, "retried read answers OKAY");
+      require(younger[0].done_cycle > older.done_cycle, "older read answered first");
+      for (int i = 1; i < YOUNGER; i++)
+        require(younger[i].done_cycle > younger[i-1].done_cycle, "younger reads answered in AR order");
+    end
+  end
+  col_log_on = 0;
+endtask
+
+// A partial write whose merge read fails the link four times and decodes
+// uncorrectable is still performed: the line is poisoned until a full write
+task automatic test_merge_link_fail();
+  ilo_raw_word_t uncorrectable[$];
+  load_link_patterns(uncorrectable, NUM_PC);
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned addr = 64'h0700_0000 + 64'h40 * rng.range(0, 65535);
+    longint unsigned line = sb[p].line_of(addr);
+    ilo_axi_txn      wr;
+    ilo_axi_txn      rd;
+    ilo_errlog_t     log;
+    int unsigned     from;
+    logic [31:0]     value;
+
+    // Good data in the stack first
+    begin
+      longint unsigned one[$] = '{addr};
+      write_lines(p, one);
+    end
+    rd = line_read(2, addr);
+    axi[p].push(rd);
+    wait_idle();
+    require(rd.slverr_beats == 0, "line X reads OKAY before the partial write");
+    errlog_clear(p);
+
+    // From here the model expects the poison that the merge leaves
+    sb[p].poison_line(line);
+    from = col_log[p].size();
+    for (int f = 0; f < 3; f++) inject_link(p, rng.range(1, 6));
+    inject_link_mask(p, uncorrectable[p].data, uncorrectable[p].check);
+    wr = make_burst(1'b1, 3, (addr & ~longint'(LINE_BYTES - 1)) + 8 * rng.range(0, 7), 0, 3, BURST_INCR);
+    axi[p].push(wr);
+    wait_done(wr, 3000, "8-byte write to X");
+    wait_idle();
+
+    rd = line_read(4, addr);
+    axi[p].push(rd);
+    wait_idle();
+    wait_cycles(20);
+    $display("PC%0d: merge of 0x%08h: %0d RD and %0d WR to the line, later read %s", p, addr,
+             col_count(p, from, addr, CMD_RD), col_count(p, from, addr, CMD_WR), rd.slverr_beats ? "SLVERR" : "OKAY");
+    require(col_count(p, from, addr, CMD_RD) == 5, "merge read sent four times, then the later read");
+    require(col_count(p, from, addr, CMD_WR) == 1, "the partial write is not cancelled");
+    require(rd.slverr_beats == 1, "read after the failed merge answers SLVERR");
+    rd = make_burst(1'b0, 5, addr & ~longint'(LINE_BYTES - 1), 7, 3, BURST_INCR);
+    axi[p].push(rd);
+    wait_idle();
+    require(rd.slverr_beats == 8, "narrow read of the poisoned line answers SLVERR on every beat");
+
+    errlog_read(p, log);
+    require(log.link_retry == 3, "CNT_LINK_RETRY counts the three merge retries");
+    require(log.link_exhausted == 1, "CNT_LINK_EXHAUSTED counts the merge read");
+    require(log.merge_uncorrectable == 1, "CNT_MERGE_UNCORRECTABLE counts the merge read");
+    require(log.uncorrectable >= 2 && log.uncorrectable <= 3, "CNT_UNCORRECTABLE counts the poisoned reads");
+    apb.read_ok(errlog_reg(p, REG_FIRST_UE_ADDR), value);
+    require(value[31] && value[24:0] == 25'(line), "FIRST_UE_ADDR holds line X");
+
+    // A full-line write clears the poison
+    axi[p].push(line_write(6, addr));
+    wait_idle();
+    rd = line_read(7, addr);
+    axi[p].push(rd);
+    wait_idle();
+    require(rd.slverr_beats == 0, "full-line write clears the poison");
+  end
+  col_log_on = 0;
+endtask
+
 // Test selection and the common start
 initial begin : main
   timing_cfg_t timing;
@@ -1041,6 +1474,9 @@ initial begin : main
     "random_hash":     test_random(1'b1);
     "poison":          test_poison(1'b0);
     "poison_log":      test_poison(1'b1);
+    "link_retry":      test_link_retry();
+    "link_retry_order": test_link_retry_order();
+    "merge_link_fail": test_merge_link_fail();
     "perf_stream":     test_perf_stream();
     "perf_mixed":      test_perf_mixed();
     "perf_latency":    test_perf_latency();
