@@ -11,7 +11,7 @@ VLT_WAIVE  := rtl/lint/verilator.vlt
 LARGE_G    := -GNUM_PC=2 -GNUM_SID=4 -GRD_ENTRIES=96 -GWR_ENTRIES=48 -GROB_SLOTS=128 -GADDR_W=31
 SMALL_G    := -GNUM_PC=1 -GNUM_SID=1 -GRD_ENTRIES=32 -GWR_ENTRIES=16 -GROB_SLOTS=32 -GADDR_W=29
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test model synth clean
+.PHONY: all lint lint-verilator lint-slang elab test unit-test model clean
 
 all: lint elab test
 
@@ -50,18 +50,30 @@ model:
 # Unit testbenches, each with its own make file
 UNIT_BUILD := $(abspath $(BUILD))/unit
 
-unit-test:
+UNIT_TESTS := unit-fe unit-sched unit-issue unit-ecc unit-regs unit-stack
+
+.PHONY: $(UNIT_TESTS)
+
+unit-test: $(UNIT_TESTS)
+
+unit-fe:
 	$(MAKE) -C dv/unit/fe test BUILD_DIR=$(UNIT_BUILD)/fe
+unit-sched:
 	$(MAKE) -C dv/unit/sched test BUILD_DIR=$(UNIT_BUILD)/sched
+unit-issue:
 	$(MAKE) -C dv/unit/issue test BUILD=$(UNIT_BUILD)/issue
+unit-ecc:
 	$(MAKE) -C dv/unit/ecc run BUILD=$(UNIT_BUILD)/ecc
+unit-regs:
 	$(MAKE) -C dv/unit/regs test BUILD=$(UNIT_BUILD)/regs
+unit-stack:
 	$(MAKE) -C dv/unit/stack test BUILD=$(UNIT_BUILD)/stack
 
 test: unit-test
 
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -70,9 +70,10 @@ tb-test: $(TB_RESULTS)
 	@echo "== top-level tests"
 	@cat $(TB_RESULTS)
 	@grep -h "^PERF" $(TB_RESULTS:.result=.log) 2>/dev/null || true
-	@if grep -q "^FAIL" $(TB_RESULTS); then echo "tb-test: FAILED"; exit 1; fi
-	@echo "tb-test: $(words $(TB_RESULTS)) runs without a new failure," \
-	  "$$(cat $(TB_RESULTS) | grep -c '^KNOWN') known failures, $$(cat $(TB_RESULTS) | grep -c '^FIXED') fixed"
+	@p=$$(cat $(TB_RESULTS) | grep -c '^PASS\|^FIXED'); f=$$(cat $(TB_RESULTS) | grep -c '^FAIL'); \
+	  k=$$(cat $(TB_RESULTS) | grep -c '^KNOWN'); \
+	  echo "tb-test: $$k known failures (listed in the README)"; \
+	  echo "tb-test: $$p passed, $$f failed"; test $$f -eq 0
 
 # Single run: make tb-run TB_B=small TB_T=hazard TB_S=7
 tb-run: $(call tb_bin,$(TB_B))

@@ -1,0 +1,193 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan added six
+more cases. Every case is listed here with its severity, what was changed
+and the test or run that covers it. A test named here is in the regression
+of ``make test`` (top-level tests, or a unit run where the entry says so).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Narrow partial writes fill the write queue to the high watermark. In
+       write mode only writes issue, each waits for its merge read, so the
+       queue never drains and every ID hangs.
+     - high, deadlock
+     - Merge reads issue in write mode as part of the drain, and write mode
+       ends when no write and no merge read is eligible.
+     - ``drain_hiwater``
+   * - 2
+     - One write is queued below the low watermark and a read of its line
+       waits on it. The drain opened for the read ends at once and streaming
+       reads keep the write from issuing.
+     - high, starvation
+     - A drain opened for a waiting read or an aged write holds until that
+       write has issued.
+     - ``drain_wait_read``
+   * - 3
+     - Stage one is a cycle stale, so a fifth activate inside tFAW, an
+       activate inside tRRD_S or an activate inside tRREFD of a refresh can
+       issue.
+     - high, timing violation
+     - Stage two corrects for the commands of the cycle before (the
+       ``*_ok_now`` vectors of ``ilo_timing``).
+     - stack model rule checks in every top-level test, with
+       ``perf_mixed`` and ``random``
+   * - 4
+     - An aged precharge and a column command, an activate and a refresh, or
+       an urgent-refresh precharge and a column command meet on one bank in
+       one cycle.
+     - high, illegal command
+     - At most one command per bank per cycle, enforced in the issue stage,
+       and claims one cycle ahead for aged precharges and urgent refreshes.
+     - stack model rule checks, ``refresh_pb``, ``random``
+   * - 5
+     - A 64-bit master reads 16 beats WRAP from address 72. One slot per
+       line leaves line 1's slot blocking the ID while beat 7 needs line 0.
+     - high, hang or wrong data
+     - A new line visit starts whenever a beat's line differs from the
+       previous beat's.
+     - ``narrow_wrap``, front-end unit test
+   * - 6
+     - Alerts on the clearing write, or window entries ageing out during a
+       long recovery, lose dropped commands.
+     - high, lost transactions
+     - Every alert marks its command and all after it owed, and owed
+       entries never age out.
+     - message and cycle models (``make model``); issue-stage unit runs
+       ``alert_clear``, ``alert_replay``, ``alert_edge`` and ``recover``
+   * - 7
+     - A reset between an alert and its clearing write leaves the stack in
+       its error state, with an unknown refresh debt.
+     - high, controller and stack out of step
+     - After reset the sequencer sends the clearing write first and a
+       refresh catch-up of the postponement limit plus one.
+     - ``reset_traffic``, ``first_access``, register unit test (start-up
+       sequence); no top-level test resets between an alert and its
+       clearing write yet
+   * - 8
+     - A mode-register write or retraining that changes read latency while
+       reads are in flight puts one read's data on another's tag.
+     - high, silent bad data
+     - Timing, latency and mode registers are writable only while the
+       controller is quiesced.
+     - ``reg_lock``, register unit test
+   * - 9
+     - The latency count of 9 needed an impossible RAM timing and ignored
+       the precharge of a bank left open.
+     - medium, budget
+     - Honest count of 10 cycles and an idle-close timer.
+     - ``perf_latency``
+   * - 10
+     - A refresh dropped by an alert keeps its bank busy on the
+       controller's timers, pushing the first replay past 64 cycles.
+     - high, target
+     - Refresh timers of dropped refreshes are cancelled at the alert.
+     - issue-stage unit run ``alert_ref`` (worst first replay 27 cycles)
+   * - 11
+     - With only the reserved read entries for merge reads, sub-line writes
+       run at a few percent of line rate.
+     - medium, throughput
+     - Merge reads take any free read entry.
+     - ``partial``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A partial write whose merge read fails the link four times and is
+       then uncorrectable is cancelled, but the stack still holds the old
+       good line, so a later read returns stale data with OKAY.
+     - high, silent bad data
+     - The write is not cancelled. It writes a poison word that always
+       decodes as uncorrectable, with normal confirmation.
+     - ``merge_link_fail``
+   * - 2
+     - During recovery an urgent refresh can reach a bank that the stack
+       still has open, because the dropped precharge was counted.
+     - high, illegal command
+     - No refresh issues from an alert until t_rp after the recovery
+       precharge-all.
+     - message and cycle models (``REFRESH_HOLD_FIX``), issue-stage unit
+       run ``alert_ref``
+   * - 3
+     - R1, W and R2 to one line with a stream of other writes: the drain
+       held for W never ends because W waits for R1.
+     - high, starvation
+     - A write opens or holds a drain only once its chain predecessor has
+       retired, and a drain ends after a programmed limit while a read
+       waits.
+     - ``drain_r1wr2``
+   * - 4
+     - Read latency registers written while the controller is disabled but
+       reads are still in flight.
+     - high, silent bad data
+     - Writes are accepted only while quiesced, which needs no read or
+       write in flight and an empty command window.
+     - ``reg_lock``, register unit test
+   * - 5
+     - Syndromes 1, 1, 1, 0 pass the listed decoder checks as a single error.
+     - high, silent bad data
+     - The one-error case also requires S0 S3 = S1 S2, and the two-error
+       case a locator of degree exactly two.
+     - ECC unit test, directed vectors
+   * - 6
+     - A dead pin fails beat parity on almost every access, so every read
+       takes three link retries and every write three parity replays.
+     - medium, throughput
+     - Not fixed yet, listed in the known issues.
+     - not built yet
+
+Model checking
+--------------
+
+The Murphi models of the recovery protocol found five cases on the plan as
+first written. Each is fixed in the specification (Error recovery) and has a
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Fix
+     - Covered by
+   * - An urgent refresh issued between the alert and the clearing write is
+       dropped silently and counted done.
+     - No refresh until the recovery precharge-all has issued.
+     - issue-stage unit run ``alert_ref``
+   * - An urgent refresh reaches a bank the stack still has open.
+     - As above, and the refresh then waits t_rp.
+     - issue-stage unit run ``alert_ref``
+   * - A cancelled merge write leaves stale data readable with OKAY.
+     - Poison write instead of cancel.
+     - ``merge_link_fail``
+   * - A clearing write with bad parity is lost without an alert.
+     - The stack alerts on a bad clearing write in its error state.
+     - stack model self-test, issue-stage unit run ``alert_clear``
+   * - An entry retiring in the cycle a request to its line is compared
+       leaves a dangling link and a deadlock.
+     - The link is cleared when its target retires in the compare cycle.
+     - scheduler unit test and the top-level ``hazard`` runs, which do not
+       force that exact cycle

@@ -1,0 +1,39 @@
+# OpenROAD flow configuration of the large build (default parameters)
+
+ILO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = ilo_hbmc
+export WORK_HOME  ?= $(ILO_ROOT)/build/synth
+
+# Sources
+export VERILOG_FILES = $(addprefix $(ILO_ROOT)/,$(filter %.sv,$(shell cat $(ILO_ROOT)/rtl/ilo_hbmc.f))) \
+                       $(ILO_ROOT)/rtl/prim/ilo_ram_tiled.sv
+export VERILOG_INCLUDE_DIRS = $(ILO_ROOT)/rtl/prim
+export VERILOG_DEFINES      = -D ILO_RAM_MACRO
+export SDC_FILE             = $(ILO_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
+export SYNTH_ARGS        ?= -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# Register-file macros behind ilo_ram_tiled
+FAKEREGFILES = fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(FAKEREGFILES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FAKEREGFILES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+export NUM_CORES ?= $(shell nproc)
+export TMPDIR     = /tmp
