@@ -121,11 +121,15 @@ weakness found by review or by a unit designer.
   registers must retry on PSLVERR.
 - The merge path parks decoded lines in a second RAM of 32 x 512 bits per
   pseudo-channel, which the RAM table of the plan does not list.
-- `make synth` was started on the large build but had not finished when
-  this was written, so there is no cell count or slack figure yet, and no
-  timing run has confirmed the 400 MHz pipelining. The scheduler alone
-  synthesized to about 396,000 generic cells per pseudo-channel, with a
-  longest path of 47 generic gates (Yosys without a cell library).
+- Timing at 400 MHz is not measured yet. The flow of `make synth`, run
+  with abc (`SYNTH_ARGS=` instead of the `-noabc` default) on the RTL as it
+  stood before the retry engine's recovery and the last scheduler changes,
+  gave 982,022 cells and 134,234 um2 for the large build, including per
+  pseudo-channel 9 fakeregfile_64x64 (write buffer), 8 fakeregfile_128x64
+  (reorder buffer) and 12 fakeregfile_32x46 (merge staging RAM), in 1 h 39
+  min with 3.3 GB. Its timing run before placement had not finished when
+  this was written, so there is no slack figure, and `make synth` itself
+  has not been run to the end on the final RTL.
 - `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
   could run, six survived (see `doc/mutants.rst`), and the eight rows of the
   issue-stage unit have not run yet.
