@@ -121,15 +121,20 @@ weakness found by review or by a unit designer.
   registers must retry on PSLVERR.
 - The merge path parks decoded lines in a second RAM of 32 x 512 bits per
   pseudo-channel, which the RAM table of the plan does not list.
-- Timing at 400 MHz is not measured yet. The flow of `make synth`, run
-  with abc (`SYNTH_ARGS=` instead of the `-noabc` default) on the RTL as it
-  stood before the retry engine's recovery and the last scheduler changes,
-  gave 982,022 cells and 134,234 um2 for the large build, including per
+- 400 MHz is not met yet. The flow of `make synth`, run with abc
+  (`SYNTH_ARGS=` instead of the `-noabc` default) on the RTL as it stood
+  before the retry engine's recovery and the last scheduler changes, gave
+  982,022 cells and 134,234 um2 for the large build, including per
   pseudo-channel 9 fakeregfile_64x64 (write buffer), 8 fakeregfile_128x64
   (reorder buffer) and 12 fakeregfile_32x46 (merge staging RAM), in 1 h 39
-  min with 3.3 GB. Its timing run before placement had not finished when
-  this was written, so there is no slack figure, and `make synth` itself
-  has not been run to the end on the final RTL.
+  min with 3.3 GB. Its timing before placement at the slow corner gave a
+  worst setup slack of -787 ps against 2,500 ps, 1,829 failing endpoints
+  and a worst hold slack of +46 ps. The worst paths run from the timing
+  registers and slot registers through `ilo_timing`, the stage-two pick of
+  `ilo_sched` and the grant of `ilo_cmd_issue` into the write-buffer read
+  of `ilo_wr_data` (started from the same-cycle grant so that WL 2 works)
+  and into the registered refresh candidates of `ilo_refresh`. `make synth`
+  itself has not been run to the end on the final RTL.
 - `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
   could run, six survived (see `doc/mutants.rst`), and the eight rows of the
   issue-stage unit have not run yet.
