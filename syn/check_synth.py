@@ -116,7 +116,7 @@ def main():
 
     macros = {}
     for master, instance in sta["macros"]:
-        ram = instance.rsplit(".g_tile", 1)[0]
+        ram = instance.split(".u_tiled.", 1)[0]
         macros.setdefault((ram, master), 0)
         macros[(ram, master)] += 1
     for channel in CHANNELS:
@@ -149,9 +149,11 @@ def main():
         print(f"  {'unit with failing endpoints':44} {'count':>8} {'worst':>9} {'TNS':>12}")
         for unit, count, unit_worst, tns in sta["failing_per_unit"]:
             print(f"  {unit:44} {int(count):8d} {float(unit_worst):9.1f} {float(tns):12.1f}")
-    print("check_synth: worst paths (slack ps, levels, start unit -> end unit)")
-    for rank, slack, levels, start_unit, end_unit, _, end in sta["worst_paths"]:
-        print(f"  {int(rank):2d} {float(slack):8.1f} {int(levels):3d}  {start_unit} -> {end_unit}  {end}")
+    print("check_synth: worst paths (slack ps, levels, units passed, start, end)")
+    for rank, slack, levels, units, _, start, end in sta["worst_paths"]:
+        print(f"  {int(rank):2d} {float(slack):8.1f} {int(levels):3d}  {units}")
+        print(f"      {start}")
+        print(f"      {end}")
 
 
 if __name__ == "__main__":

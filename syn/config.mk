@@ -18,6 +18,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
 export SYNTH_ARGS        ?= -noabc
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE     =
 
 # Register-file macros behind ilo_ram_tiled

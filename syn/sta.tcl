@@ -15,21 +15,28 @@ read_sdc $::env(SDC_FILE)
 # builds its tree, so recovery and removal are left to the layout flow.
 sta::set_recovery_removal_checks_enabled 0
 
-# Unit of an instance or pin: the generate scopes and the first two u_ levels
-# of its path, for example g_pc[0].u_channel.u_sched
+# Netlist names use both / and . as separators
+proc clean_name {name} {
+  return [string map {"\\" "" "/" "." " " "_"} $name]
+}
+
+# Unit of an instance: its generate scopes and first three u_ levels, for
+# example g_pc[0].u_channel.u_sched.u_rdq
 proc unit_of {name} {
-  set parts [split [string map {"\\" "" "/" "."} $name] .]
   set unit {}
   set depth 0
-  foreach part [lrange $parts 0 end-1] {
+  foreach part [lrange [split [clean_name $name] .] 0 end-1] {
     if {[string match g_* $part]} {
       lappend unit $part
-    } elseif {[string match u_* $part] && $depth < 2} {
+    } elseif {[string match u_* $part] && $depth < 3} {
       lappend unit $part
       incr depth
     } else {
       break
     }
+  }
+  while {[string match g_* [lindex $unit end]]} {
+    set unit [lrange $unit 0 end-1]
   }
   if {$unit eq {}} {
     return top
@@ -44,39 +51,64 @@ proc pin_unit {pin} {
   return [unit_of [get_full_name $pin]]
 }
 
-proc clean_name {name} {
-  return [string map {"\\" "" " " "_"} $name]
+# Units a path passes through, by their last level
+proc path_units {path_end} {
+  set units {}
+  foreach point [get_property $path_end points] {
+    set unit [lindex [split [pin_unit [get_property $point pin]] .] end]
+    if {$unit ne [lindex $units end]} {
+      lappend units $unit
+    }
+  }
+  return [join $units >]
 }
 
 set out [open $report_file w]
 
 # Summary
-set worst [worst_slack -max]
 puts $out "## summary"
 puts $out "clock_period_ps [format %.1f [get_property [lindex [all_clocks] 0] period]]"
-puts $out "worst_setup_slack_ps [format %.1f $worst]"
+puts $out "worst_setup_slack_ps [format %.1f [worst_slack -max]]"
 puts $out "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $out "failing_endpoints [sta::endpoint_violation_count max]"
 puts $out "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
 
-# Setup checks: every line is one problem and its object count, none is clean
+# Setup problems, one line each with its object count, none when clean
 puts $out "## checks"
 foreach problem [sta::check_timing_cmd 1 1 1 1 1 1 1] {
   puts $out "[expr {[llength $problem] - 1}] [lindex $problem 0]"
 }
 
-# Worst paths, one per endpoint
+# Worst paths, one per pair of start and end registers (bits of one
+# register and tiles of one RAM count as one)
 puts $out "## worst_paths"
-set rank 0
-foreach path_end [find_timing_paths -path_delay max -group_path_count $worst_count \
+set seen [dict create]
+set worst_pins {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 \
                     -endpoint_path_count 1 -sort_by_slack] {
-  incr rank
   set start_pin [get_property $path_end startpoint]
   set end_pin [get_property $path_end endpoint]
-  set levels [expr {[llength [get_property $path_end points]] / 2}]
-  puts $out [format "%d %.1f %d %s %s %s %s" $rank [get_property $path_end slack] $levels \
-               [pin_unit $start_pin] [pin_unit $end_pin] \
-               [clean_name [get_full_name $start_pin]] [clean_name [get_full_name $end_pin]]]
+  set start [clean_name [get_full_name $start_pin]]
+  set end [clean_name [get_full_name $end_pin]]
+  set key [regsub -all {\[[0-9]+\]} "$start $end" {[*]}]
+  if {[dict exists $seen $key]} {
+    continue
+  }
+  dict set seen $key 1
+  lappend worst_pins $start_pin $end_pin
+  puts $out [format "%d %.1f %d %s %s %s %s" [dict size $seen] [get_property $path_end slack] \
+               [expr {[llength [get_property $path_end points]] / 2}] \
+               [path_units $path_end] [pin_unit $end_pin] $start $end]
+  if {[dict size $seen] == $worst_count} {
+    break
+  }
+}
+
+# A new search frees the path ends above, so the full reports come after
+file delete $paths_file
+foreach {start_pin end_pin} $worst_pins {
+  report_checks -path_delay max -from $start_pin -to $end_pin \
+    -fields {fanout cap slew} -digits 1 >> $paths_file
 }
 
 # Failing endpoints per unit
@@ -132,6 +164,3 @@ foreach line [lsort $macros] {
   puts $out $line
 }
 close $out
-
-report_checks -path_delay max -group_path_count $worst_count -endpoint_path_count 1 \
-  -fields {fanout cap slew} -digits 1 > $paths_file
