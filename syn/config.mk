@@ -7,6 +7,8 @@ export DESIGN_NAME = ilo_hbmc
 export WORK_HOME  ?= $(ILO_ROOT)/build/synth
 
 # Sources
+# ilo_ram_tiled replaces the behavioral RAMs in this flow only, so it is not
+# in the simulation file list
 export VERILOG_FILES = $(addprefix $(ILO_ROOT)/,$(filter %.sv,$(shell cat $(ILO_ROOT)/rtl/ilo_hbmc.f))) \
                        $(ILO_ROOT)/rtl/prim/ilo_ram_tiled.sv
 export VERILOG_INCLUDE_DIRS = $(ILO_ROOT)/rtl/prim
@@ -18,8 +20,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
 export SYNTH_ARGS        ?= -noabc
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE     =
+
+# Every module is kept, so each cell carries the path of its unit
+export SYNTH_MINIMUM_KEEP_SIZE = 0
 
 # Register-file macros behind ilo_ram_tiled
 FAKEREGFILES = fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46

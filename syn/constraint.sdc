@@ -1,4 +1,4 @@
-# Large build at 400 MHz, times in ps
+# Large build at 400 MHz, times in ps and loads in fF
 current_design ilo_hbmc
 
 set clk_period 2500

@@ -34,8 +34,12 @@ module fakeregfile_32x46 (
   // it. The check assumes both ports on one clock, as ilo_ram_tiled has them.
   always @(posedge rclk) begin
     if (ren_in === 1'b1 && ^raddr_in !== 1'bx) begin
-      if (wen_in !== 1'b0 && raddr_in === waddr_in) rdata_out <= {46{1'bx}};
-      else rdata_out <= mem[raddr_in];
+      if (wen_in !== 1'b0 && raddr_in === waddr_in) begin
+        $display("warning: %m: read and write of row %0d at the same edge", raddr_in);
+        rdata_out <= {46{1'bx}};
+      end else begin
+        rdata_out <= mem[raddr_in];
+      end
     end else if (ren_in !== 1'b0) begin
       rdata_out <= {46{1'bx}};
     end
