@@ -7,7 +7,7 @@ TB_TOP     := ilo_tb_top
 TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/ilo_scoreboard.sv \
               $(TB_DIR)/ilo_apb_master.sv $(TB_DIR)/ilo_stack_pkg.sv $(TB_DIR)/ilo_stack_model.sv \
               $(TB_DIR)/ilo_tb_top.sv
-TB_DEPS    := $(TB_SRC) $(TB_DIR)/ilo_tests.sv $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
+TB_DEPS    := $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
               -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS)
 
@@ -25,7 +25,13 @@ TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwa
               drain_wait_read drain_r1wr2 reset_traffic first_access reg_lock disable_traffic \
               poison poison_log
 TB_ERR     := link_retry link_retry_order merge_link_fail
+# Runs of the recovery, data-error and maintenance groups, build:test:seed
+TB_RECOVERY :=
+TB_DATA_ERR :=
+TB_MAINT    :=
+
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
+              $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
               large:random:1 large:random:2 large:random:3 large:random_hash:4 \
               small:random:1 small:random:2 small:random:3 small:random:4 small:random_hash:5 \
               large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \

@@ -338,5 +338,8 @@ module ilo_tb_top
   end
 
   `include "ilo_tests.sv"
+  `include "ilo_tests_recovery.sv"
+  `include "ilo_tests_data_err.sv"
+  `include "ilo_tests_maint.sv"
 
 endmodule

@@ -1480,7 +1480,13 @@ initial begin : main
     "perf_stream":     test_perf_stream();
     "perf_mixed":      test_perf_mixed();
     "perf_latency":    test_perf_latency();
-    default: tb_error($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      run_recovery_test(test_name, found);
+      if (!found) run_data_err_test(test_name, found);
+      if (!found) run_maint_test(test_name, found);
+      if (!found) tb_error($sformatf("unknown test %s", test_name));
+    end
   endcase
 
   wait_idle();

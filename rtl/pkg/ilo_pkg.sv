@@ -367,10 +367,13 @@ package ilo_pkg;
     logic       corrected;
   } merge_data_t;
 
+  // A merge that ends in cancel retires its write entry without a write
+  // (a scrub whose read was clean or uncorrectable)
   typedef struct packed {
     logic    valid;
     wr_tag_t entry;
     logic    poison;
+    logic    cancel;
   } merge_done_t;
 
   typedef struct packed {
@@ -392,6 +395,59 @@ package ilo_pkg;
     line_addr_t line;
     sym_mask_t  symbols;
   } err_event_t;
+
+  // Read data path events, at most one decoded line per cycle
+  typedef struct packed {
+    logic       corrected;
+    logic       uncorrectable;
+    logic       link_retry;
+    logic       link_exhausted;
+    logic       scrub_corrected;
+    logic       merge_uncorrectable;
+    line_addr_t line;
+    sym_mask_t  symbols;
+  } rd_event_t;
+
+  // Retry engine events. The line is the write's for a write-parity event;
+  // an alert carries the command address and slot of the failing command.
+  typedef struct packed {
+    logic       alert;
+    logic       wpe_replay;
+    logic       wpe_exhausted;
+    logic       fatal;
+    line_addr_t line;
+    dram_addr_t alert_addr;
+    logic [$clog2(NUM_SLOTS)-1:0] alert_slot;
+  } cmd_event_t;
+
+  // Dead pin of a pseudo-channel
+  localparam int unsigned PIN_W = $clog2(NUM_PINS);
+  typedef logic [PIN_W-1:0] pin_t;
+
+  typedef struct packed {
+    logic valid;
+    pin_t pin;
+    logic level;
+  } dead_pin_t;
+
+  // What one decoded read tells the dead-pin detector: every corrected
+  // symbol sits on one pin, and the level read on it where it is constant
+  typedef struct packed {
+    logic valid;
+    logic single_pin;
+    pin_t pin;
+    logic level_valid;
+    logic level;
+  } pin_obs_t;
+
+  // Software control of the dead-pin mark
+  typedef struct packed {
+    logic       set;
+    logic       clear;
+    pin_t       pin;
+    logic       level;
+    logic [7:0] threshold;
+  } dead_pin_cfg_t;
 
   // Banks of a build
   function automatic int unsigned num_banks(int unsigned num_sid);
