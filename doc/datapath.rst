@@ -28,7 +28,9 @@ Port                Dir    Meaning
 ``merge_data_i``    in     decoded old line of a merge or scrub read
 ``phy_wdata_o``     out    write data, check bits and beat-group parity
 ``merge_done_o``    out    the merged line of entry ``entry`` is in the buffer,
-                           ``poison`` makes it a poison write
+                           ``poison`` makes it a poison write, ``cancel``
+                           retires the entry without a write
+``dead_pin_i``      in     the dead-pin mark, for write parity
 ``wr_pick_hold_o``  out    the picker must not grant a write this cycle
 =================== ====== ====================================================
 
@@ -79,13 +81,19 @@ in that one cycle, and ``merge_done_o`` follows one cycle later.
 A write that arrives with the hold up (a replay, which does not go through
 the picker) simply takes its slot, and the merge waits for the next cycle.
 A merge keeps the new bytes where the strobes are set and takes the old
-bytes elsewhere. A scrub merge takes the whole old line. If the old line was
-uncorrectable, the merged line is written back all the same and
-``merge_done_o.poison`` is set. The scheduler then issues the write as a
-poison write, and the check symbols of both codewords are sent XORed with
-the poison pattern, so the line stays uncorrectable until a full-line write.
-A clean scrub is written back unchanged, because ``merge_done_t`` has no way
-to cancel it.
+bytes elsewhere. A scrub merge takes the whole old line. If the old line of
+a partial write was uncorrectable, the merged line is written back all the
+same and ``merge_done_o.poison`` is set. The scheduler then issues the write
+as a poison write, and the check symbols of both codewords are sent XORed
+with the poison pattern, so the line stays uncorrectable until a full-line
+write.
+
+A scrub only needs a write when its read was corrected. When the read was
+clean or uncorrectable, ``merge_done_o`` comes with ``cancel`` set and
+``poison`` clear at the usual time, the buffer is not written, and the
+scheduler retires the write entry without a write command. An uncorrectable
+line is left as the stack holds it, so it keeps reading back poisoned. A
+partial-write merge is never cancelled.
 
 With one merge arriving every cycle, a merge stays parked for about WL
 cycles, so the staging RAM holds up to WL lines. Its 32 lines cover WL = 31

@@ -155,6 +155,79 @@ Beat group ``g`` is beats ``4g`` to ``4g+3``. It holds symbol bits
 and ``par[g]`` is the even parity of those 144 bits. The controller sends
 parity with write data and checks it on read data.
 
+Dead pin. A pin stuck at 0 or 1 on the link fails beat-group parity on about
+15 transfers in 16. Each PC therefore holds one dead-pin mark, a pin number
+(0 to 35) and its stuck level, which software reads and writes in
+``DEAD_PIN`` of the PC's error-log block and which the hardware can set by
+itself. While the mark is set, two things change:
+
+- Every write data word (AXI writes, merge and scrub write-backs, poison
+  writes and write-parity resends alike) carries in ``par[g]`` the parity of
+  beat group ``g`` as the stack receives it, with the four bits of the marked
+  pin in that group replaced by the stuck level. ``data`` and ``check`` are
+  unchanged, because ECC covers the pin. Four bits of one level have even
+  parity, so ``par[g]`` is in fact the parity of the 140 bits of the other 35
+  pins, whatever the level. For example with pin 3 marked, ``par[0]`` leaves
+  out bits 3:0 of byte 3.
+- A read whose beat-group parity fails is not retried when ECC corrected at
+  least one symbol and every corrected symbol, in either codeword, is symbol
+  ``PIN``. The read completes as a corrected read on that try, so
+  ``CNT_CORRECTED`` counts it and ``CNT_LINK_RETRY`` does not. A parity
+  failure with any other decoder result is retried as before.
+
+Without a mark, write parity covers the data as sent and every parity
+failure is retried.
+
+The hardware marks a pin after a run of reads corrected on that pin alone.
+Only the try that completes a read is looked at (the final result of an AXI,
+merge or scrub read; a try that is retried for link parity is not), and it
+is one of three kinds:
+
+========== ========================================= ========================
+Kind       Decoder result of the try                 Effect on the run
+========== ========================================= ========================
+clean      nothing corrected                         none
+pin read   at least one symbol corrected, every      adds one if ``p`` and
+           corrected symbol is symbol ``p`` of its   the level match the run,
+           codeword, and the 16 bits that pin ``p``  otherwise starts a new
+           carried (symbol ``p`` of both codewords   run of one on ``p`` and
+           as received) are all 0 or all 1, which    that level
+           gives the level
+other      corrections on two or more pins, a pin    ends the run (length 0)
+           whose 16 received bits differ, an
+           uncorrectable line or a missing beat
+========== ========================================= ========================
+
+A clean read cannot end the run because a stuck pin gives no error wherever
+the stored bits already equal the stuck level (a stuck-at-0 pin reading a
+zero line, for instance). When the run reaches ``DEAD_PIN.THRESHOLD`` pin
+reads, the mark is set to that pin and level, ``PC_INT_STATUS.DEAD_PIN`` is
+set and the run goes back to zero. For example with the reset threshold of 8,
+the eighth pin read in a row on pin 17 at level 1 marks pin 17, whatever
+clean reads came between. While a mark is set, or while ``THRESHOLD`` is 0,
+no run is counted, so the hardware never replaces a mark.
+
+Software controls the mark through ``DEAD_PIN``:
+
+- A write with ``VALID`` set and ``PIN`` from 0 to 35 sets the mark to
+  ``PIN`` and ``LEVEL``. It raises no interrupt.
+- A write with ``VALID`` clear clears the mark. A write with ``VALID`` set and
+  ``PIN`` of 36 or more is taken the same way, as a clear, without
+  ``pslverr``.
+- Every write stores ``THRESHOLD`` and restarts the run from zero. A write
+  with some ``pstrb`` lanes low writes the current value of those lanes, so
+  a write of ``THRESHOLD`` alone keeps the mark.
+- A read returns the mark, whether software or hardware set it, with ``PIN``
+  and ``LEVEL`` zero while ``VALID`` is clear, and ``THRESHOLD``.
+- If the run completes in the cycle of a write, the write decides and no
+  interrupt is raised.
+
+Reset clears the mark and sets ``THRESHOLD`` to 8. A new mark applies to
+write data on the PHY from the third cycle after it is taken and to read
+tries decoded from the next cycle. Writes and reads in flight across a
+change may see either the old or the new mark, so a test allows one
+write-parity resend or one link retry for each of them.
+
 Reed-Solomon code
 ~~~~~~~~~~~~~~~~~
 
@@ -288,6 +361,9 @@ outstanding                               performed after it and later reads
 partial write to an uncorrectable line    the line stays poisoned, B is OKAY,
                                           later reads return SLVERR until a
                                           full-line write
+scrub read of a line                      a corrected line is written back
+                                          corrected; a clean or uncorrectable
+                                          line gets no write command
 reads of one ID                           R in AR order
 reads of different IDs                    free, beats may interleave
 writes of any IDs                         B in AW order
