@@ -22,8 +22,8 @@ Port             Dir    Type                 Meaning
                                              pulses from a ``DEAD_PIN`` write,
                                              ``pin``, ``level`` and
                                              ``threshold`` the register fields
-``obs_i``        in     ``pin_obs_t``        one observation per completed
-                                             read try, from ``ilo_rd_return``
+``obs_i``        in     ``pin_obs_t``        one observation per read result
+                                             with data, from ``ilo_rd_return``
 ``dead_pin_o``   out    ``dead_pin_t``       the mark, from a register
 ``mark_event_o`` out    logic                one cycle, the hardware set the
                                              mark
@@ -37,26 +37,21 @@ error log and the register block.
 Observations
 ------------
 
-``ilo_rd_return`` raises ``obs_i.valid`` once for every read try that
-completes its read and in which ECC saw an error, that is with the
-``rd_done`` of a corrected or poisoned result (never with ``RD_LINK_FAIL``,
-never for a clean line). The other fields are:
+``ilo_rd_return`` raises ``obs_i.valid`` with every read result whose data
+arrived, link failures included (the interface specification, Channel
+events). ``single_pin`` says that the read was corrected and every corrected
+symbol of both codewords is symbol ``pin``. ``level_valid`` says that the 16
+bits received on that pin were all equal, and ``level`` gives the value. So
+an observation is one of three kinds for us:
 
-================= ============================================================
-Field             Meaning
-================= ============================================================
-``single_pin``    at least one symbol was corrected, and every corrected
-                  symbol of both codewords has the index ``pin``
-``pin``           that symbol index (0 to 35), zero when ``single_pin`` is low
-``level_valid``   ``single_pin``, and the 16 bits received on ``pin`` (symbol
-                  ``pin`` of both codewords as they came off the PHY) are all
-                  equal
-``level``         that bit value
-================= ============================================================
-
-A clean line raises no observation, so it neither extends nor ends a run. An
-uncorrectable line, a missing beat on the last try and a multi-pin correction
-arrive with ``single_pin`` low and end the run.
+=============================== =============================================
+Observation                     Effect
+=============================== =============================================
+``single_pin``, ``level_valid`` pin read: extends the run on the same pin and
+                                level, otherwise starts a run of one
+``single_pin`` alone            ends the run
+neither                         none (clean, several pins, uncorrectable)
+=============================== =============================================
 
 Operation
 ---------
@@ -71,12 +66,10 @@ decides:
    mark and the run. While the mark is clear its pin and level are zero.
 #. While the mark is set or ``cfg_i.threshold`` is 0, the run is held at
    zero.
-#. An observation with ``single_pin`` and ``level_valid`` extends the run if
-   its pin and level match the run's and the run is not empty, and otherwise
-   starts a run of one on its own pin and level. If the new length reaches
+#. A pin read extends or starts the run. If the new length reaches
    ``threshold``, the mark is set to that pin and level instead,
    ``mark_event_o`` is raised in the next cycle and the run is cleared.
-#. Any other observation clears the run.
+#. A ``single_pin`` observation without ``level_valid`` clears the run.
 
 The run length is 8 bits wide like the threshold, and it never passes the
 threshold, so it cannot wrap. Everything is registered, so ``dead_pin_o``

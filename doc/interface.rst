@@ -169,43 +169,44 @@ itself. While the mark is set, two things change:
   parity, so ``par[g]`` is in fact the parity of the 140 bits of the other 35
   pins, whatever the level. For example with pin 3 marked, ``par[0]`` leaves
   out bits 3:0 of byte 3.
-- A read whose beat-group parity fails is not retried when ECC corrected at
-  least one symbol and every corrected symbol, in either codeword, is symbol
-  ``PIN``. The read completes as a corrected read on that try, so
-  ``CNT_CORRECTED`` counts it and ``CNT_LINK_RETRY`` does not. A parity
-  failure with any other decoder result is retried as before.
+- A read whose parity fails but whose only corrections are on the marked pin
+  completes without a link retry, as a corrected read (see Error recovery,
+  Read link, for the exact rule).
 
 Without a mark, write parity covers the data as sent and every parity
 failure is retried.
 
 The hardware marks a pin after a run of reads corrected on that pin alone.
-Only the try that completes a read is looked at (the final result of an AXI,
-merge or scrub read; a try that is retried for link parity is not), and it
-is one of three kinds:
+Every read try whose data arrived counts, including tries that fail link
+parity and are read again, and AXI, merge and scrub reads alike. A try is
+one of three kinds:
 
-========== ========================================= ========================
-Kind       Decoder result of the try                 Effect on the run
-========== ========================================= ========================
-clean      nothing corrected                         none
-pin read   at least one symbol corrected, every      adds one if ``p`` and
-           corrected symbol is symbol ``p`` of its   the level match the run,
-           codeword, and the 16 bits that pin ``p``  otherwise starts a new
-           carried (symbol ``p`` of both codewords   run of one on ``p`` and
-           as received) are all 0 or all 1, which    that level
-           gives the level
-other      corrections on two or more pins, a pin    ends the run (length 0)
-           whose 16 received bits differ, an
-           uncorrectable line or a missing beat
-========== ========================================= ========================
+============ ======================================= ========================
+Kind         Decoder result of the try               Effect on the run
+============ ======================================= ========================
+pin read     at least one symbol corrected, every    adds one if ``p`` and
+             corrected symbol is symbol ``p`` of     the level match the run,
+             its codeword, and the 16 bits that pin  otherwise starts a new
+             ``p`` carried (symbol ``p`` of both     run of one on ``p`` and
+             codewords as received) are all 0 or     that level
+             all 1, which gives the level
+mixed pin    corrections on one pin only, but its    ends the run (length 0)
+             16 received bits are not all equal
+other        nothing corrected, corrections on two   none
+             or more pins, or an uncorrectable
+             codeword
+============ ======================================= ========================
 
-A clean read cannot end the run because a stuck pin gives no error wherever
-the stored bits already equal the stuck level (a stuck-at-0 pin reading a
-zero line, for instance). When the run reaches ``DEAD_PIN.THRESHOLD`` pin
-reads, the mark is set to that pin and level, ``PC_INT_STATUS.DEAD_PIN`` is
-set and the run goes back to zero. For example with the reset threshold of 8,
-the eighth pin read in a row on pin 17 at level 1 marks pin 17, whatever
-clean reads came between. While a mark is set, or while ``THRESHOLD`` is 0,
-no run is counted, so the hardware never replaces a mark.
+Clean tries cannot end a run because a stuck pin shows no error wherever the
+stored bits already equal its level (a stuck-at-0 pin reading a zero line,
+for instance). Corrections on two or more pins and uncorrectable lines leave
+it alone too, so a new cell error beside a dead pin does not hold the mark
+back. When the run reaches ``DEAD_PIN.THRESHOLD`` pin reads, the mark is set
+to that pin and level, ``PC_INT_STATUS.DEAD_PIN`` is set and the run goes
+back to zero. For example, with the reset threshold of 8 and no mark, pin 17
+stuck at 1 and random data, two AXI reads that each take four tries mark pin
+17 at level 1. While a mark is set, or while ``THRESHOLD`` is 0, no run is
+counted, so the hardware never replaces a mark.
 
 Software controls the mark through ``DEAD_PIN``:
 
@@ -222,11 +223,12 @@ Software controls the mark through ``DEAD_PIN``:
 - If the run completes in the cycle of a write, the write decides and no
   interrupt is raised.
 
-Reset clears the mark and sets ``THRESHOLD`` to 8. A new mark applies to
-write data on the PHY from the third cycle after it is taken and to read
-tries decoded from the next cycle. Writes and reads in flight across a
-change may see either the old or the new mark, so a test allows one
-write-parity resend or one link retry for each of them.
+Reset clears the mark and sets ``THRESHOLD`` to 8. A mark set by the
+hardware applies to read results from the cycle after the read result that
+completed the run, and to write data on the PHY from the third cycle after
+it. Writes and reads in flight across any change of the mark may see either
+the old or the new mark, so a test allows one write-parity resend or one link
+retry for each of them.
 
 Reed-Solomon code
 ~~~~~~~~~~~~~~~~~

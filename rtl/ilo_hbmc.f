@@ -28,6 +28,7 @@ rtl/ecc/ilo_rs_enc.sv
 rtl/ecc/ilo_rs_syndrome.sv
 rtl/ecc/ilo_rs_correct.sv
 rtl/ecc/ilo_rs_dec.sv
+rtl/data/ilo_dead_pin.sv
 rtl/data/ilo_wr_data.sv
 rtl/data/ilo_rd_return.sv
 rtl/regs/ilo_regs.sv

@@ -1,9 +1,10 @@
 // Write data path of one pseudo-channel: the write buffer, the merge of
 // partial lines, and the drain that puts encoded write data on the PHY WL
 // cycles after its write command. Drain and merge reads share the buffer's
-// one read port. Both go through one delay line of buffer indexes, and a
-// merge enters it only in a cycle in which wr_pick_hold kept the picker from
-// granting a write, so the two never meet at the port.
+// one read port. Both go through one delay line of buffer indexes, fed from
+// the registered column command, and a merge enters it only in a cycle after
+// wr_pick_hold kept the picker from granting a write, so the two never meet
+// at the port.
 `include "ilo_assert.svh"
 
 module ilo_wr_data
@@ -19,17 +20,17 @@ module ilo_wr_data
     input  wr_tag_t     fill_entry_i,
     input  line_data_t  fill_data_i,
     input  line_strb_t  fill_strb_i,
-    input  col_issue_t  col_now_i,
     input  col_issue_t  col_issue_i,
     input  timing_cfg_t timing_i,
     input  merge_data_t merge_data_i,
+    input  dead_pin_t   dead_pin_i,
     output phy_data_t   phy_wdata_o,
     output merge_done_t merge_done_o,
     output logic        wr_pick_hold_o
 );
 
-  // The RAM, encoder and output registers take three cycles, so a write
-  // granted in cycle T is read from the buffer in cycle T + WL - 2
+  // The RAM and the output register take two cycles, so a write on the PHY
+  // in cycle T is read from the buffer in cycle T + WL - 2
   localparam int unsigned MinWl = 2;
   localparam int unsigned LineDepth = (1 << LAT_W) - 1 - MinWl;
   localparam int unsigned LineIdxW = $clog2(LineDepth + 1);
@@ -53,6 +54,7 @@ module ilo_wr_data
     wr_tag_t entry;
     logic    poison;
     logic    scrub;
+    logic    cancel;
   } merge_info_t;
 
   // Staging pointers wrap by overflow
@@ -81,11 +83,20 @@ module ilo_wr_data
   logic merge_arrive;
   logic merge_insert;
   logic merge_read;
+  logic hold_q;
 
-  assign col_write = col_now_i.valid && col_now_i.write;
+  // A merge takes the slot of a cycle whose grant was held. A replayed write
+  // does not go through the picker and may still take that slot, and the
+  // merge then waits for the next held cycle.
+  assign col_write = col_issue_i.valid && col_issue_i.write;
   assign merge_arrive = merge_data_i.valid;
-  assign merge_insert = (merge_pending_q != '0) && !col_write;
-  assign wr_pick_hold_o = (merge_pending_q != '0);
+  assign merge_insert = hold_q && !col_write;
+  assign wr_pick_hold_o = (merge_pending_q != MergeCountW'(merge_insert));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_q <= 1'b0;
+    else hold_q <= wr_pick_hold_o;
+  end
 
   // Index delay line
   buf_read_t new_read;
@@ -96,8 +107,8 @@ module ilo_wr_data
     new_read = '0;
     if (col_write) begin
       new_read.valid  = 1'b1;
-      new_read.entry  = col_now_i.wr;
-      new_read.poison = col_now_i.poison;
+      new_read.entry  = col_issue_i.wr;
+      new_read.poison = col_issue_i.poison;
     end else if (merge_insert) begin
       new_read.valid = 1'b1;
       new_read.merge = 1'b1;
@@ -136,12 +147,18 @@ module ilo_wr_data
     end
   end
 
+  // A scrub is written back only when its read was corrected
+  logic merge_cancel;
+
+  assign merge_cancel = merge_data_i.scrub && (merge_data_i.poison || !merge_data_i.corrected);
+
   always_ff @(posedge clk_i) begin
     if (merge_arrive) begin
       merge_info_q[merge_wr_ptr_q] <= '{
           entry: merge_data_i.entry,
           poison: merge_data_i.poison,
-          scrub: merge_data_i.scrub
+          scrub: merge_data_i.scrub,
+          cancel: merge_cancel
       };
     end
   end
@@ -166,6 +183,7 @@ module ilo_wr_data
   buf_read_t read_q;
   logic      read_poison_q;
   logic      read_scrub_q;
+  logic      read_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) read_q <= '0;
@@ -176,6 +194,7 @@ module ilo_wr_data
     if (merge_read) begin
       read_poison_q <= merge_info_q[merge_rd_ptr_q].poison;
       read_scrub_q  <= merge_info_q[merge_rd_ptr_q].scrub;
+      read_cancel_q <= merge_info_q[merge_rd_ptr_q].cancel;
     end
   end
 
@@ -185,9 +204,11 @@ module ilo_wr_data
   wr_tag_t    buf_waddr;
   logic       buf_wen;
   logic       fill_fire;
+  logic       merge_back;
   logic       write_back;
 
-  assign write_back = read_q.valid && read_q.merge;
+  assign merge_back = read_q.valid && read_q.merge;
+  assign write_back = merge_back && !read_cancel_q;
   assign fill_fire  = fill_valid_i && fill_ready_o;
 
   always_comb begin
@@ -209,7 +230,7 @@ module ilo_wr_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fill_ready_q <= 1'b0;
-    else fill_ready_q <= !merge_read;
+    else fill_ready_q <= !(merge_read && !merge_info_q[merge_rd_ptr_q].cancel);
   end
 
   assign fill_ready_o = fill_ready_q;
@@ -232,14 +253,33 @@ module ilo_wr_data
     if (!rst_ni) begin
       merge_done_o <= '0;
     end else begin
-      merge_done_o.valid  <= write_back;
+      merge_done_o.valid  <= merge_back;
       merge_done_o.entry  <= read_q.entry;
       merge_done_o.poison <= write_back && read_poison_q;
+      merge_done_o.cancel <= merge_back && read_cancel_q;
     end
   end
 
-  // Encode
-  check_t enc_check;
+  // Parity leaves out the marked pin, whose four bits per beat group reach
+  // the stack at one level and so add nothing to its parity. The pin mask is
+  // registered here to keep its fan-out off the parity path.
+  logic [NUM_PINS-1:0] pin_keep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_keep_q <= '1;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PINS; p++) begin
+        pin_keep_q[p] <= !(dead_pin_i.valid && dead_pin_i.pin == pin_t'(p));
+      end
+    end
+  end
+
+  // Encode, poison and parity in the RAM output cycle
+  check_t     enc_check;
+  check_t     out_check;
+  line_data_t keep_data;
+  check_t     keep_check;
 
   ilo_rs_enc u_enc (
       .clk_i  (clk_i),
@@ -248,42 +288,38 @@ module ilo_wr_data
       .check_o(enc_check)
   );
 
-  logic       enc_valid_q;
-  logic       enc_poison_q;
-  line_data_t enc_data_q;
-  check_t     enc_check_q;
+  assign out_check = read_q.poison ? (enc_check ^ POISON_CHECK) : enc_check;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) enc_valid_q <= 1'b0;
-    else enc_valid_q <= read_q.valid && !read_q.merge;
+  always_comb begin
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      keep_data[8*b+:8] = pin_keep_q[b%RS_K] ? buf_rdata.data[8*b+:8] : '0;
+    end
+    for (int unsigned cw = 0; cw < NUM_CW; cw++) begin
+      for (int unsigned j = 0; j < RS_CHECK; j++) begin
+        keep_check[8*(RS_CHECK*cw+j)+:8] =
+            pin_keep_q[RS_K+j] ? out_check[8*(RS_CHECK*cw+j)+:8] : '0;
+      end
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    enc_poison_q <= read_q.poison;
-    enc_data_q   <= buf_rdata.data;
-    enc_check_q  <= enc_check;
-  end
-
-  // Poison and beat-group parity
-  check_t out_check;
-
-  assign out_check = enc_poison_q ? (enc_check_q ^ POISON_CHECK) : enc_check_q;
-
+  logic       out_valid;
   logic       out_valid_q;
   line_data_t out_data_q;
   check_t     out_check_q;
   beat_par_t  out_par_q;
 
+  assign out_valid = read_q.valid && !read_q.merge;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) out_valid_q <= 1'b0;
-    else out_valid_q <= enc_valid_q;
+    else out_valid_q <= out_valid;
   end
 
   // Data bits are held at zero between writes to keep the pins quiet
   always_ff @(posedge clk_i) begin
-    out_data_q  <= enc_valid_q ? enc_data_q : '0;
-    out_check_q <= enc_valid_q ? out_check : '0;
-    out_par_q   <= enc_valid_q ? beat_parity(enc_data_q, out_check) : '0;
+    out_data_q  <= out_valid ? buf_rdata.data : '0;
+    out_check_q <= out_valid ? out_check : '0;
+    out_par_q   <= out_valid ? beat_parity(keep_data, keep_check) : '0;
   end
 
   assign phy_wdata_o = '{
@@ -293,11 +329,11 @@ module ilo_wr_data
           par: out_par_q
       };
 
-  // The read tag of col_now, the corrected flag of a merge and most timing
-  // fields are not needed here, and col_issue only feeds the checks below
+  // The read tag and most timing fields are not needed, and the stuck level
+  // drops out of the parity
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{col_now_i.rd, merge_data_i.corrected, timing_i, col_issue_i};
+  assign unused_inputs = ^{col_issue_i.rd, timing_i, dead_pin_i.level};
   // verilator lint_on UNUSEDSIGNAL
 
   `ILO_ASSERT(wr_merge_no_overflow, merge_count_q <= MergeCountW'(MERGE_DEPTH))
@@ -308,6 +344,10 @@ module ilo_wr_data
       wr_line_no_overlap,
       !new_read.valid || read_delay_q == '0 || 32'(read_delay_q) == LineDepth || !line_q[read_delay_q].valid)
   `ILO_ASSERT(wr_no_fill_on_write_back, !(fill_fire && write_back))
+  `ILO_ASSERT(wr_insert_has_pending, !hold_q || merge_pending_q != '0)
+  `ILO_ASSERT(wr_cancel_only_scrub, !merge_done_o.cancel || merge_done_o.valid)
+  `ILO_ASSERT(wr_cancel_not_poison, !(merge_done_o.cancel && merge_done_o.poison))
+  `ILO_ASSERT(wr_dead_pin_range, !dead_pin_i.valid || 32'(dead_pin_i.pin) < NUM_PINS)
   `ILO_ASSERT_KNOWN(wr_hold_known, wr_pick_hold_o)
   `ILO_ASSERT_KNOWN(wr_fill_ready_known, fill_ready_o)
   `ILO_ASSERT_KNOWN(wr_phy_valid_known, phy_wdata_o.valid)

@@ -62,7 +62,12 @@ module ilo_channel
     output logic           error_unhandled_o,
     output err_event_t     err_event_o,
     output logic           ref_owed_o,
-    output logic           rd_data_valid_o
+    output logic           rd_data_valid_o,
+
+    // Dead-pin mark
+    input  dead_pin_cfg_t  dead_pin_cfg_i,
+    output dead_pin_t      dead_pin_o,
+    output logic           dead_pin_mark_o
 );
 
   // Front end
@@ -152,7 +157,11 @@ module ilo_channel
   pre_pick_t      pre_pick;
   logic           pre_gnt;
   phy_cmd_slots_t slots;
+  // The data paths start from the registered col_issue, so the same-cycle
+  // grant is not used in the channel
+  /* verilator lint_off UNUSEDSIGNAL */
   col_issue_t     col_now;
+  /* verilator lint_on UNUSEDSIGNAL */
   col_issue_t     col_issue;
   logic           hold;
 
@@ -162,6 +171,7 @@ module ilo_channel
   merge_done_t merge_done;
   wr_confirm_t wr_confirm;
   logic        wr_pick_hold;
+  pin_obs_t    pin_obs;
 
   // Command window and recovery
   logic                rty_valid;
@@ -457,10 +467,10 @@ module ilo_channel
       .fill_entry_i  (fill_entry),
       .fill_data_i   (fill_data),
       .fill_strb_i   (fill_strb),
-      .col_now_i     (col_now),
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .merge_data_i  (merge_data),
+      .dead_pin_i    (dead_pin_o),
       .phy_wdata_o   (phy_wdata_o),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -478,6 +488,18 @@ module ilo_channel
       .merge_data_o(merge_data),
       .rd_done_o   (rd_done),
       .err_event_o (rd_event)
+  );
+
+  // The read path does not report its observations yet
+  assign pin_obs = '0;
+
+  ilo_dead_pin u_dead_pin (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (dead_pin_cfg_i),
+      .obs_i       (pin_obs),
+      .dead_pin_o  (dead_pin_o),
+      .mark_event_o(dead_pin_mark_o)
   );
 
   ilo_retry #(

@@ -66,6 +66,10 @@ module ilo_hbmc
   logic                      scrub_enable;
   logic [ScrubIntervalW-1:0] scrub_interval;
   logic [NUM_PC-1:0]         scrub_ready;
+  // The dead-pin mark waits for its register and error-log cause, and its
+  // configuration is tied off (threshold 0, hardware marking off) until then
+  dead_pin_t [NUM_PC-1:0]    dead_pin;
+  logic [NUM_PC-1:0]         dead_pin_mark;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SettleW-1:0] settle_cycles;
 
@@ -221,7 +225,10 @@ module ilo_hbmc
         .error_unhandled_o(error_unhandled[pc]),
         .err_event_o      (err_event[pc]),
         .ref_owed_o       (ref_owed[pc]),
-        .rd_data_valid_o  (rd_data_valid[pc])
+        .rd_data_valid_o  (rd_data_valid[pc]),
+        .dead_pin_cfg_i   ('0),
+        .dead_pin_o       (dead_pin[pc]),
+        .dead_pin_mark_o  (dead_pin_mark[pc])
     );
   end
 

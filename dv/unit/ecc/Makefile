@@ -14,6 +14,7 @@ RTL := $(ROOT)/rtl/pkg/ilo_pkg.sv \
        $(ROOT)/rtl/ecc/ilo_rs_correct.sv \
        $(ROOT)/rtl/ecc/ilo_rs_dec.sv
 DATA_RTL := $(ROOT)/rtl/prim/ilo_ram_1r1w.sv \
+            $(ROOT)/rtl/data/ilo_dead_pin.sv \
             $(ROOT)/rtl/data/ilo_wr_data.sv \
             $(ROOT)/rtl/data/ilo_rd_return.sv
 

@@ -62,6 +62,20 @@ module ilo_datapath_tb;
     return par;
   endfunction
 
+  // Parity of what the stack receives with a pin stuck at its level
+  function automatic beat_par_t tb_parity_stuck(line_data_t data, check_t check, dead_pin_t mark);
+    beat_par_t par = '0;
+    for (int unsigned beat = 0; beat < Beats; beat++) begin
+      for (int unsigned pin = 0; pin < Pins; pin++) begin
+        symbol_t sym = tb_symbol(data, check, beat / 8, pin);
+        bit      wire_bit = sym[beat%8];
+        if (mark.valid && pin == 32'(mark.pin)) wire_bit = mark.level;
+        par[beat/4] ^= wire_bit;
+      end
+    end
+    return par;
+  endfunction
+
   // DUT
   logic clk;
   logic rst_n;
@@ -74,6 +88,7 @@ module ilo_datapath_tb;
   col_issue_t col_now;
   col_issue_t col_issue;
   merge_data_t merge_data;
+  dead_pin_t wr_dead_pin;
   phy_data_t phy_wdata;
   merge_done_t merge_done;
   logic wr_pick_hold;
@@ -90,10 +105,10 @@ module ilo_datapath_tb;
       .fill_entry_i  (fill_entry),
       .fill_data_i   (fill_data),
       .fill_strb_i   (fill_strb),
-      .col_now_i     (col_now),
       .col_issue_i   (col_issue),
       .timing_i      (timing),
       .merge_data_i  (merge_data),
+      .dead_pin_i    (wr_dead_pin),
       .phy_wdata_o   (phy_wdata),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -113,6 +128,21 @@ module ilo_datapath_tb;
       .owed_hit_i  (1'b0)
   );
 
+  // Dead-pin mark unit, driven apart from the loop above
+  dead_pin_cfg_t dp_cfg;
+  pin_obs_t      dp_obs;
+  dead_pin_t     dp_mark;
+  logic          dp_event;
+
+  ilo_dead_pin u_dead_pin (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cfg_i       (dp_cfg),
+      .obs_i       (dp_obs),
+      .dead_pin_o  (dp_mark),
+      .mark_event_o(dp_event)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -123,6 +153,10 @@ module ilo_datapath_tb;
   int unsigned fast_results;
   int unsigned slow_results;
   int unsigned read_cycle[int unsigned];
+  int unsigned stuck_writes;
+  int unsigned stuck_parity_changes;
+  int unsigned scrub_cancels;
+  int unsigned scrub_write_backs;
 
   function automatic void fail(string msg);
     errors++;
@@ -195,6 +229,12 @@ module ilo_datapath_tb;
   merge_done_t merge_results[int unsigned];
   bit          pending_read [int unsigned];
 
+  // Dead-pin mark of the write path, changed by mark_changer, and the mark
+  // driven in each cycle. Write data on the PHY in cycle X uses the mark
+  // driven in cycle X - 2.
+  dead_pin_t wr_dead_pin_next;
+  dead_pin_t dead_pin_hist[int unsigned];
+
   // Drive inputs at the falling edge for the cycle that follows
   issue_info_t no_issue;
 
@@ -213,15 +253,19 @@ module ilo_datapath_tb;
     col_req_t    req;
 
     if (!rst_n) begin
-      col_now    = '0;
-      col_issue  = '0;
-      fill_valid = 1'b0;
-      phy_rdata  = '0;
-      issue_q    = no_issue;
+      col_now     = '0;
+      col_issue   = '0;
+      fill_valid  = 1'b0;
+      phy_rdata   = '0;
+      issue_q     = no_issue;
+      wr_dead_pin = '0;
     end else begin
       // col_issue is col_now of the cycle before
       col_issue = col_now;
       issue_q   = issue_now;
+      wr_dead_pin = wr_dead_pin_next;
+      dead_pin_hist[cycle] = wr_dead_pin;
+      if (dead_pin_hist.exists(cycle - 8)) dead_pin_hist.delete(cycle - 8);
 
       // Stack: write commands and reads on the PHY this cycle
       if (col_issue.valid && col_issue.write) begin
@@ -269,7 +313,16 @@ module ilo_datapath_tb;
         if (!phy_wdata.valid) begin
           fail("write data missing");
         end else begin
-          if (phy_wdata.par != tb_parity(phy_wdata.data, phy_wdata.check)) fail("write parity");
+          dead_pin_t mark;
+          beat_par_t want_par;
+          mark = dead_pin_hist.exists(cycle - 2) ? dead_pin_hist[cycle-2] : '0;
+          want_par = tb_parity_stuck(phy_wdata.data, phy_wdata.check, mark);
+          if (phy_wdata.par != want_par) begin
+            fail($sformatf("write parity %b, expected %b with mark %0d pin %0d level %0d",
+                           phy_wdata.par, want_par, mark.valid, mark.pin, mark.level));
+          end
+          if (mark.valid) stuck_writes++;
+          if (want_par != tb_parity(phy_wdata.data, phy_wdata.check)) stuck_parity_changes++;
           if (info.poison) begin
             if (!tb_is_codeword(phy_wdata.data, phy_wdata.check ^ POISON_CHECK)) begin
               fail("poison write is not a codeword under the poison pattern");
@@ -335,7 +388,9 @@ module ilo_datapath_tb;
         fill_done[fill_req.id] = cycle;
       end
 
-      // Column grant: writes wait while wr_pick_hold is up
+      // Column grant: writes wait while wr_pick_hold is up. The hold depends
+      // on col_issue, so let it settle first.
+      #0.25;
       next_col  = '0;
       issue_now = no_issue;
       foreach (col_reqs[index]) begin
@@ -391,7 +446,8 @@ module ilo_datapath_tb;
 
   // A read to any destination, retried on link failure like the scheduler
   task automatic do_read(int unsigned line, rd_dest_e dest, wr_tag_t wr_entry, int unsigned rid,
-                         output rd_result_t res, output bit poison_expected);
+                         output rd_result_t res, output bit poison_expected,
+                         output rd_status_e final_status);
     for (int unsigned attempt = 0; attempt < 4; attempt++) begin
       int unsigned id = next_req_id++;
       inject_e inject;
@@ -433,6 +489,7 @@ module ilo_datapath_tb;
              ));
       end
       poison_expected = (want == RD_POISON);
+      final_status = want;
       if (want == RD_LINK_FAIL) begin
         if (res.rob_seen || res.merge_seen) fail("data delivered for a link failure");
         if (!res.event_bits.link_retry) fail("link retry not logged");
@@ -458,6 +515,7 @@ module ilo_datapath_tb;
       end
       return;
     end
+    final_status = RD_LINK_FAIL;
     fail("read did not finish in four tries");
   endtask
 
@@ -476,6 +534,7 @@ module ilo_datapath_tb;
       int unsigned kind = $urandom_range(99);
       rd_result_t res;
       bit poison;
+      rd_status_e status;
       line_data_t data;
       line_strb_t strb;
 
@@ -491,7 +550,7 @@ module ilo_datapath_tb;
 
       if (kind < 35) begin
         op_count["read"] = op_count["read"] + 1;
-        do_read(line, DEST_AXI, '0, rid, res, poison);
+        do_read(line, DEST_AXI, '0, rid, res, poison, status);
       end else if (kind < 60) begin
         op_count["full write"] = op_count["full write"] + 1;
         do_fill(wr_tag_t'(entry), data, '1);
@@ -503,9 +562,10 @@ module ilo_datapath_tb;
         op_count["partial write"] = op_count["partial write"] + 1;
         for (int unsigned w = 0; w < AXI_STRB_W / 32; w++) strb[32*w+:32] = $urandom();
         do_fill(wr_tag_t'(entry), data, strb);
-        do_read(line, DEST_MERGE, wr_tag_t'(entry), rid, res, poison);
+        do_read(line, DEST_MERGE, wr_tag_t'(entry), rid, res, poison, status);
         while (!(merge_results.exists(entry))) @(posedge clk);
         if (merge_results[entry].poison != poison) fail("merge_done poison wrong");
+        if (merge_results[entry].cancel) fail("partial-write merge cancelled");
         merge_results.delete(entry);
         for (int unsigned b = 0; b < LINE_BYTES; b++) begin
           merged[8*b+:8] = strb[b] ? data[8*b+:8] : ref_data[line][8*b+:8];
@@ -515,12 +575,21 @@ module ilo_datapath_tb;
         ref_poison[line] = poison;
       end else begin
         op_count["scrub"] = op_count["scrub"] + 1;
-        do_read(line, DEST_SCRUB, wr_tag_t'(entry), rid, res, poison);
+        do_read(line, DEST_SCRUB, wr_tag_t'(entry), rid, res, poison, status);
         while (!(merge_results.exists(entry))) @(posedge clk);
-        if (merge_results[entry].poison != poison) fail("scrub merge_done poison wrong");
+        // Only a corrected scrub is written back, and never as poison
+        if (merge_results[entry].poison) fail("scrub merge_done with poison");
+        if (merge_results[entry].cancel != (status != RD_CORRECTED)) begin
+          fail($sformatf("scrub of line %0d read %s: cancel %0d", line, status.name(),
+                         merge_results[entry].cancel));
+        end
+        if (merge_results[entry].cancel) begin
+          scrub_cancels++;
+        end else begin
+          scrub_write_backs++;
+          do_write(line, wr_tag_t'(entry), 1'b0, ref_data[line]);
+        end
         merge_results.delete(entry);
-        do_write(line, wr_tag_t'(entry), poison, ref_data[line]);
-        ref_poison[line] = poison;
       end
 
       line_busy[line] = 1'b0;
@@ -528,6 +597,143 @@ module ilo_datapath_tb;
       rid_busy[rid] = 1'b0;
       ops_done++;
     end
+  endtask
+
+  // The dead-pin rules as written: the pin reads since the run last started,
+  // the mark, and the mark that the outputs must show in the next cycle
+  typedef struct {
+    int unsigned pin;
+    bit          level;
+  } pin_read_t;
+
+  pin_read_t   model_run[$];
+  dead_pin_t   model_mark;
+  bit          model_event;
+  int unsigned dp_count[string];
+
+  function automatic void model_step(dead_pin_cfg_t cfg, pin_obs_t obs);
+    bit writing = cfg.set || cfg.clear;
+    model_event = 1'b0;
+    if (writing) begin
+      // A register write decides, even against a run that completes now
+      if (obs.valid && obs.single_pin && obs.level_valid && !model_mark.valid &&
+          cfg.threshold != 0) begin
+        dp_count["write meets an observation"]++;
+      end
+      model_run.delete();
+      if (cfg.set && 32'(cfg.pin) < Pins) begin
+        model_mark = '{valid: 1'b1, pin: cfg.pin, level: cfg.level};
+        dp_count["software set"]++;
+      end else begin
+        model_mark = '0;
+        if (cfg.set) dp_count["set with pin of 36 or more"]++;
+      end
+      return;
+    end
+    if (model_mark.valid || cfg.threshold == 0) begin
+      model_run.delete();
+      return;
+    end
+    if (!obs.valid || !obs.single_pin) return;
+    if (!obs.level_valid) begin
+      if (model_run.size() != 0) dp_count["run ended by a mixed pin"]++;
+      model_run.delete();
+      return;
+    end
+    if (model_run.size() != 0 &&
+        (model_run[0].pin != 32'(obs.pin) || model_run[0].level != obs.level)) begin
+      dp_count["run restarted on another pin"]++;
+      model_run.delete();
+    end
+    model_run.push_back('{pin: 32'(obs.pin), level: obs.level});
+    if (model_run.size() >= 32'(cfg.threshold)) begin
+      model_mark = '{valid: 1'b1, pin: obs.pin, level: obs.level};
+      model_event = 1'b1;
+      model_run.delete();
+      dp_count["hardware mark"]++;
+    end
+  endfunction
+
+  task automatic run_dead_pin(int unsigned cycles);
+    int unsigned favorite_pin = 5;
+    bit favorite_level = 1'b0;
+    byte unsigned threshold = 8;
+    dead_pin_t want_mark;
+    bit want_event;
+    model_mark = '0;
+    model_event = 1'b0;
+    model_run.delete();
+    want_mark = '0;
+    want_event = 1'b0;
+    // The unit was reset with the rest and has seen nothing yet
+    dp_cfg = '0;
+    dp_cfg.threshold = threshold;
+    dp_obs = '0;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      int unsigned pick;
+      @(negedge clk);
+      // Outputs of the inputs of the cycle before
+      if (dp_mark !== want_mark) begin
+        fail($sformatf("dead-pin mark %0d pin %0d level %0d, expected %0d pin %0d level %0d",
+                       dp_mark.valid, dp_mark.pin, dp_mark.level, want_mark.valid,
+                       want_mark.pin, want_mark.level));
+      end
+      if (dp_event !== want_event) fail($sformatf("mark event %b, expected %b", dp_event, want_event));
+
+      // New inputs
+      if ($urandom_range(199) == 0) begin
+        favorite_pin   = $urandom_range(Pins - 1);
+        favorite_level = 1'($urandom_range(1));
+      end
+      dp_cfg.set   = 1'b0;
+      dp_cfg.clear = 1'b0;
+      pick = $urandom_range(999);
+      if (pick < 12) begin
+        // Register write: set, clear or an out-of-range pin, with a new threshold
+        pick = $urandom_range(9);
+        threshold = (pick < 2) ? 8'd0 : (pick < 4) ? 8'd1 : (pick < 9) ?
+            byte'($urandom_range(12, 2)) : 8'd255;
+        dp_cfg.threshold = threshold;
+        dp_cfg.pin   = pin_t'($urandom_range(63));
+        dp_cfg.level = 1'($urandom_range(1));
+        case ($urandom_range(3))
+          0: dp_cfg.set = 1'b1;
+          1: begin
+            dp_cfg.set = 1'b1;
+            dp_cfg.pin = pin_t'($urandom_range(Pins - 1));
+          end
+          default: dp_cfg.clear = 1'b1;
+        endcase
+      end
+      dp_obs = '0;
+      pick = $urandom_range(99);
+      if (pick < 60) begin
+        dp_obs.valid = 1'b1;
+        if (pick < 35) begin
+          dp_obs.single_pin  = 1'b1;
+          dp_obs.pin         = pin_t'(favorite_pin);
+          dp_obs.level_valid = 1'b1;
+          dp_obs.level       = favorite_level;
+        end else if (pick < 40) begin
+          dp_obs.single_pin  = 1'b1;
+          dp_obs.pin         = pin_t'($urandom_range(Pins - 1));
+          dp_obs.level_valid = 1'b1;
+          dp_obs.level       = 1'($urandom_range(1));
+        end else if (pick < 42) begin
+          dp_obs.single_pin = 1'b1;
+          dp_obs.pin        = pin_t'($urandom_range(Pins - 1));
+        end
+      end
+      model_step(dp_cfg, dp_obs);
+      want_mark  = model_mark;
+      want_event = model_event;
+    end
+    @(negedge clk);
+    dp_cfg = '0;
+    dp_obs = '0;
+    foreach (dp_count[key]) $display("  dead pin, %s: %0d", key, dp_count[key]);
+    foreach (dp_count[key]) if (dp_count[key] == 0) fail({"dead pin: never ", key});
+    if (dp_count.size() != 6) fail("dead pin: a rule was never exercised");
   endtask
 
   task automatic run_set(int unsigned wl, int unsigned rl, int unsigned rd_delay);
@@ -542,7 +748,17 @@ module ilo_datapath_tb;
         worker(OpsPerSet / NumWorkers);
       join_none
     end
-    while (!(ops_done == NumWorkers * (OpsPerSet / NumWorkers))) @(posedge clk);
+    // The mark changes at random times, also under writes in flight
+    while (!(ops_done == NumWorkers * (OpsPerSet / NumWorkers))) begin
+      @(posedge clk);
+      if ($urandom_range(299) == 0) begin
+        dead_pin_t mark;
+        mark.valid = ($urandom_range(3) != 0);
+        mark.pin   = mark.valid ? pin_t'($urandom_range(Pins - 1)) : '0;
+        mark.level = mark.valid ? 1'($urandom_range(1)) : 1'b0;
+        wr_dead_pin_next = mark;
+      end
+    end
     repeat (64) @(posedge clk);
     if (col_reqs.size() != 0 || wdata_due.num() != 0 || rdata_due.num() != 0) begin
       fail("requests left over");
@@ -560,6 +776,11 @@ module ilo_datapath_tb;
     replays_in_hold = 0;
     fast_results = 0;
     slow_results = 0;
+    stuck_writes = 0;
+    stuck_parity_changes = 0;
+    scrub_cancels = 0;
+    scrub_write_backs = 0;
+    wr_dead_pin_next = '0;
     next_req_id = 0;
     no_issue = '{
         valid: 1'b0,
@@ -587,6 +808,8 @@ module ilo_datapath_tb;
     fill_data = '0;
     fill_strb = '0;
     phy_rdata = '0;
+    dp_cfg = '0;
+    dp_obs = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -597,6 +820,7 @@ module ilo_datapath_tb;
     run_set(31, 31, 7);
     run_set(20, 5, 3);
     run_set(9, 14, 1);
+    run_dead_pin(200000);
 
     foreach (op_count[key]) $display("  %s: %0d", key, op_count[key]);
     $display("  writes held for a merge: %0d, replayed writes during a hold: %0d", held_writes,
@@ -605,6 +829,11 @@ module ilo_datapath_tb;
     $display("  read results 3 cycles after the data: %0d, 7 cycles: %0d", fast_results,
              slow_results);
     if (fast_results == 0 || slow_results == 0) fail("fast or correction path not used");
+    $display("  writes under a dead-pin mark: %0d, with parity changed by it: %0d", stuck_writes,
+             stuck_parity_changes);
+    if (stuck_parity_changes == 0) fail("no write parity changed by a dead-pin mark");
+    $display("  scrubs cancelled: %0d, written back: %0d", scrub_cancels, scrub_write_backs);
+    if (scrub_cancels == 0 || scrub_write_backs == 0) fail("scrub cancel or write-back not seen");
     if (errors != 0) begin
       $display("FAIL: data paths, %0d errors", errors);
       $fatal(1, "data path testbench failed");

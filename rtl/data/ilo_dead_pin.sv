@@ -1,0 +1,104 @@
+// Dead-pin mark of one pseudo-channel. Software sets or clears the mark
+// through the DEAD_PIN register. Otherwise we count a run of read results
+// corrected on one pin alone, all reading that pin at one level, and mark the
+// pin once the run reaches the programmed threshold. A correction on one pin
+// whose bits differ ends the run. Clean reads, corrections on several pins
+// and uncorrectable lines leave it alone.
+`include "ilo_assert.svh"
+
+module ilo_dead_pin
+  import ilo_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  dead_pin_cfg_t cfg_i,
+    input  pin_obs_t      obs_i,
+    output dead_pin_t     dead_pin_o,
+    output logic          mark_event_o
+);
+
+  localparam int unsigned RunW = $bits(cfg_i.threshold);
+
+  typedef logic [RunW-1:0] run_len_t;
+
+  typedef struct packed {
+    run_len_t length;
+    pin_t     pin;
+    logic     level;
+  } run_t;
+
+  dead_pin_t mark_d;
+  dead_pin_t mark_q;
+  run_t      run_d;
+  run_t      run_q;
+  logic      event_d;
+  logic      event_q;
+
+  // Observation that extends or starts a run
+  logic      obs_pin_read;
+  logic      obs_same;
+  run_len_t  run_next;
+
+  assign obs_pin_read = obs_i.valid && obs_i.single_pin && obs_i.level_valid &&
+                        (32'(obs_i.pin) < NUM_PINS);
+  assign obs_same = (run_q.length != '0) && (obs_i.pin == run_q.pin) &&
+                    (obs_i.level == run_q.level);
+  assign run_next = obs_same ? run_q.length + 1'b1 : run_len_t'(1);
+
+  always_comb begin
+    mark_d  = mark_q;
+    run_d   = run_q;
+    event_d = 1'b0;
+
+    if (cfg_i.set && 32'(cfg_i.pin) < NUM_PINS) begin
+      mark_d = '{valid: 1'b1, pin: cfg_i.pin, level: cfg_i.level};
+      run_d  = '0;
+    end else if (cfg_i.set || cfg_i.clear) begin
+      mark_d = '0;
+      run_d  = '0;
+    end else if (mark_q.valid || cfg_i.threshold == '0) begin
+      run_d = '0;
+    end else if (obs_pin_read) begin
+      if (run_next >= cfg_i.threshold) begin
+        mark_d  = '{valid: 1'b1, pin: obs_i.pin, level: obs_i.level};
+        run_d   = '0;
+        event_d = 1'b1;
+      end else begin
+        run_d = '{length: run_next, pin: obs_i.pin, level: obs_i.level};
+      end
+    end else if (obs_i.valid && obs_i.single_pin) begin
+      run_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q  <= '0;
+      run_q   <= '0;
+      event_q <= 1'b0;
+    end else begin
+      mark_q  <= mark_d;
+      run_q   <= run_d;
+      event_q <= event_d;
+    end
+  end
+
+  assign dead_pin_o   = mark_q;
+  assign mark_event_o = event_q;
+
+  `ILO_ASSERT(dp_set_or_clear, !(cfg_i.set && cfg_i.clear))
+  `ILO_ASSERT(dp_obs_pin_range, !(obs_i.valid && obs_i.single_pin) || 32'(obs_i.pin) < NUM_PINS)
+  `ILO_ASSERT(dp_obs_level_needs_pin, !(obs_i.valid && obs_i.level_valid) || obs_i.single_pin)
+  `ILO_ASSERT(dp_mark_pin_range, !mark_q.valid || 32'(mark_q.pin) < NUM_PINS)
+  `ILO_ASSERT(dp_mark_clear_is_zero, mark_q.valid || mark_q == '0)
+  `ILO_ASSERT(dp_run_grows_below_threshold,
+              run_d.length <= run_q.length || run_d.length < cfg_i.threshold)
+  `ILO_ASSERT(dp_event_marks, !event_q || mark_q.valid)
+  `ILO_ASSERT_KNOWN(dp_mark_known, dead_pin_o)
+  `ILO_ASSERT_KNOWN(dp_event_known, mark_event_o)
+  `ILO_ASSERT_KNOWN(dp_cfg_known, {cfg_i.set, cfg_i.clear})
+  `ILO_ASSERT_KNOWN(dp_obs_valid_known, obs_i.valid)
+  `ILO_COVER(dp_hardware_mark, event_q)
+  `ILO_COVER(dp_run_broken, obs_i.valid && obs_i.single_pin && !obs_pin_read && run_q.length != '0)
+
+endmodule
