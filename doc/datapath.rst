@@ -21,17 +21,17 @@ Port                Dir    Meaning
 =================== ====== ====================================================
 ``fill_*``          in/out write port of the buffer for the enqueue,
                            ``fill_ready_o`` from a register
-``col_now_i``       in     column command granted this cycle, on the PHY next
-                           cycle
-``col_issue_i``     in     column command on the PHY now (checks only)
+``col_issue_i``     in     column command on the PHY now, from the slot
+                           register of the issue stage
 ``timing_i``        in     ``wl`` is used
 ``merge_data_i``    in     decoded old line of a merge or scrub read
+``dead_pin_i``      in     the dead-pin mark, for write parity
 ``phy_wdata_o``     out    write data, check bits and beat-group parity
 ``merge_done_o``    out    the merged line of entry ``entry`` is in the buffer,
                            ``poison`` makes it a poison write, ``cancel``
                            retires the entry without a write
-``dead_pin_i``      in     the dead-pin mark, for write parity
-``wr_pick_hold_o``  out    the picker must not grant a write this cycle
+``wr_pick_hold_o``  out    the picker must not grant a write this cycle, a few
+                           gates after registers
 =================== ====== ====================================================
 
 The buffer is an ``ilo_ram_1r1w`` of 64 words of 512 data and 64 strobe bits,
@@ -41,23 +41,37 @@ merge write-back, and one read port, shared by drain and merge.
 Drain
 ~~~~~
 
-A write granted in cycle T is on the PHY in T+1 and its data must be on
-``phy_wdata_o`` in T+1+WL. We read the buffer in cycle T+WL-2, encode the
-line in the cycle the RAM data comes out, and add the poison pattern and the
-beat-group parity in the next cycle, into the output register. For WL = 2 the
-read address comes straight from ``col_now_i``. For a larger WL the entry
+A write on the PHY in cycle T (``col_issue_i``) must have its data on
+``phy_wdata_o`` in T+WL. We read the buffer in cycle T+WL-2, and in the
+cycle the RAM data comes out we encode the line, add the poison pattern and
+compute the beat-group parity, all into the output register. For WL = 2 the
+read address comes from ``col_issue_i`` itself. For a larger WL the entry
 index, not the 576-bit word, waits in a delay line of 29 stages. A request
 enters the line at the stage given by WL, so the line needs no output mux.
 
+The drain starts from ``col_issue_i`` rather than from the grant of the issue
+stage one cycle earlier. The grant is the end of the scheduler's longest
+path (stage-two pick and slot grant), and reading the buffer in the same
+cycle would add the RAM address setup to it. The price is that encoder and
+parity now share one cycle, which the first synthesis of the unit shows has
+room to spare.
+
 ======= ===================================================================
-Cycle   Write granted in T, with WL = 3 (test timing set)
+Cycle   Write on the PHY in T, with WL = 3 (test timing set)
 ======= ===================================================================
-T       grant, ``col_now_i`` holds the write, index enters the delay line
-T+1     write command on the PHY, buffer read
-T+2     RAM data out, encoded into a register
-T+3     poison XOR and parity into ``phy_wdata_o``
-T+4     data on the PHY, WL = 3 cycles after the command
+T-1     grant in the issue stage
+T       write command on the PHY and in ``col_issue_i``, index enters the
+        delay line
+T+1     buffer read
+T+2     RAM data out, encoded, poison XOR and parity into ``phy_wdata_o``
+T+3     data on the PHY, WL = 3 cycles after the command
 ======= ===================================================================
+
+While a dead pin is marked, the parity leaves out the four bits that the pin
+carries in each beat group (see the interface specification, Data layout, and
+the dead-pin document). The mark is registered once more as a one-hot pin
+mask, so a new mark applies from the second cycle after ``dead_pin_i``
+changes.
 
 Between writes the data, check and parity bits of ``phy_wdata_o`` are held
 at zero.
@@ -68,18 +82,20 @@ Merge
 A partial write and a scrub write-back first read the old line. Its decoded
 data comes back on ``merge_data_i``. The merge then needs the buffer's read
 port to fetch the new bytes and strobes, and that port is busy WL-2 cycles
-after every write grant, which is not known when the old line arrives. So
+after every write command, which is not known when the old line arrives. So
 the merge takes the same road as a write. The arriving line is parked in a
 staging RAM (32 lines, in arrival order), and ``wr_pick_hold_o`` is raised
-while a parked merge has not yet entered the delay line. In a cycle with the
-hold up and no write in ``col_now_i``, the oldest parked merge enters the
-delay line in the slot that a write would have used. WL-2 cycles later it
-reads the buffer and the staging RAM together, and in the next cycle the
-merged line is written back with every strobe set. ``fill_ready_o`` is low
-in that one cycle, and ``merge_done_o`` follows one cycle later.
+while a parked merge has not yet entered the delay line. In the cycle after
+the hold was up, ``col_issue_i`` carries no picked write, and if it carries
+no replayed write either the oldest parked merge enters the delay line in
+the slot that a write would have used. The hold drops in that same cycle
+when it was the last parked merge, so each merge costs one write slot. A
+replayed write in that cycle keeps its slot and the merge waits for the next
+one. WL-2 cycles later the merge reads the buffer and the staging RAM
+together, and in the next cycle the merged line is written back with every
+strobe set. ``fill_ready_o`` is low in that one cycle, and ``merge_done_o``
+follows one cycle later.
 
-A write that arrives with the hold up (a replay, which does not go through
-the picker) simply takes its slot, and the merge waits for the next cycle.
 A merge keeps the new bytes where the strobes are set and takes the old
 bytes elsewhere. A scrub merge takes the whole old line. If the old line of
 a partial write was uncorrectable, the merged line is written back all the
@@ -95,10 +111,10 @@ scheduler retires the write entry without a write command. An uncorrectable
 line is left as the stack holds it, so it keeps reading back poisoned. A
 partial-write merge is never cancelled.
 
-With one merge arriving every cycle, a merge stays parked for about WL
-cycles, so the staging RAM holds up to WL lines. Its 32 lines cover WL = 31
-with one line to spare for replayed writes that take a held slot. An
-assertion fails on overflow.
+With one merge arriving every cycle, a merge stays parked for WL cycles from
+its arrival to its read, so the staging RAM holds up to WL lines. Its 32
+lines cover WL = 31 with one line to spare for a replayed write that takes a
+held slot. An assertion fails on overflow.
 
 Read data path
 --------------
@@ -196,9 +212,7 @@ Conditions on the neighbours
   reported as a read result.
 - RL, PHY_RD_DELAY and WL may change only while no read or write is in
   flight, which the register lock guarantees.
-- WL must be at least 2. With WL = 2 the buffer read address comes
-  combinationally from ``col_now_i``, a long path from the picker. The test
-  timing set uses WL = 3.
+- WL must be at least 2. The test timing set uses WL = 3.
 
 Verification
 ------------
@@ -214,3 +228,18 @@ its data, and the write data on the PHY (timing, parity, and codeword
 property with its own GF arithmetic), for the timing sets
 (WL, RL, PHY_RD_DELAY) = (3, 8, 0), (2, 2, 0), (31, 31, 7), (20, 5, 3) and
 (9, 14, 1), 296 operations each.
+
+The dead-pin mark of the write path changes at random times, also under
+writes in flight, and the expected parity is computed from the pin and beat
+view of the word with the marked pin forced to its level, using the mark
+driven two cycles before the data. Every scrub result is checked for
+``cancel`` against the read's expected status (cancelled unless corrected),
+only corrected scrubs are written back, and a partial-write merge must never
+be cancelled. The run fails if no write parity was changed by a mark, or if
+no scrub was cancelled or written back. Then ``ilo_dead_pin`` runs alone for
+200,000 cycles against the testbench's own statement of the run rules, with
+random observations, register writes (pins of 36 and more, thresholds 0, 1,
+2 to 12 and 255) and a favourite pin that changes now and then. Its outputs
+are compared in every cycle, and the run fails unless every rule (hardware
+mark, software set, out-of-range set, run restarted on another pin, run
+ended by a mixed pin, register write against a completing run) was hit.

@@ -98,8 +98,8 @@ Assertions
 ``ilo_dead_pin`` asserts that ``set`` and ``clear`` never come together,
 that an observation's pin is below 36 when ``single_pin`` is set, that
 ``level_valid`` implies ``single_pin``, that a valid mark always names a pin
-below 36, that the run never passes the threshold and that the outputs are
-never unknown after reset.
+below 36, that a run grows only while below the threshold and that the
+outputs are never unknown after reset.
 
 Verification
 ------------

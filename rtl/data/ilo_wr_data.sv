@@ -85,13 +85,19 @@ module ilo_wr_data
   logic merge_read;
   logic hold_q;
 
+  // Pending count of one or more than one, registered so that the hold
+  // reaches the picker a few gates after col_issue
+  logic [MergeCountW-1:0] merge_pending_d;
+  logic pending_one_q;
+  logic pending_many_q;
+
   // A merge takes the slot of a cycle whose grant was held. A replayed write
   // does not go through the picker and may still take that slot, and the
   // merge then waits for the next held cycle.
   assign col_write = col_issue_i.valid && col_issue_i.write;
   assign merge_arrive = merge_data_i.valid;
   assign merge_insert = hold_q && !col_write;
-  assign wr_pick_hold_o = (merge_pending_q != MergeCountW'(merge_insert));
+  assign wr_pick_hold_o = pending_many_q || (pending_one_q && !merge_insert);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hold_q <= 1'b0;
@@ -130,6 +136,7 @@ module ilo_wr_data
   end
 
   assign merge_read = now_read.valid && now_read.merge;
+  assign merge_pending_d = merge_pending_q + MergeCountW'(merge_arrive) - MergeCountW'(merge_insert);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,12 +145,16 @@ module ilo_wr_data
       merge_rd_ptr_q  <= '0;
       merge_count_q   <= '0;
       merge_pending_q <= '0;
+      pending_one_q   <= 1'b0;
+      pending_many_q  <= 1'b0;
     end else begin
       if (merge_arrive) merge_wr_ptr_q <= merge_wr_ptr_q + 1'b1;
       if (merge_insert) merge_ins_ptr_q <= merge_ins_ptr_q + 1'b1;
       if (merge_read) merge_rd_ptr_q <= merge_rd_ptr_q + 1'b1;
       merge_count_q   <= merge_count_q + MergeCountW'(merge_arrive) - MergeCountW'(merge_read);
-      merge_pending_q <= merge_pending_q + MergeCountW'(merge_arrive) - MergeCountW'(merge_insert);
+      merge_pending_q <= merge_pending_d;
+      pending_one_q   <= (merge_pending_d == MergeCountW'(1));
+      pending_many_q  <= (merge_pending_d > MergeCountW'(1));
     end
   end
 
@@ -345,6 +356,9 @@ module ilo_wr_data
       !new_read.valid || read_delay_q == '0 || 32'(read_delay_q) == LineDepth || !line_q[read_delay_q].valid)
   `ILO_ASSERT(wr_no_fill_on_write_back, !(fill_fire && write_back))
   `ILO_ASSERT(wr_insert_has_pending, !hold_q || merge_pending_q != '0)
+  `ILO_ASSERT(
+      wr_pending_flags,
+      pending_one_q == (merge_pending_q == MergeCountW'(1)) && pending_many_q == (merge_pending_q > MergeCountW'(1)))
   `ILO_ASSERT(wr_cancel_only_scrub, !merge_done_o.cancel || merge_done_o.valid)
   `ILO_ASSERT(wr_cancel_not_poison, !(merge_done_o.cancel && merge_done_o.poison))
   `ILO_ASSERT(wr_dead_pin_range, !dead_pin_i.valid || 32'(dead_pin_i.pin) < NUM_PINS)
