@@ -74,6 +74,7 @@ test: unit-test
 include dv/tests.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -55,7 +55,8 @@ module ilo_fifo #(
   end
 
   `ILO_ASSERT_HANDSHAKE(fifo_out_hold, out_valid_o, out_ready_i, out_data_o)
-  `ILO_ASSERT(fifo_count_step, $past(push) && !$past(pop) |-> count_q == $past(count_q) + 1'b1)
+  `ILO_ASSERT(fifo_count_step,
+              $past(rst_ni) && $past(push) && !$past(pop) |-> count_q == $past(count_q) + 1'b1)
   `ILO_ASSERT_KNOWN(fifo_out_valid_known, out_valid_o)
 
 endmodule
