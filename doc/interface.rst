@@ -179,9 +179,30 @@ PHY data timing
 Write data, check bits and parity are on ``phy_wdata_o`` (``valid`` high for
 one cycle) exactly ``WL`` cycles after the write command is on the PHY. Read
 data for a read on the PHY in cycle ``C`` is expected on ``phy_rdata_i`` in
-cycle ``C + RL + PHY_RD_DELAY`` with ``valid`` high for that one cycle. A
-read whose data does not arrive in that cycle is treated as a link failure.
-``WL`` may be 2 to 31 and ``RL`` 2 to 31.
+cycle ``C + RL + PHY_RD_DELAY`` with ``valid`` high for that one cycle.
+``WL`` may be 2 to 31, ``RL`` 2 to 31, ``ALERT_LAT`` 1 to 31 and
+``PHY_RD_DELAY`` 0 to 7, in any combination.
+
+A read whose data does not come in its cycle is missing. Only the alert can
+tell whether the stack dropped it, so the controller decides at the read's
+decision point, cycle ``C + P`` with
+
+  ``P = max(RL + PHY_RD_DELAY + 1, ALERT_LAT + 2)``.
+
+A missing read that the stack dropped (it failed command parity itself, or
+reached the stack while the stack was in its error state) is replayed by the
+alert recovery with its link retry count unchanged, and its first copy has
+no other effect. A missing read that the stack executed is a link failure
+(see Error recovery, Read link).
+
+Read results leave the read data path in issue order, so every read waits
+for its decision point, whether its data came or not. A read result is
+therefore ``E = P - (RL + PHY_RD_DELAY + 1)`` cycles later than the read
+path latency given in the data path document. ``E`` is zero whenever
+``ALERT_LAT`` is at most ``RL + PHY_RD_DELAY - 1``, as in the test timing set
+(``RL`` 8, ``ALERT_LAT`` 6). With ``RL`` 2, ``PHY_RD_DELAY`` 0 and
+``ALERT_LAT`` 20, for example, ``P`` is 22, ``E`` is 19, and an idle read
+takes 19 cycles longer.
 
 Stack rules
 -----------
@@ -304,17 +325,19 @@ reorder slot                              held from enqueue of the visit to its
 Error recovery
 --------------
 
-The recovery behaviour at the ports is this. A command-parity alert makes the
-controller send the clearing write, a precharge-all, and then replay every
-dropped read, write, refresh and mode-register write in its original order.
-A write-parity error makes it resend that write from the buffer, up to three
+Recovery is not visible on AXI apart from latency. A command-parity alert
+makes the controller send the clearing write, a precharge-all, and then
+replay every dropped read, write, refresh and mode-register write. A
+write-parity error makes it resend that write from the buffer, up to three
 times, after which the write counts as stored and is logged. A read that
 fails link parity is read again up to three times, and the fourth copy goes
-to ECC, which decides. None of this is visible on AXI apart from latency. A
-programmed number of consecutive alerts without a completed replay
-(``CTRL.ALERT_FATAL``) is fatal. The PC then accepts no new work, answers
-every outstanding read with SLVERR, keeps sending the clearing write and
-refreshes, and stays so until reset.
+to ECC, which decides. A programmed number of consecutive alerts without a
+completed replay (``CTRL.ALERT_FATAL``) is fatal. The PC then accepts no new
+work, answers every outstanding read with SLVERR, keeps sending the clearing
+write and refreshes, and stays so until reset.
+
+Alert recovery
+~~~~~~~~~~~~~~
 
 The retry engine follows these rules, which the Murphi models of the
 recovery protocol check (recovery model document, section Decisions):
@@ -331,10 +354,8 @@ recovery protocol check (recovery model document, section Decisions):
   and no refresh precharge issues from the alert until the precharge-all of
   the recovery has issued, and the refresh then waits ``t_rp`` like any
   other command to its bank.
-- A read whose data came back leaves the window at once. A read with no data
-  keeps its tag until its alert horizon has passed. If an alert made it owed
-  it is replayed with its link retry count unchanged, otherwise the missing
-  data counts as a link failure.
+- A missing read is decided at its decision point (PHY data timing). A read
+  whose data came back is never replayed.
 - Link retries and write-parity resends are counted separately per entry.
 - The consecutive-alert count is cleared once normal issue has resumed and
   one alert horizon has passed without an alert.
@@ -342,6 +363,106 @@ recovery protocol check (recovery model document, section Decisions):
   the poison word and is confirmed like any other write.
 - On a fatal error the owed list is dropped, every outstanding read is
   answered with SLVERR and every write entry is abandoned.
+
+Replays go back to back. The engine adds no cycle of its own between two
+replayed commands. A replayed read or write whose row is open in the
+controller's bank state is on the PHY in the first cycle after the previous
+replayed column command that the stack rules allow. A replayed read or write
+whose bank is closed, or open on another row, is preceded by a precharge of
+that bank (when open) and an activate of its row, each in its first legal
+cycle. The engine may send the activate for the next owed column command
+while an older one still waits for its own timing, but never to a bank that
+an older owed column command needs. Owed column commands are on the PHY in
+window order.
+
+With the test timing set the first replayed read or write is on the PHY at
+most 64 cycles after the alert is on ``phy_alert_i``. This holds also when
+the stack is running a per-bank refresh of the bank of the oldest owed
+command, because that refresh was on the PHY before the failing command:
+``t_rfc_pb`` (64) plus ``t_rcd`` (6) from the refresh is at most 63 cycles
+after an alert that comes ``ALERT_LAT`` (6) cycles after a later command. In
+all-bank refresh mode an all-bank refresh that the stack executed just
+before the failing command holds every bank for ``t_rfc_ab`` (140), and the
+first replay waits for it. No controller can shorten that wait.
+
+Read link
+~~~~~~~~~
+
+A read whose data has a beat-group parity mismatch, or whose data is missing
+and was not dropped, is a link failure on its first three tries and is read
+again, keeping its reorder slot. On the fourth try parity is not checked and
+the decoder decides. Missing data on the fourth try returns SLVERR.
+
+One exception applies while a dead pin is marked on the PC (the dead-pin
+mark, status ``dead_pin_o`` of the channel, ``valid`` set, pin ``p``). A
+read with a parity mismatch is then accepted without a link retry when all
+of the following hold in the cycle its result leaves the decoder:
+
+- its data arrived,
+- neither codeword is uncorrectable,
+- at least one symbol was corrected, and
+- every corrected symbol is symbol ``p`` of its codeword (one or both
+  codewords).
+
+An accepted read returns the corrected line as a corrected read. Every other
+outcome (a clean decode with a parity mismatch, a correction anywhere else,
+an uncorrectable codeword) is a link failure as above. Reads with good
+parity are not affected by the mark.
+
+Channel events
+~~~~~~~~~~~~~~
+
+Each PC reports its error events on two outputs, which the error log counts.
+Both may carry an event in the same cycle, and each event carries its own
+address. A flag is high for exactly one cycle per event.
+
+``rd_event_o`` (``rd_event_t``) comes from the read data path, one cycle
+after the result of the read that caused it, at most one read per cycle.
+``line`` is that read's line address and ``symbols`` its corrected symbol
+positions (bit ``36c + i`` for symbol ``i`` of codeword ``c``, zero unless
+``corrected`` or ``scrub_corrected`` is set).
+
+======================= ===================================================
+Flag                    Set for
+======================= ===================================================
+``corrected``           a corrected AXI or merge read, including a read
+                        accepted under the dead-pin rule
+``scrub_corrected``     a corrected scrub read
+``uncorrectable``       an AXI or scrub read returned poisoned
+``merge_uncorrectable`` a merge read returned poisoned
+``link_retry``          a link failure that is read again
+``link_exhausted``      a fourth try with a parity mismatch or missing data
+======================= ===================================================
+
+``cmd_event_o`` (``cmd_event_t``) comes from the retry engine, exactly three
+cycles after the return on the pins that caused it.
+
+================= ============== ==========================================
+Flag              Caused by      Address fields
+================= ============== ==========================================
+``alert``         ``phy_alert_i`` ``alert_slot`` is the slot of the alert,
+                                 ``alert_addr`` the bank, row and column of
+                                 the command in that slot ``ALERT_LAT``
+                                 cycles earlier (row of a column command:
+                                 the row open in its bank, fields a command
+                                 does not use are zero)
+``fatal``         ``phy_alert_i`` set with the ``alert`` of the alert that
+                                 made the PC fatal
+``wpe_replay``    ``phy_wpe_i``   ``line`` is the line of the blamed write,
+                                 which is resent
+``wpe_exhausted`` ``phy_wpe_i``   ``line`` as above, the fourth failure of
+                                 that write, which is not resent
+================= ============== ==========================================
+
+Fields of a flag that is low are zero.
+
+For the dead-pin mark the read data path also reports ``pin_obs``
+(``pin_obs_t``) in the cycle of every read result whose data arrived,
+including link failures. ``single_pin`` is set when the read was corrected
+and every corrected symbol of both codewords is on one pin, and ``pin`` is
+then that pin. ``level_valid`` is set with ``single_pin`` when all 16 beats
+of that pin were received with one bit value (symbol ``pin`` of both
+codewords 0x00 or 0xFF before correction), and ``level`` is that value.
 
 Reset
 -----

@@ -59,17 +59,27 @@ State         What the engine does
               ``CLEAR``
 ============= =============================================================
 
-An alert in any state sends the engine back to ``CLEAR``. The oldest owed
-part is found by a priority encoder that starts at the head, and is
-registered with its command and row before the engine acts on it. For a
-column part the engine looks at the bank state: with the right row open it
+An alert in any state sends the engine back to ``CLEAR``. The two oldest
+owed parts are found by priority encoders that start at the head, and are
+registered with their commands and rows before the engine acts on them. For
+a column part the engine looks at the bank state: with the right row open it
 sends the column command with its original tag, with another row open it
 sends a precharge, and with the bank closed an activate. For a mode-register
 write it sends a precharge-all first if any bank is open. Activates and
-precharges of the engine are not window entries. After each replayed command
-the engine waits one cycle, because the registered pick still shows the part
-it has just sent. Dropped activates and precharges are never replayed, since
-the precharge-all and the bank-state lookup rebuild whatever the replay needs.
+precharges of the engine are not window entries. Dropped activates and
+precharges are never replayed, since the precharge-all and the bank-state
+lookup rebuild whatever the replay needs.
+
+Replays go back to back. When the current part is granted, the second pick
+takes its place in the same cycle, so the next replay is requested in the
+very next cycle. The second encoder searches the owed vector with the
+current part masked out, which needs only registered inputs, so the grant
+only selects between two registered results. While the current column part
+waits for its bank's timing (its column command is not yet legal), the
+engine opens the bank of the second part if that bank is closed and differs
+from the current one, so the activate overlaps the wait. The engine takes
+the legality of activates and column commands from the channel timers for
+this choice.
 
 Dropped refreshes leave the window one per cycle. Each goes back to the
 refresh manager on ``owed_back`` with its timer cleared in the same cycle
@@ -88,22 +98,37 @@ A write-parity error in cycle A blames the write whose stamp is
 column part is marked owed and the engine resends it from the buffer at top
 priority, behind a precharge and an activate where needed, while the pickers
 go on. The fourth failure is not resent: the write is confirmed as stored
-and ``err_event.link_exhausted`` is raised. Every resend raises
-``err_event.wpe_replay``. The resend count is kept per row and is separate
-from the link-retry count of the scheduler.
+and ``cmd_event.wpe_exhausted`` is raised. Every resend raises
+``cmd_event.wpe_replay``. Both carry the line of the write, which the engine
+looks up in the hazard table of the scheduler by write entry. The resend
+count is kept per row and is separate from the link-retry count of the
+scheduler.
+
+Events
+------
+
+``cmd_event_o`` carries every event three cycles after its return on the
+pins. An alert event names the slot of the alert and the address of the
+command that was in that slot ``alert_lat`` cycles before. The engine keeps
+the addresses of all four slots of the last 32 cycles in a small history
+RAM for this, because activates and precharges are not window entries. A
+write-parity event carries the line of the write, looked up by write entry
+one cycle after the error is registered.
 
 Missing read data
 -----------------
 
 The read data path asks the engine about every read whose beat did not come
-(``owed_query``, the read entry). If a row holds that read and its column
-part is owed, or is being marked owed in this cycle, the answer
-(``owed_hit``) is high and the read data path drops the tag without a
-result, because the engine will replay the read. Otherwise the missing beat
-is a link failure, as before. A read is never both. The answer is right only
-if the alert is known by the time the data is due, that is when ``rl`` plus
-the PHY read delay is at least ``alert_lat``. The test timing set (8 and 6)
-meets this.
+(``owed_query``, the read entry), one cycle before the read's decision point
+``max(rl + phy_rd_delay + 1, alert_lat + 2)`` cycles after the read. By then
+the alert that could cover the read has been registered. If a row holds that
+read and its column part is owed, or is being marked owed in this cycle, the
+registered answer (``owed_hit``) is high in the decision cycle and the read
+data path drops the tag without a result, because the engine will replay the
+read. If the engine has already replayed the read, the read data path knows
+it by itself, because it saw the same read entry issued again while the old
+tag was still in its tag line. Otherwise the missing beat is a link failure.
+A read is never both.
 
 Fatal state
 -----------
@@ -132,7 +157,12 @@ Port                 Dir   Purpose
 ``phy_wpe_i``
 ``busy_o``           out   holds the pickers during a recovery
 ``fatal_o``          out   the channel is fatal until reset
-``err_event_o``      out   alert, wpe_replay, link_exhausted and fatal flags
+``cmd_event_o``      out   alert, wpe_replay, wpe_exhausted and fatal events
+``wpe_entry_o``,     out,  write entry of a write-parity event and its line
+``wpe_line_i``       in    from the hazard table
+``act_legal_i``,     in    channel legality, to overlap activates with a
+``rd_legal_i``,            waiting replay
+``wr_legal_i``
 ``owed_query_i``,    in,   dropped-read query of the read data path
 ``owed_hit_o``       out
 ``rty_*``            both  one command per cycle to the issue stage
@@ -192,17 +222,9 @@ really refreshing waits for tRFCpb on top, which no controller can shorten.
 Known limits
 ------------
 
-- A dropped read is recognized only when ``rl`` plus the PHY read delay is
-  at least ``alert_lat``. With a longer alert latency a dropped read would
-  also be reported as a link failure.
 - The window retires one row per cycle, so a backlog built up behind an owed
   row drains only as fast as new rows come in. Confirmations are then later
   than the horizon, by up to the 36 usable rows.
-- An exhausted write-parity resend and an exhausted link retry share
-  ``err_event.link_exhausted``. If both come in one cycle, the error log
-  counts one.
-- Replays wait one cycle after each replayed command, so the replay runs at
-  half the column rate at most.
 - The reserve of 12 rows covers 12 restarts while an owed row holds the
   window. With ``CTRL.ALERT_FATAL`` above 12 a longer chain of failing
   clearing writes waits for rows.
