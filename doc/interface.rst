@@ -62,6 +62,13 @@ Port                    Dir   Type             Purpose
 ``irq_o``               out   logic            OR of enabled interrupt status bits
 ======================= ===== ================ ===================================
 
+The APB port answers every access in its first access cycle, except a
+locked register write while ``CTRL.ENABLE`` is clear, which may be held
+with ``pready`` low for at most 256 cycles (Registers, Locked registers).
+``irq_o`` is a registered level. The patrol scrubbers and error logs have
+no ports of their own. They are seen through the PHY commands they cause
+and through the registers.
+
 AXI4 ports
 ~~~~~~~~~~
 
@@ -360,6 +367,13 @@ an alert and its clearing write, a precharge-all, ``REF_POSTPONE + 1``
 all-bank refreshes, because the stack's refresh debt is unknown, and the 16
 mode-register writes of the mode-register table. ``STATUS.INIT_DONE`` is then
 set and the AXI ports open.
+
+Every register returns to its reset value. The error-log counters, first
+captures and interrupt status are cleared, a dead-pin mark is dropped and
+the patrol scrubbers start again at line 0 with their timers cleared. A
+scrub in flight is dropped like any other transaction, so its line keeps
+what the stack holds. An APB access whose access phase is cut by the reset
+is not performed, even if it was a locked write held with ``pready`` low.
 
 Registers
 ---------

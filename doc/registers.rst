@@ -1,10 +1,13 @@
 The register block is an APB4 slave with 32-bit data and a 12-bit byte
 address. Registers are 32 bits wide at word-aligned offsets, and the two low
-address bits are ignored. Every access completes without wait states:
+address bits are ignored. Nearly every access completes without wait states:
 ``pready`` is high in the access phase, and the read data and ``pslverr`` are
-valid in that cycle. ``pready`` is low while ``rst_ni`` is low and in the
-first cycle after it rises, so no transfer is taken in reset. A transfer whose
-setup phase is in that first cycle completes normally. ``pprot`` is ignored.
+valid in that cycle. The one exception is a locked write while
+``CTRL.ENABLE`` is clear, which may be held with ``pready`` low for a bounded
+time (see Locked registers). ``pready`` is low while ``rst_ni`` is low and in
+the first cycle after it rises, so no transfer is taken in reset. A transfer
+whose setup phase is in that first cycle completes normally. ``pprot`` is
+ignored.
 
 A write honours ``pstrb``. Byte lanes whose strobe is low keep their value,
 and in a W1C or W1S register they write zeros. Reserved bits read as zero and
@@ -18,7 +21,9 @@ Access   Meaning
 ======== =====================================================================
 RO       read-only
 RW       read-write
-RWL      read-write, locked: writable only while ``STATUS.QUIESCED`` is set
+RWL      read-write, locked (see Locked registers)
+RWA      read-write with an action: a write starts an action, and a read
+         shows the state the action works on, not the written value
 W1C      read, write one to clear
 W1S      read, write one to set; the hardware clears the bit when done
 WC       read-only value that any write clears to zero, whatever the data
@@ -30,24 +35,59 @@ cases:
 - The address is not in the map (including per-PC blocks of PCs that the
   build does not have).
 - A write to a register that has no writable field (access RO only).
-- A write to an RWL register while ``STATUS.QUIESCED`` is clear.
-- A write to ``CTRL`` that changes ``BANK_HASH`` or ``REF_MODE`` while
-  ``STATUS.QUIESCED`` is clear. The whole write is refused, so ``ENABLE``
-  does not change either.
-- A write to ``CMD`` that sets a request bit while ``STATUS.QUIESCED`` is
-  clear.
+- A locked write that is refused under the rules below.
+- A write to ``DEAD_PIN`` that sets ``VALID`` with a ``PIN`` of 36 or more.
 
 A read never fails at a mapped address.
 
+Locked registers
+~~~~~~~~~~~~~~~~
+
+Three kinds of write need the lock, and are called locked writes here:
+
+- a write to an RWL register (``MRW_ARG``, ``TIMING0`` to ``TIMING5``,
+  ``LATENCY``, ``PHY_RD_DELAY`` and ``MR_TABLE0`` to ``MR_TABLE3``),
+- a write to ``CTRL`` that changes ``BANK_HASH`` or ``REF_MODE``,
+- a write to ``CMD`` that sets a request bit.
+
+The lock keeps read latency fixed while reads are in flight, because a read
+latency that changes under a read would deliver its data on the wrong tag. A
+locked write takes effect only while ``STATUS.QUIESCED`` is set.
 ``STATUS.QUIESCED`` is set when ``CTRL.ENABLE`` is clear, every PC reports
 idle (no read or write in flight and its command window empty), no ``CMD``
-request is pending and the sequencer is not running a command sequence. It is
-clear during initialization, so the timing, latency and mode-register values
-used at initialization are the reset values. To change them, software waits
-for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
-``STATUS.QUIESCED``, writes the registers and sets ``CTRL.ENABLE`` again. The
-lock keeps read latency fixed while reads are in flight, because a read
-latency that changes under a read would deliver its data on the wrong tag.
+request is pending and the sequencer is not running a command sequence.
+
+Note that ``QUIESCED`` drops for a few cycles after every refresh even on an
+idle channel, because a refresh stays in the command window until its alert
+horizon has passed. So the block does not ask software to catch a quiesced
+cycle. A locked write is handled by the first rule that applies:
+
+#. ``CTRL.ENABLE`` is set: ``pslverr``, without wait states.
+#. A ``CMD`` request is pending or ``STATUS.SEQ_BUSY`` is set (which includes
+   initialization): ``pslverr``, without wait states.
+#. ``STATUS.QUIESCED`` is set: the write is performed without wait states.
+#. Otherwise the access is held with ``pready`` low. While it is held, the
+   refresh managers issue no new non-urgent refresh (urgent refreshes are
+   never held). The write is performed, with ``pready`` high and
+   ``pslverr`` low, in the first cycle in which ``QUIESCED`` is set. If
+   ``QUIESCED`` is not set within 256 cycles of the first access cycle,
+   the access ends in its 257th cycle with ``pslverr`` and changes nothing.
+
+With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
+(every B and every last R beat received), no ``CMD`` request pending and the
+sequencer idle, a locked write is never refused. Its wait is then only what
+the refreshes already in the command windows need to pass their horizon,
+which is at most ``max(ALERT_LAT, WPE_LAT) + 8`` cycles of ``pready`` low
+(16 with the test timing set). Two things can lengthen it, both within the
+256-cycle limit: an urgent refresh issued during the wait adds the same
+amount again, and a scrub read that the channel took before ``CTRL.ENABLE``
+was cleared must finish first.
+
+To change timing, latency or mode-register values, software waits for
+``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits until its own AXI
+transactions have completed, writes the registers and sets ``CTRL.ENABLE``
+again. The timing, latency and mode-register values used at initialization
+are the reset values, because the sequencer is busy until it ends.
 
 Register map
 ~~~~~~~~~~~~
@@ -124,9 +164,10 @@ Bits   Field            Access Reset Meaning
                                      replay that make a PC fatal
 ====== ================ ====== ===== =======================================
 
-``REF_MODE`` and ``BANK_HASH`` may only change while ``STATUS.QUIESCED`` is
-set, because they change how lines map to banks and how refresh debt is
-counted. A write that leaves them unchanged is always accepted.
+A write that changes ``REF_MODE`` or ``BANK_HASH`` is a locked write,
+because these fields change how lines map to banks and how refresh debt is
+counted. When it is refused, the whole write is refused, so ``ENABLE`` does
+not change either. A write that leaves them unchanged is never locked.
 ``REF_POSTPONE`` written as 0 is stored as 1, and above 8 as 8. A limit of 0
 would leave no room for the phase between the per-bank rotation and the
 stack's own count. Clearing
@@ -169,9 +210,9 @@ Bits   Field        Access Reset Meaning
 ====== ============ ====== ===== ==============================================
 
 A request bit reads 1 from the write until the sequencer has finished the
-operation. Writing 1 to either bit while ``STATUS.QUIESCED`` is clear returns
-``pslverr``, and a pending request keeps ``QUIESCED`` clear, so only one
-request can be started at a time. If one write sets both bits, the
+operation. Writing 1 to either bit is a locked write, and a pending request
+keeps ``QUIESCED`` clear and refuses the next one, so only one request can
+be started at a time. If one write sets both bits, the
 mode-register write runs first and the retraining second. Writing 0 has no
 effect.
 
@@ -282,10 +323,17 @@ Every entry resets to 0x00 except mode register 15, which resets to
 writing 0x01 there at the end of initialization is one more clearing write and
 harmless.
 
-Scrubber
-~~~~~~~~
+Patrol scrubber
+~~~~~~~~~~~~~~~
 
-These registers are fed by the scrubber and error log.
+Each PC has its own patrol scrubber. It reads every line of the PC in turn,
+so that a cell error is corrected before a second error joins it in the same
+codeword. The walk starts at line 0 after reset and goes up one line address
+at a time (the line address is the AXI address shifted right by six) to the
+last line of the PC, 2^25 - 1 in the large build and 2^23 - 1 in the small
+one, and then starts again at 0. Because the bank group sits in the lowest
+line bits, consecutive scrubs rotate over the bank groups. ``BANK_HASH``
+changes which bank a line lands in, not the walk.
 
 ``SCRUB_CTRL`` (0x060):
 
@@ -300,8 +348,57 @@ Bits   Field        Access Reset Meaning
 ====== ============ ====== ====== ============================================
 Bits   Field        Access Reset  Meaning
 ====== ============ ====== ====== ============================================
-23:0   ``INTERVAL`` RW     4096   cycles between two scrub reads of one PC
+23:0   ``INTERVAL`` RW     4096   cycles between two scrub requests of one PC
 ====== ============ ====== ====== ============================================
+
+A scrubber runs while ``SCRUB_CTRL.ENABLE``, ``CTRL.ENABLE`` and
+``STATUS.INIT_DONE`` are set and its PC is not fatal. Its first request comes
+``INTERVAL`` cycles after it starts running, and every later one
+``INTERVAL`` cycles after the channel took the one before. An ``INTERVAL``
+below 16 counts as 16, so that scrubs never take more than one cycle in 16
+of the enqueue port. A new ``INTERVAL`` applies at once to the request being
+timed. When the scrubber stops, its timer is cleared and its position kept,
+so it resumes with the next line. A request that is already raised when it
+stops is still taken by the channel. With the reset value a request comes
+every 4096 cycles, so at 400 MHz the large build covers its 2^25 lines once
+every 344 s.
+
+The channel takes a scrub request ahead of any waiting AXI line, and the
+request needs one read entry and one write entry. AXI reads can never take
+the last three read entries and AXI writes the last write entry, so AXI
+traffic can only delay a scrub until an entry of its own kind retires, never
+block it. On an idle channel the requests are therefore taken exactly
+``INTERVAL`` cycles apart, and each shows on the PHY as one read of the line.
+
+The scrub read is checked like any read (link parity, up to three link
+retries, then ECC) and then decides the write:
+
+============== ============================== ================================
+Line read      Write to the stack             Logged
+============== ============================== ================================
+clean          none                           nothing
+corrected      the corrected line, encoded    ``CNT_SCRUB_CORRECTED``,
+               afresh, as one full-line WR    ``FIRST_CE_*``, interrupt
+                                              ``SCRUB_CORRECTED``
+uncorrectable  none, the line keeps what the  ``CNT_UNCORRECTABLE``,
+               stack holds                    ``FIRST_UE_*``, interrupt
+                                              ``UNCORRECTABLE``
+============== ============================== ================================
+
+Link retries and a fourth link failure of a scrub read are counted in
+``CNT_LINK_RETRY`` and ``CNT_LINK_EXHAUSTED`` like those of any read. A
+scrub never changes what an AXI read returns. It takes its place in the
+line's order at the enqueue port like a full-line write of the line's own
+contents: its read sees every write enqueued before it, and a write
+enqueued after it is performed after the scrub's write-back, so a scrub
+never overwrites newer data. For example, with a write W1 to line L
+enqueued before the scrub S of L and a write W2 after it, the stack ends
+with W2's line, and S writes back W1's line only if it had to correct it.
+A line that stays uncorrectable keeps answering AXI reads with SLVERR until
+a full-line write.
+
+``SCRUB_POS`` in the error-log block of each PC shows the last line whose
+request the channel took.
 
 Interrupts
 ~~~~~~~~~~
@@ -332,43 +429,77 @@ Bits   Field              Access Meaning
 Error log
 ~~~~~~~~~
 
-These registers are fed by the scrubber and error log. Each PC has its own
-block at ``0x100 + 0x80 * PC`` (0x100 for PC 0, 0x180 for PC 1). Offsets
-below are within the block.
+Each PC has its own error log, in a block at ``0x100 + 0x80 * PC`` (0x100
+for PC 0, 0x180 for PC 1). Offsets below are within the block, and every
+other offset of the block answers ``pslverr``. The log takes events from
+three sources of its PC: the read data path (one decoded read per cycle at
+most), the retry engine and the dead-pin detector. Events of one cycle from
+different sources are all logged.
 
-======= ============================ ====== =========================================
-Offset  Name                         Access Meaning
-======= ============================ ====== =========================================
-0x00    ``CNT_CORRECTED``            WC     lines read with a corrected error
-0x04    ``CNT_UNCORRECTABLE``        WC     lines read uncorrectable (returned poisoned)
-0x08    ``CNT_LINK_RETRY``           WC     reads retried after a link parity failure
-0x0C    ``CNT_WPE_REPLAY``           WC     writes replayed after a write-parity error
-0x10    ``CNT_ALERT``                WC     command-parity alerts
-0x14    ``CNT_LINK_EXHAUSTED``       WC     reads that failed link parity four times
-                                            and went to ECC
-0x18    ``CNT_SCRUB_CORRECTED``      WC     scrub reads written back corrected
-0x1C    ``CNT_MERGE_UNCORRECTABLE``  WC     merge reads that were uncorrectable
-0x20    ``CNT_FATAL``                WC     fatal events
-0x24    ``SCRUB_POS``                RO     line address of the last scrub read
-0x30    ``FIRST_CE_ADDR``            WC     first corrected line
-0x34    ``FIRST_CE_SYM0``            RO     its symbol positions, codeword 0 data
-0x38    ``FIRST_CE_SYM1``            RO     its symbol positions, codeword 1 data
-0x3C    ``FIRST_CE_SYMC``            RO     its symbol positions, check symbols
-0x40    ``FIRST_UE_ADDR``            WC     first uncorrectable line
-0x44    ``FIRST_UE_SYM0``            RO     as above for the uncorrectable line
-0x48    ``FIRST_UE_SYM1``            RO
-0x4C    ``FIRST_UE_SYMC``            RO
-0x50    ``PC_INT_STATUS``            W1C    error interrupt status
-0x54    ``PC_INT_ENABLE``            RW     error interrupt enables
-======= ============================ ====== =========================================
+======= ============================ ====== =========== ================================
+Offset  Name                         Access Reset       Meaning
+======= ============================ ====== =========== ================================
+0x00    ``CNT_CORRECTED``            WC     0           AXI or merge reads corrected
+0x04    ``CNT_UNCORRECTABLE``        WC     0           AXI or scrub reads uncorrectable
+0x08    ``CNT_LINK_RETRY``           WC     0           reads retried after a link
+                                                        parity failure
+0x0C    ``CNT_WPE_REPLAY``           WC     0           writes resent after a
+                                                        write-parity error
+0x10    ``CNT_ALERT``                WC     0           command-parity alerts
+0x14    ``CNT_LINK_EXHAUSTED``       WC     0           reads that failed link parity
+                                                        four times and went to ECC
+0x18    ``CNT_SCRUB_CORRECTED``      WC     0           scrub reads written back
+                                                        corrected
+0x1C    ``CNT_MERGE_UNCORRECTABLE``  WC     0           merge reads that were
+                                                        uncorrectable
+0x20    ``CNT_FATAL``                WC     0           fatal events
+0x24    ``SCRUB_POS``                RO     0           last line taken by the scrubber
+0x28    ``CNT_WPE_EXHAUSTED``        WC     0           writes whose third resend
+                                                        failed write parity again
+0x30    ``FIRST_CE_ADDR``            WC     0           first corrected line
+0x34    ``FIRST_CE_SYM0``            RO     0           its symbols, codeword 0 data
+0x38    ``FIRST_CE_SYM1``            RO     0           its symbols, codeword 1 data
+0x3C    ``FIRST_CE_SYMC``            RO     0           its symbols, check symbols
+0x40    ``FIRST_UE_ADDR``            WC     0           first uncorrectable line
+0x44    ``FIRST_UE_SYM0``            RO     0           as above for the uncorrectable
+0x48    ``FIRST_UE_SYM1``            RO     0           line
+0x4C    ``FIRST_UE_SYMC``            RO     0
+0x50    ``PC_INT_STATUS``            W1C    0           error interrupt status
+0x54    ``PC_INT_ENABLE``            RW     0           error interrupt enables
+0x58    ``DEAD_PIN``                 RWA    0x08000000  dead-pin mark and threshold
+0x5C    ``FIRST_ALERT``              WC     0           command of the first alert
+======= ============================ ====== =========== ================================
 
-Counters. Each counter is 16 bits wide in bits 15:0 and counts one per event
-cycle. It stops at 0xFFFF and never wraps. Any write clears it. A write in
-the same cycle as an event leaves the counter at 1.
+Counters
+^^^^^^^^
 
-First-error capture. ``FIRST_CE_ADDR`` captures the first corrected line
-(a read or scrub read) after reset or after it was last cleared, and
-``FIRST_UE_ADDR`` the first uncorrectable line (a read or a merge read).
+Each counter is 16 bits wide in bits 15:0 and counts one per cycle with its
+event. It stops at 0xFFFF and never wraps. Any write clears it, whatever the
+data and strobes. A write in the same cycle as an event leaves the counter
+at 1. The events are these:
+
+- A read that decodes corrected counts in ``CNT_SCRUB_CORRECTED`` if it is a
+  scrub read and in ``CNT_CORRECTED`` otherwise.
+- A read that decodes uncorrectable counts in ``CNT_MERGE_UNCORRECTABLE`` if
+  it is the merge read of a partial write and in ``CNT_UNCORRECTABLE``
+  otherwise (AXI and scrub reads).
+- Each link-parity failure that sends a read back for another try counts in
+  ``CNT_LINK_RETRY``. The fourth failure, whose data goes to ECC, counts in
+  ``CNT_LINK_EXHAUSTED`` and not in ``CNT_LINK_RETRY``.
+- Each write-parity error that makes the retry engine resend a write counts
+  in ``CNT_WPE_REPLAY``. A write-parity error on the third resend, after
+  which the write is confirmed as stored, counts in ``CNT_WPE_EXHAUSTED``
+  only. It is never counted in ``CNT_LINK_EXHAUSTED``.
+- Each alert counts in ``CNT_ALERT``, and the PC becoming fatal in
+  ``CNT_FATAL``.
+
+First-error capture
+^^^^^^^^^^^^^^^^^^^
+
+``FIRST_CE_ADDR`` captures the first read that decodes corrected (an AXI,
+merge or scrub read) after reset or after it was last cleared, and
+``FIRST_UE_ADDR`` the first read that decodes uncorrectable (an AXI, merge or
+scrub read).
 
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning
@@ -379,33 +510,93 @@ Bits   Field        Access Reset Meaning
 
 A write to the address register clears it and its three symbol registers and
 arms the capture again. An event in the cycle of that write is captured. The
-symbol registers show the symbols that the decoder reported for the captured
-line. Bit ``i`` of ``SYM0`` is data symbol ``i`` of codeword 0 (line byte
+symbol registers show the symbols that the decoder corrected in the captured
+line, and read as zero for an uncorrectable line, whose error positions are
+unknown. Bit ``i`` of ``SYM0`` is data symbol ``i`` of codeword 0 (line byte
 ``i``), bit ``i`` of ``SYM1`` is data symbol ``i`` of codeword 1 (line byte
-``32+i``), and in ``SYMC`` bits 3:0 are check symbols 0 to 3 of codeword 0 and
-bits 11:8 check symbols 0 to 3 of codeword 1. Because symbol ``i`` of a
+``32+i``), and in ``SYMC`` bits 3:0 are check symbols 0 to 3 of codeword 0
+and bits 11:8 check symbols 0 to 3 of codeword 1. Because symbol ``i`` of a
 codeword is pin ``i``, a dead pin shows as the same bit in ``SYM0`` and
 ``SYM1``.
 
-``PC_INT_STATUS`` has one bit per counted event, in counter order, and one
-for the retry engine:
+``FIRST_ALERT`` captures the failing command of the first alert in the same
+way (armed by reset and by any write to it, an alert in the cycle of the
+write captured):
+
+====== ============== ====== ===== ==========================================
+Bits   Field          Access Reset Meaning
+====== ============== ====== ===== ==========================================
+14:0   ``ROW``        WC     0     row of the failing command
+19:16  ``COLUMN``     WC     0     column of the failing command
+21:20  ``BANK``       WC     0     bank within the bank group
+23:22  ``BANK_GROUP`` WC     0     bank group
+25:24  ``SID``        WC     0     stack ID
+29:28  ``SLOT``       WC     0     slot named by the alert
+31     ``VALID``      WC     0     an alert has been captured
+====== ============== ====== ===== ==========================================
+
+The address fields are those of the command that the retry engine finds in
+the named slot and cycle. Fields that the command does not carry, such as
+the row of a read or every field of a precharge-all, read as zero.
+
+Interrupts of a PC
+^^^^^^^^^^^^^^^^^^
+
+``PC_INT_STATUS`` has one bit per counted event, in counter order, and three
+more:
 
 ====== ========================= ====== ======================================
 Bits   Field                     Access Set when
 ====== ========================= ====== ======================================
-0      ``CORRECTED``             W1C    a line was corrected
-1      ``UNCORRECTABLE``         W1C    a line was uncorrectable
-2      ``LINK_RETRY``            W1C    a read was retried
-3      ``WPE_REPLAY``            W1C    a write was replayed
-4      ``ALERT``                 W1C    an alert was received
-5      ``LINK_EXHAUSTED``        W1C    a read exhausted its link retries
-6      ``SCRUB_CORRECTED``       W1C    a scrub corrected a line
-7      ``MERGE_UNCORRECTABLE``   W1C    a merge read was uncorrectable
-8      ``FATAL``                 W1C    the PC became fatal
-9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC rose
+0      ``CORRECTED``             W1C    ``CNT_CORRECTED`` counts
+1      ``UNCORRECTABLE``         W1C    ``CNT_UNCORRECTABLE`` counts
+2      ``LINK_RETRY``            W1C    ``CNT_LINK_RETRY`` counts
+3      ``WPE_REPLAY``            W1C    ``CNT_WPE_REPLAY`` counts
+4      ``ALERT``                 W1C    ``CNT_ALERT`` counts
+5      ``LINK_EXHAUSTED``        W1C    ``CNT_LINK_EXHAUSTED`` counts
+6      ``SCRUB_CORRECTED``       W1C    ``CNT_SCRUB_CORRECTED`` counts
+7      ``MERGE_UNCORRECTABLE``   W1C    ``CNT_MERGE_UNCORRECTABLE`` counts
+8      ``FATAL``                 W1C    ``CNT_FATAL`` counts
+9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC
+                                        rises
+10     ``WPE_EXHAUSTED``         W1C    ``CNT_WPE_EXHAUSTED`` counts
+11     ``DEAD_PIN``              W1C    the hardware marks a pin dead
 ====== ========================= ====== ======================================
 
-``PC_INT_ENABLE`` has the same layout and resets to 0.
+A bit is set by its event even while its counter is saturated. A software
+write to ``DEAD_PIN`` does not set bit 11. ``PC_INT_ENABLE`` has the same
+layout, every bit RW and reset to 0. Bits 31:12 of both read as zero.
+``INT_STATUS.PC`` bit ``p`` is high while ``PC_INT_STATUS`` and
+``PC_INT_ENABLE`` of PC ``p`` have a set bit in common, and it drives
+``irq_o`` like the other status bits.
+
+Dead pin
+^^^^^^^^
+
+``DEAD_PIN`` (0x58) shows and sets the pin that the PC treats as dead. The
+hardware marks a pin by itself, and software may set or clear the mark. What
+a mark does, and how the detector uses ``THRESHOLD``, is specified with the
+data paths.
+
+====== ============== ====== ===== =============================================
+Bits   Field          Access Reset Meaning
+====== ============== ====== ===== =============================================
+5:0    ``PIN``        RWA    0     pin of the mark, 0 to 35
+8      ``LEVEL``      RWA    0     level the pin is stuck at
+16     ``VALID``      RWA    0     a pin is marked
+31:24  ``THRESHOLD``  RW     8     detector threshold
+====== ============== ====== ===== =============================================
+
+A read returns the PC's current mark in ``PIN``, ``LEVEL`` and ``VALID``
+(all zero while no pin is marked) and the stored ``THRESHOLD``. A write whose
+strobe of byte lane 2 is high acts on the mark: with ``VALID`` 1 it sets the
+mark to ``PIN`` and ``LEVEL``, and with ``VALID`` 0 it clears the mark. A
+write with lane 2 low leaves the mark alone. Lanes 0 and 1 with their strobe
+low take ``PIN`` and ``LEVEL`` from the current mark. ``THRESHOLD`` is
+written like any RW field. A write that would set the mark with ``PIN`` of 36
+or more is refused with ``pslverr`` and changes nothing, ``THRESHOLD``
+included. A clearing write ignores ``PIN``. A read that follows the write
+shows the new mark, unless the hardware has marked another pin in between.
 
 PHY sequencer
 ~~~~~~~~~~~~~
