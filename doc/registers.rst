@@ -144,6 +144,7 @@ Bits   Field                 Access Meaning
 3      ``TRAIN_BUSY``        RO     a retraining is in progress
 4      ``TRAIN_TIMEOUT``     RO     the last training request timed out
 5      ``ALIGN_FAIL``        RO     the last read-data alignment failed
+6      ``SEQ_TIMEOUT``       RO     the last sequencer operation was abandoned
 9:8    ``FATAL``             RO     bit ``p``: PC ``p`` is in the fatal state
 13:12  ``ERROR_UNHANDLED``   RO     bit ``p``: PC ``p`` saw an alert or write-parity
                                     error that its retry engine could not handle
@@ -321,11 +322,12 @@ Bits   Field              Access Meaning
 2      ``TRAIN_DONE``     W1C    a ``CMD.RETRAIN`` request has finished
 3      ``TRAIN_TIMEOUT``  W1C    a training request timed out
 4      ``ALIGN_FAIL``     W1C    a read-data alignment failed
+5      ``SEQ_TIMEOUT``    W1C    a sequencer command was not granted in time
 17:16  ``PC``             RO     bit ``p``: ``PC_INT_STATUS`` of PC ``p`` has a set
                                  bit whose enable is set
 ====== ================== ====== =================================================
 
-``INT_ENABLE`` (0x074) has an enable bit for each of bits 4:0 of
+``INT_ENABLE`` (0x074) has an enable bit for each of bits 5:0 of
 ``INT_STATUS``, resetting to 0. The ``PC`` bits are enabled through
 ``PC_INT_ENABLE`` alone.
 
@@ -410,51 +412,174 @@ Bits   Field                     Access Set when
 PHY sequencer
 ~~~~~~~~~~~~~
 
-The sequencer owns the command bus of every PC while it runs
-(``STATUS.SEQ_BUSY``), and the schedulers pick nothing in that time. Refresh
-goes on as usual. The sequencer's commands go through each PC's issue stage
-like every other command and are issued only when every stack rule allows
-them, so other commands (a refresh, for example) may come between them. The
-sequence after reset is given under Reset. For ``REF_POSTPONE`` of 8 it runs
-as follows:
+The sequencer drives the PHY control ports and runs four operations:
+initialization after reset, a software mode-register write, and a retraining,
+which is the training handshake followed by read-data alignment. Its commands
+go through the issue stage of each PC and are granted like any other command,
+once every stack rule allows them, so refreshes and recovery commands may come
+between them. While an operation runs, ``STATUS.SEQ_BUSY`` is set and the
+schedulers of both PCs pick nothing. AXI requests accepted in that time wait in
+their queues.
 
-#. ``phy_init_start_o`` rises one cycle after reset is released and stays
-   high until ``phy_init_done_i`` is seen high. It is shared by both PCs.
-#. The sequencer waits ``INIT_SETTLE`` cycles.
+Initialization. For ``REF_POSTPONE`` of 8 the sequence after reset is:
+
+#. ``phy_init_start_o`` rises on the third rising edge of ``clk_i`` after
+   ``rst_ni`` rises and stays high up to and including the first cycle in which
+   ``phy_init_done_i`` is high. It is shared by both PCs.
+#. The sequencer waits ``INIT_SETTLE`` cycles. The clearing write of the next
+   step is on the PHY no earlier than ``INIT_SETTLE + 3`` cycles after that
+   first cycle of ``phy_init_done_i``.
 #. On every PC, MRW of 0x01 to mode register 15 (the clearing write).
 #. PREA.
 #. Nine REFAB (``REF_POSTPONE + 1``, the value of ``CTRL`` when the settle
    wait ends).
 #. MRW of mode registers 0 to 15 in order, from ``MR_TABLE``.
 #. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set once every PC has
-   finished.
+   finished, and the AXI ports open if ``CTRL.ENABLE`` is set.
 
-The PCs run these steps independently, and the sequencer waits for the
-slowest before it sets ``INIT_DONE``. A software mode-register write
-(``CMD.MRW``) sends a PREA and then the MRW on each PC in ``PC_MASK``,
-because an MRW needs every bank closed. A PREA with no open bank does
-nothing.
+The PCs run these steps independently, and the sequencer waits for the slowest.
+Initialization contains no training, and ``PHY_RD_DELAY`` resets to 0. With a
+PHY whose read delay is not 0, software retrains before it sends traffic: it
+waits for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
+``STATUS.QUIESCED``, sets ``CMD.RETRAIN``, waits until that bit reads 0, checks
+``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` and sets ``CTRL.ENABLE``
+again.
 
-A retraining (``CMD.RETRAIN``) runs on every PC at once. The sequencer sends a
-PREA on every PC, waits until no PC owes a refresh and ``phy_train_ack_i`` is
-low, raises ``phy_train_req_o`` and holds it until ``phy_train_ack_i`` is
-seen high, then drops it. While ``phy_train_req_o`` is high no command of any
-kind is sent to the PHY, refresh included. The PHY is therefore given a
-refresh budget of
-``max(REF_POSTPONE - 1, 1)`` intervals of ``T_REFI``, counted from the rise of
-the request. If no acknowledge comes within that time the request is dropped,
-``STATUS.TRAIN_TIMEOUT`` and ``INT_STATUS.TRAIN_TIMEOUT`` are set, and the
-retraining ends there with ``PHY_RD_DELAY`` unchanged.
+Mode-register write. ``CMD.MRW`` sends a PREA and then the MRW on each PC in
+``MRW_ARG.PC_MASK``, because an MRW needs every bank closed. A PREA with no
+open bank does nothing.
 
-After an acknowledge the sequencer aligns the read data. On every PC it
-activates row 0 of bank 0 (stack ID 0, bank group 0, bank 0), reads column 0,
-and counts the cycles from the read command on the PHY to ``valid`` on
-``phy_rdata_i``. The count minus ``RL`` is the PHY read delay. It then sends a
-PREA. If every PC measured the same delay, from 0 to 7, it is written to
-``PHY_RD_DELAY``. If a PC measured a value outside that range, saw no data
-within ``RL + 15`` cycles, or the PCs disagree, ``PHY_RD_DELAY`` keeps its
-value and ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set. The
-alignment read is not reported to the read data path, so its data goes
-nowhere. ``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` are cleared when
-the next retraining is requested, and ``INT_STATUS.TRAIN_DONE`` is set when a
-retraining ends either way.
+Retraining
+^^^^^^^^^^
+
+A retraining (``CMD.RETRAIN``) runs on every PC at once. It has three phases:
+quiesce, handshake and alignment.
+
+Quiesce. A new PHY read delay would move the data of a read in flight onto the
+tag of another read, which would then return the wrong line as good data. So
+no read may be in flight from the training request on. ``CMD.RETRAIN`` is
+accepted only while ``STATUS.QUIESCED`` is set, which needs ``CTRL.ENABLE``
+clear and no read or write in flight, so a retraining starts with none
+outstanding. Software may set ``CTRL.ENABLE`` again as soon as the write to
+``CMD`` has completed. New AXI requests are then accepted and queued, but none
+of their commands reaches the PHY before the retraining ends. The sequencer
+sends a PREA on every PC and then waits until no read is due, that is until
+``RL + PHY_RD_DELAY + 2`` cycles have passed since the last RD on the PHY of
+any PC, so a read replayed by a recovery is waited for as well.
+
+Handshake. The sequencer then waits for a cycle in which ``phy_train_ack_i``
+is low, no PC owes a refresh and no read is due. Refresh runs normally during
+this wait, so a refresh that falls due is paid. In that cycle the sequencer
+stops the issue stage of every PC, checks the same conditions once more one
+cycle later (and goes back to waiting if one fails), and raises
+``phy_train_req_o`` in the cycle after that check. A testbench can check the
+following:
+
+- ``phy_train_req_o`` rises only after two cycles in which
+  ``phy_train_ack_i`` was low.
+- No slot of ``phy_cmd_o`` of any PC is valid from the cycle in which
+  ``phy_train_req_o`` rises up to and including the first cycle after it
+  falls. This holds for every source: refresh, urgent refresh, the clearing
+  write and replays of a recovery, and the sequencer itself.
+- If ``phy_train_ack_i`` is high in cycle ``A`` while the request is high, the
+  request is low from cycle ``A + 1``, and alignment follows.
+- Otherwise the request stays high for exactly ``B * T_REFI`` cycles, with
+  ``B = max(REF_POSTPONE - 1, 1)``, and then falls. ``REF_POSTPONE`` and
+  ``T_REFI`` are the values at the rise. An acknowledge in the last of those
+  cycles still counts. On a time-out ``STATUS.TRAIN_TIMEOUT`` and
+  ``INT_STATUS.TRAIN_TIMEOUT`` are set, no alignment is run, and
+  ``PHY_RD_DELAY`` keeps its value.
+- If the request cannot be raised within 16,384 cycles of the start of the
+  wait (the acknowledge stays high, for example), the retraining ends the same
+  way, with ``STATUS.TRAIN_TIMEOUT`` set and no request.
+- No bank ever owes more refreshes than the stack rules allow
+  (``REF_POSTPONE + 1``), whenever the acknowledge comes. No refresh was owed
+  at the rise, the per-bank rotation adds at most ``B + 1`` owed refreshes to a
+  bank during the request, and the remaining interval is enough to pay them
+  after the fall.
+
+The sequencer does not look at ``phy_train_ack_i`` outside a request. A PHY
+that acknowledges late, after the time-out, must drop its acknowledge before
+the next request can rise.
+
+Alignment. After the acknowledge, on every PC, the sequencer activates row 0
+of bank 0 (stack ID 0, bank group 0, bank 0), reads column 0 and counts the
+cycles ``K`` from the cycle in which the RD is on ``phy_cmd_o`` to the cycle
+in which ``valid`` of that PC's ``phy_rdata_i`` is high. The measured delay is
+``K - RL``. It then sends a PREA on that PC. For example, with ``RL`` of 8 and
+a PHY read delay of 3, the RD is on the PHY in cycle 100, the data comes in
+cycle 111 and the delay is 3.
+
+A PC fails its alignment if its delay is outside 0 to 7, if no data has come
+by ``K = RL + 15``, or if ``phy_alert_i`` of that PC is high between the
+alignment ACT on the PHY and the end of its measurement. If a precharge closes
+bank 0 between the ACT and the RD (an urgent refresh can do that), the
+sequencer activates it again and the measurement is not affected. If every PC
+succeeds and all measured the same delay, that delay is written to
+``PHY_RD_DELAY``. Otherwise ``PHY_RD_DELAY`` keeps its value and
+``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set.
+
+The alignment read carries no read tag. Its data reaches no AXI port, merge or
+scrub path, counter, error log or interrupt, and it is never taken as a link
+failure of another read, because no other read is in flight at that time.
+
+End of a retraining. In the same cycle ``CMD.RETRAIN`` and
+``STATUS.TRAIN_BUSY`` clear, ``INT_STATUS.TRAIN_DONE`` is set and
+``PHY_RD_DELAY``, ``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` show the
+result. This happens whichever way the retraining ends. The two status bits
+are cleared when the next retraining is requested. Queued AXI requests then
+issue with the new delay.
+
+Commands not granted
+^^^^^^^^^^^^^^^^^^^^
+
+Every sequencer command waits in its issue stage until it is granted. If a
+command has waited 16,384 cycles without a grant, the sequencer withdraws it
+and abandons the operation on every PC, so none of its later commands is sent,
+and ``STATUS.SEQ_TIMEOUT`` and ``INT_STATUS.SEQ_TIMEOUT`` are set. The bound is
+far above any wait that the timing registers can cause (an all-bank refresh is
+at most 1,023 cycles), so a time-out means that an issue stage or the stack
+interface is stuck.
+
+An abandoned ``CMD.MRW`` or ``CMD.RETRAIN`` ends like a finished one: its
+request bit clears and ``INT_STATUS.MRW_DONE`` or ``INT_STATUS.TRAIN_DONE`` is
+set. ``PHY_RD_DELAY`` keeps its value, and an alignment that is abandoned also
+sets ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL``. An abandoned
+initialization stops the sequencer. ``STATUS.INIT_DONE`` stays clear,
+``STATUS.SEQ_BUSY`` stays set and the AXI ports stay closed until the next
+reset. ``STATUS.SEQ_TIMEOUT`` is cleared when the next ``CMD`` request is
+written.
+
+Reset in mid-operation
+^^^^^^^^^^^^^^^^^^^^^^
+
+A reset abandons whatever the sequencer was doing. ``phy_train_req_o`` and
+``phy_init_start_o`` fall in the cycle in which ``rst_ni`` falls, without
+waiting for a clock edge, and stay low while ``rst_ni`` is low. A PHY whose
+request falls before its acknowledge must abandon the training. After reset
+the initialization above runs normally, whatever ``phy_train_ack_i`` does, and
+a later retraining waits for the acknowledge to be low. ``PHY_RD_DELAY`` is 0
+again. The refresh catch-up of initialization pays for the refreshes that the
+stack missed during the cut-off training, so the stack rules hold across the
+reset.
+
+Status and interrupts
+^^^^^^^^^^^^^^^^^^^^^
+
+=============================== ===================================================
+Bit                             Meaning for the sequencer
+=============================== ===================================================
+``STATUS.INIT_DONE``            initialization has finished, set until reset
+``STATUS.SEQ_BUSY``             an operation runs or initialization is unfinished
+``STATUS.TRAIN_BUSY``           a retraining runs, clear again when ``CMD.RETRAIN`` is
+``STATUS.TRAIN_TIMEOUT``        the last retraining timed out in its handshake
+``STATUS.ALIGN_FAIL``           the last retraining failed or abandoned alignment
+``STATUS.SEQ_TIMEOUT``          the last operation was abandoned, a command was
+                                not granted
+``INT_STATUS.INIT_DONE``        set when initialization finishes
+``INT_STATUS.MRW_DONE``         set when a ``CMD.MRW`` ends, abandoned or not
+``INT_STATUS.TRAIN_DONE``       set when a ``CMD.RETRAIN`` ends, whichever way
+``INT_STATUS.TRAIN_TIMEOUT``    set with ``STATUS.TRAIN_TIMEOUT``
+``INT_STATUS.ALIGN_FAIL``       set with ``STATUS.ALIGN_FAIL``
+``INT_STATUS.SEQ_TIMEOUT``      set with ``STATUS.SEQ_TIMEOUT``
+=============================== ===================================================
