@@ -112,12 +112,22 @@ read retires        ``rd_done`` CLEAN, CORRECTED   entry freed, successor
 read link failure   ``rd_done`` LINK_FAIL          entry pending again,
                                                    ``tries`` + 1
 merge done          ``merge_done``                 write pending, poison set
+merge cancelled     ``merge_done`` with ``cancel`` entry freed, successor
+                                                   released, no write issued
 write retires       ``wr_confirm``                 entry freed, successor
                                                    released
 =================== ============================== ===========================
 
 The fourth column command of a read carries ``last_try``, and a link failure
 is never expected after it. A merge read retires and is freed like any read.
+
+A cancelled merge is a scrub whose read came back clean or uncorrectable, so
+there is nothing to write back. Its write entry retires in the cycle of the
+``merge_done`` just as a confirmed write does: it frees its write buffer
+entry, releases the next entry of its line and leaves the write count of the
+watermarks. A cancel and the confirmation of another entry can arrive in one
+cycle, so ``ilo_hazard`` has a second write retirement port, and the
+free-entry search and the occupancy count take both.
 
 Picking
 -------
@@ -325,7 +335,8 @@ Unit testbench
 grants picks (at random in the random test) and loads the slot registers, a
 bank model driven by those slots, a same-bank timing model (tRCD, tRAS, tRP,
 tRC, tRTP, tWR) or random ``ok`` vectors, and data paths that answer reads,
-merges and confirmations after fixed delays. It checks every pick against the
+merges and confirmations after fixed delays. The data path model cancels a
+scrub's merge unless its read needed correction. It checks every pick against the
 bank state, the ``ok`` and ``ok_now`` vectors of the right cycles, refresh
 claims, ``hold`` and ``wr_pick_hold``. A transaction model checks that each
 column command is for the oldest unretired request of its line, with the
@@ -348,25 +359,27 @@ Test             Checks
 ``starve``       R1, W, R2 to one line with a write stream: R1 within the
                  drain limit
 ``aged_write``   a lone write waits for its age limit while reads stream
+``scrub_cancel`` a clean scrub issues no write and the read and write behind
+                 it on its line follow in order; then three write queues'
+                 worth of scrubs all retire, a cancel meets a confirmation in
+                 one cycle, and the write count ends at zero
 ``random``       mixed reads, writes, partial writes and scrubs on few lines,
-                 link failures, poison, hold, refresh claims, grant refusals,
-                 idle-close precharges, reset in mid-traffic
+                 link failures, poison, scrub cancels, hold, refresh claims,
+                 grant refusals, idle-close precharges, reset in mid-traffic
 ================ ===============================================================
 
 ``make -C dv/unit/sched test`` runs the directed tests and four random seeds
-on the small build and three runs on the large build. Each directed test was
+on the small build and four runs on the large build. Each directed test was
 also run against a copy of the RTL with its feature broken (the waited-on
 mark, the drain limit, the age counters, the pending-hit rule, the age
 matrix, the claim hold-off, the merge-read priority, the class order of
-activates, the watermark), and each of those copies failed its test.
+activates, the watermark, the chain release on a cancel, the write count on a
+cancel), and each of those copies failed its test.
 
 Open points
 -----------
 
 - ``rd_done`` is expected for merge and scrub reads as for AXI reads,
   including link failures.
-- A scrub always writes its line back, also when it read clean.
-  ``merge_done_t`` has no cancel bit to drop the write, so a clean scrub
-  costs one write.
 - The testbench has no channel timing rules (tCCD, tFAW, turnarounds). Those
   come from ``ilo_timing`` and are checked at the top level.

@@ -29,6 +29,8 @@ module ilo_hazard
     input rd_tag_t rd_retire_idx_i,
     input logic    wr_retire_i,
     input wr_tag_t wr_retire_idx_i,
+    input logic    wr_cancel_i,
+    input wr_tag_t wr_cancel_idx_i,
 
     output logic [RD_QUEUE-1:0] rd_blocked_o,
     output logic [WR_QUEUE-1:0] wr_blocked_o,
@@ -70,9 +72,13 @@ module ilo_hazard
 
   assign enq = rd_alloc_i || wr_alloc_i;
 
+  // A write leaves the chain when it is confirmed or when its merge cancels
+  // it, and both can happen in one cycle to different entries
   function automatic logic link_retires(link_t link, logic rd_retire, rd_tag_t rd_idx,
-                                        logic wr_retire, wr_tag_t wr_idx);
-    return link.write ? (wr_retire && (link.idx == rd_tag_t'(wr_idx)))
+                                        logic wr_retire, wr_tag_t wr_idx, logic wr_cancel,
+                                        wr_tag_t cancel_idx);
+    return link.write ? ((wr_retire && (link.idx == rd_tag_t'(wr_idx))) ||
+                         (wr_cancel && (link.idx == rd_tag_t'(cancel_idx))))
                       : (rd_retire && (link.idx == rd_idx));
   endfunction
 
@@ -82,16 +88,29 @@ module ilo_hazard
     assign rd_alloc_hot[e] = rd_alloc_i && (rd_idx_i == rd_tag_t'(e));
     assign rd_retire_hot[e] = rd_retire_i && (rd_retire_idx_i == rd_tag_t'(e));
     assign rd_release[e] = rd_blocked_q[e] && link_retires(
-        rd_link_q[e], rd_retire_i, rd_retire_idx_i, wr_retire_i, wr_retire_idx_i
+        rd_link_q[e],
+        rd_retire_i,
+        rd_retire_idx_i,
+        wr_retire_i,
+        wr_retire_idx_i,
+        wr_cancel_i,
+        wr_cancel_idx_i
     );
   end
 
   for (genvar e = 0; e < WR_QUEUE; e++) begin : g_wr
     assign wr_match[e] = wr_valid_i[e] && wr_tail_q[e] && (wr_line_q[e] == line_i);
     assign wr_alloc_hot[e] = wr_alloc_i && (wr_idx_i == wr_tag_t'(e));
-    assign wr_retire_hot[e] = wr_retire_i && (wr_retire_idx_i == wr_tag_t'(e));
+    assign wr_retire_hot[e] = (wr_retire_i && (wr_retire_idx_i == wr_tag_t'(e))) ||
+        (wr_cancel_i && (wr_cancel_idx_i == wr_tag_t'(e)));
     assign wr_release[e] = wr_blocked_q[e] && link_retires(
-        wr_link_q[e], rd_retire_i, rd_retire_idx_i, wr_retire_i, wr_retire_idx_i
+        wr_link_q[e],
+        rd_retire_i,
+        rd_retire_idx_i,
+        wr_retire_i,
+        wr_retire_idx_i,
+        wr_cancel_i,
+        wr_cancel_idx_i
     );
   end
 

@@ -180,13 +180,16 @@ module ilo_sched
   assign enq_open_row = opening[enq_bank] ? act_row : bank_row_i[enq_bank];
   assign enq_hit = enq_open && (enq_open_row == enq_i.addr.row);
 
-  // Retirement
+  // Retirement. A write retires at confirmation, or without a write when its
+  // merge is cancelled, and the two can meet in one cycle.
   logic rd_retire;
   logic wr_retire;
+  logic wr_cancel;
   logic wr_issue_q;
 
   assign rd_retire = rd_done_i.valid && (rd_done_i.status != RD_LINK_FAIL);
   assign wr_retire = wr_confirm_i.valid;
+  assign wr_cancel = merge_done_i.valid && merge_done_i.cancel;
 
   ilo_hazard #(
       .RD_QUEUE(RdQueue),
@@ -206,6 +209,8 @@ module ilo_sched
       .rd_retire_idx_i (rd_done_i.entry),
       .wr_retire_i     (wr_retire),
       .wr_retire_idx_i (wr_confirm_i.entry),
+      .wr_cancel_i     (wr_cancel),
+      .wr_cancel_idx_i (merge_done_i.entry),
       .rd_blocked_o    (rd_blocked),
       .wr_blocked_o    (wr_blocked),
       .wr_waited_o     (wr_waited),
@@ -536,7 +541,8 @@ module ilo_sched
   end
 
   for (genvar e = 0; e < WrQueue; e++) begin : g_wr_free
-    assign wr_free_keep[e] = !wr_valid[e] || (wr_retire && (wr_confirm_i.entry == wr_tag_t'(e)));
+    assign wr_free_keep[e] = !wr_valid[e] || (wr_retire && (wr_confirm_i.entry == wr_tag_t'(e))) ||
+        (wr_cancel && (merge_done_i.entry == wr_tag_t'(e)));
     assign wr_free_take[e] = wr_free_keep[e] && (wr_free_q != wr_tag_t'(e));
   end
 
@@ -588,10 +594,10 @@ module ilo_sched
   assign wr_free_d   = wr_alloc ? wr_take_idx : wr_keep_idx;
 
   assign rd_count_d  = rd_count_q + 8'(rd_alloc) - 8'(rd_retire);
-  assign wr_count_d  = wr_count_q + 7'(wr_alloc) - 7'(wr_retire);
+  assign wr_count_d  = wr_count_q + 7'(wr_alloc) - 7'(wr_retire) - 7'(wr_cancel);
   // The write count for the watermarks follows the grant a cycle late, which
   // keeps the grant path out of it
-  assign wr_queued_d = wr_queued_q + 7'(wr_alloc) - 7'(wr_issue_q);
+  assign wr_queued_d = wr_queued_q + 7'(wr_alloc) - 7'(wr_issue_q) - 7'(wr_cancel);
 
   // AXI reads leave the reserved read entries to merges, AXI writes the reserved write entry
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,7 +1,8 @@
 // Write queue of one pseudo-channel. An entry is the write buffer entry of
 // the same index. A partial or scrub write waits for its merge read to come
-// back through merge_done and then behaves as a full write. Eligibility and
-// picking follow the read queue, with column commands in write mode only.
+// back through merge_done and then behaves as a full write, or retires there
+// without a write when merge_done cancels it. Eligibility and picking follow
+// the read queue, with column commands in write mode only.
 `include "ilo_assert.svh"
 
 module ilo_sched_wrq
@@ -227,7 +228,7 @@ module ilo_sched_wrq
         entry_d[e].poison = merge_done_i.poison;
       end
 
-      if (confirm_hot[e]) valid_d[e] = 1'b0;
+      if (confirm_hot[e] || (merge_hot[e] && merge_done_i.cancel)) valid_d[e] = 1'b0;
 
       if (alloc_hot[e]) begin
         valid_d[e] = 1'b1;

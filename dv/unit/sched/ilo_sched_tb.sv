@@ -36,6 +36,8 @@ module ilo_sched_tb
   int wph_pct = 0;  // chance of wr_pick_hold
   int fail_pct = 0;  // chance of a link failure on a read
   int poison_pct = 0;  // chance of an uncorrectable merge read
+  int scrub_fix_pct = 50;  // chance that a scrub read needs correction
+  int merge_lat = MergeLat;  // merge latency of the data path model
   int ref_pct = 0;  // chance of a refresh claim or block per bank and cycle
   bit bank_now = 1'b0;  // bank_open_i already includes the slots of this cycle
   bit idle_on = 1'b1;  // idle_expired model on
@@ -206,6 +208,7 @@ module ilo_sched_tb
     longint       enq_cycle;
     longint       issue_cycle;
     longint       merge_cycle;
+    longint       cancel_cycle;
   } op_t;
 
   op_t ops[$];
@@ -215,6 +218,8 @@ module ilo_sched_tb
   int model_rd_entries = 0;
   int model_wr_entries = 0;
   int model_wr_queued = 0;
+  int cancels = 0;
+  int cancel_with_confirm = 0;
 
   // Log of column commands for the directed tests
   typedef struct {
@@ -417,6 +422,8 @@ module ilo_sched_tb
     if (!col_pick.rd.last_try && $urandom_range(99) < fail_pct) ev.status = int'(RD_LINK_FAIL);
     else if (col_pick.rd.dest != DEST_AXI && $urandom_range(99) < poison_pct)
       ev.status = int'(RD_POISON);
+    else if (col_pick.rd.dest == DEST_SCRUB && $urandom_range(99) < scrub_fix_pct)
+      ev.status = int'(RD_CORRECTED);
     else ev.status = int'(RD_CLEAN);
     events.push_back(ev);
   endtask
@@ -434,7 +441,9 @@ module ilo_sched_tb
         end else begin
           ops[h].merge = MG_MERGING;
           model_rd_entries--;
-          events.push_back('{cycle + MergeLat, EV_MERGE_DONE, ops[h].wr_entry, 0,
+          // A scrub writes back only a corrected line
+          events.push_back('{cycle + merge_lat, EV_MERGE_DONE, ops[h].wr_entry,
+                           (ops[h].kind == OP_SCRUB) && (rd_done.status != RD_CORRECTED),
                            rd_done.status == RD_POISON});
         end
       end else if (rd_done.status == RD_LINK_FAIL) begin
@@ -449,6 +458,15 @@ module ilo_sched_tb
       h = wr_owner[int'(merge_done.entry)];
       ops[h].merge = MG_NONE;
       ops[h].poison = merge_done.poison;
+      if (merge_done.cancel) begin
+        ops[h].state = ST_RETIRED;
+        ops[h].cancel_cycle = cycle;
+        wr_owner.delete(int'(merge_done.entry));
+        model_wr_entries--;
+        model_wr_queued--;
+        cancels++;
+        if (wr_confirm.valid) cancel_with_confirm++;
+      end
     end
     if (wr_confirm.valid) begin
       h = wr_owner[int'(wr_confirm.entry)];
@@ -481,6 +499,7 @@ module ilo_sched_tb
     o.enq_cycle = cycle;
     o.issue_cycle = -1;
     o.merge_cycle = -1;
+    o.cancel_cycle = -1;
     if (o.kind == OP_READ) model_rd_entries++;
     else begin
       o.wr_entry = int'(wr_free_entry);
@@ -729,7 +748,8 @@ module ilo_sched_tb
           merge_done <= '{
               valid: 1'b1,
               entry: wr_tag_t'(events[i].entry),
-              poison: events[i].poison
+              poison: events[i].poison,
+              cancel: events[i].status != 0
           };
           default: wr_confirm <= '{valid: 1'b1, entry: wr_tag_t'(events[i].entry)};
         endcase
@@ -1075,6 +1095,39 @@ module ilo_sched_tb
       error($sformatf("aged write waited %0d cycles", issue_of(w) - ops[w].enq_cycle));
   endtask
 
+  // A scrub that reads clean retires at its merge without a write. The read
+  // and write behind it on the line go on, and its entry is handed out again.
+  task automatic test_scrub_cancel();
+    int scrub, read, write, count;
+    scrub_fix_pct = 0;
+    scrub = ops.size();
+    push(OP_SCRUB, make_line(2, 4, 1));
+    read = scrub + 1;
+    push(OP_READ, make_line(2, 4, 1), 1'b1, 1);
+    write = scrub + 2;
+    push(OP_WRITE, make_line(2, 4, 1), 1'b1, 2);
+    drain(500);
+    if (ops[scrub].cancel_cycle < 0) error("clean scrub was not cancelled");
+    if (issue_of(scrub) >= 0) error("cancelled scrub issued a write");
+    if (issue_of(read) <= ops[scrub].cancel_cycle) error("read passed the scrub it waits on");
+    if (issue_of(write) <= issue_of(read)) error("write passed the read it waits on");
+
+    // Three queues' worth of scrubs among full writes. With the longer merge
+    // latency a merge read picked right after a write cancels in the cycle
+    // of that write's confirmation.
+    merge_lat = MergeLat + 1;
+    count = 3 * WrQueue;
+    for (int i = 0; i < count; i++) begin
+      push(OP_WRITE, make_line((i + 3) % NumBanks, 6, (i / NumBanks) % 16), 1'b1, 4 * i);
+      push(OP_SCRUB, make_line(i % NumBanks, 5, (i / NumBanks) % 16), 1'b1, 4 * i + i % 5);
+    end
+    drain(8000);
+    if (cancels != count + 1)
+      error($sformatf("%0d scrubs cancelled, expected %0d", cancels, count + 1));
+    if (cancel_with_confirm == 0) error("no cancel met a confirmation in one cycle");
+    if (dut.wr_queued_q != '0) error($sformatf("write count %0d after the drain", dut.wr_queued_q));
+  endtask
+
   // Random mix on a small set of lines, with every disturbance on
   task automatic random_traffic(int count);
     line_addr_t pool[$];
@@ -1135,7 +1188,9 @@ module ilo_sched_tb
     ref_pct  = 0;
     drain(5000);
     if (!idle) error("queues not idle after the traffic finished");
+    if (dut.wr_queued_q != '0) error($sformatf("write count %0d after the drain", dut.wr_queued_q));
     if (idle_closes == 0) error("no idle bank was closed");
+    if (cancels == 0) error("no scrub was cancelled");
   endtask
 
   initial begin
@@ -1170,6 +1225,7 @@ module ilo_sched_tb
       "starve": test_starve();
       "aged_write": test_aged_write();
       "merge_starve": test_merge_starve();
+      "scrub_cancel": test_scrub_cancel();
       "random": test_random();
       default: error($sformatf("unknown test %s", test_name));
     endcase
