@@ -1,10 +1,13 @@
 The register block is an APB4 slave with 32-bit data and a 12-bit byte
 address. Registers are 32 bits wide at word-aligned offsets, and the two low
-address bits are ignored. Every access completes without wait states:
+address bits are ignored. Nearly every access completes without wait states:
 ``pready`` is high in the access phase, and the read data and ``pslverr`` are
-valid in that cycle. ``pready`` is low while ``rst_ni`` is low and in the
-first cycle after it rises, so no transfer is taken in reset. A transfer whose
-setup phase is in that first cycle completes normally. ``pprot`` is ignored.
+valid in that cycle. The one exception is a locked write while
+``CTRL.ENABLE`` is clear, which may be held with ``pready`` low for a bounded
+time (see Locked registers). ``pready`` is low while ``rst_ni`` is low and in
+the first cycle after it rises, so no transfer is taken in reset. A transfer
+whose setup phase is in that first cycle completes normally. ``pprot`` is
+ignored.
 
 A write honours ``pstrb``. Byte lanes whose strobe is low keep their value,
 and in a W1C or W1S register they write zeros. Reserved bits read as zero and
@@ -18,7 +21,9 @@ Access   Meaning
 ======== =====================================================================
 RO       read-only
 RW       read-write
-RWL      read-write, locked: writable only while ``STATUS.QUIESCED`` is set
+RWL      read-write, locked (see Locked registers)
+RWA      read-write with an action: a write starts an action, and a read
+         shows the state the action works on, not the written value
 W1C      read, write one to clear
 W1S      read, write one to set; the hardware clears the bit when done
 WC       read-only value that any write clears to zero, whatever the data
@@ -30,24 +35,59 @@ cases:
 - The address is not in the map (including per-PC blocks of PCs that the
   build does not have).
 - A write to a register that has no writable field (access RO only).
-- A write to an RWL register while ``STATUS.QUIESCED`` is clear.
-- A write to ``CTRL`` that changes ``BANK_HASH`` or ``REF_MODE`` while
-  ``STATUS.QUIESCED`` is clear. The whole write is refused, so ``ENABLE``
-  does not change either.
-- A write to ``CMD`` that sets a request bit while ``STATUS.QUIESCED`` is
-  clear.
+- A locked write that is refused under the rules below.
+- A write to ``DEAD_PIN`` that sets ``VALID`` with a ``PIN`` of 36 or more.
 
 A read never fails at a mapped address.
 
+Locked registers
+~~~~~~~~~~~~~~~~
+
+Three kinds of write need the lock, and are called locked writes here:
+
+- a write to an RWL register (``MRW_ARG``, ``TIMING0`` to ``TIMING5``,
+  ``LATENCY``, ``PHY_RD_DELAY`` and ``MR_TABLE0`` to ``MR_TABLE3``),
+- a write to ``CTRL`` that changes ``BANK_HASH`` or ``REF_MODE``,
+- a write to ``CMD`` that sets a request bit.
+
+The lock keeps read latency fixed while reads are in flight, because a read
+latency that changes under a read would deliver its data on the wrong tag. A
+locked write takes effect only while ``STATUS.QUIESCED`` is set.
 ``STATUS.QUIESCED`` is set when ``CTRL.ENABLE`` is clear, every PC reports
 idle (no read or write in flight and its command window empty), no ``CMD``
-request is pending and the sequencer is not running a command sequence. It is
-clear during initialization, so the timing, latency and mode-register values
-used at initialization are the reset values. To change them, software waits
-for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
-``STATUS.QUIESCED``, writes the registers and sets ``CTRL.ENABLE`` again. The
-lock keeps read latency fixed while reads are in flight, because a read
-latency that changes under a read would deliver its data on the wrong tag.
+request is pending and the sequencer is not running a command sequence.
+
+Note that ``QUIESCED`` drops for a few cycles after every refresh even on an
+idle channel, because a refresh stays in the command window until its alert
+horizon has passed. So the block does not ask software to catch a quiesced
+cycle. A locked write is handled by the first rule that applies:
+
+#. ``CTRL.ENABLE`` is set: ``pslverr``, without wait states.
+#. A ``CMD`` request is pending or ``STATUS.SEQ_BUSY`` is set (which includes
+   initialization): ``pslverr``, without wait states.
+#. ``STATUS.QUIESCED`` is set: the write is performed without wait states.
+#. Otherwise the access is held with ``pready`` low. While it is held, the
+   refresh managers issue no new non-urgent refresh (urgent refreshes are
+   never held). The write is performed, with ``pready`` high and
+   ``pslverr`` low, in the first cycle in which ``QUIESCED`` is set. If
+   ``QUIESCED`` is not set within 256 cycles of the first access cycle,
+   the access ends in its 257th cycle with ``pslverr`` and changes nothing.
+
+With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
+(every B and every last R beat received), no ``CMD`` request pending and the
+sequencer idle, a locked write is never refused. Its wait is then only what
+the refreshes already in the command windows need to pass their horizon,
+which is at most ``max(ALERT_LAT, WPE_LAT) + 8`` cycles of ``pready`` low
+(16 with the test timing set). Two things can lengthen it, both within the
+256-cycle limit: an urgent refresh issued during the wait adds the same
+amount again, and a scrub read that the channel took before ``CTRL.ENABLE``
+was cleared must finish first.
+
+To change timing, latency or mode-register values, software waits for
+``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits until its own AXI
+transactions have completed, writes the registers and sets ``CTRL.ENABLE``
+again. The timing, latency and mode-register values used at initialization
+are the reset values, because the sequencer is busy until it ends.
 
 Register map
 ~~~~~~~~~~~~
@@ -124,9 +164,10 @@ Bits   Field            Access Reset Meaning
                                      replay that make a PC fatal
 ====== ================ ====== ===== =======================================
 
-``REF_MODE`` and ``BANK_HASH`` may only change while ``STATUS.QUIESCED`` is
-set, because they change how lines map to banks and how refresh debt is
-counted. A write that leaves them unchanged is always accepted.
+A write that changes ``REF_MODE`` or ``BANK_HASH`` is a locked write,
+because these fields change how lines map to banks and how refresh debt is
+counted. When it is refused, the whole write is refused, so ``ENABLE`` does
+not change either. A write that leaves them unchanged is never locked.
 ``REF_POSTPONE`` written as 0 is stored as 1, and above 8 as 8. A limit of 0
 would leave no room for the phase between the per-bank rotation and the
 stack's own count. Clearing
@@ -144,6 +185,7 @@ Bits   Field                 Access Meaning
 3      ``TRAIN_BUSY``        RO     a retraining is in progress
 4      ``TRAIN_TIMEOUT``     RO     the last training request timed out
 5      ``ALIGN_FAIL``        RO     the last read-data alignment failed
+6      ``SEQ_TIMEOUT``       RO     the last sequencer operation was abandoned
 9:8    ``FATAL``             RO     bit ``p``: PC ``p`` is in the fatal state
 13:12  ``ERROR_UNHANDLED``   RO     bit ``p``: PC ``p`` saw an alert or write-parity
                                     error that its retry engine could not handle
@@ -169,9 +211,9 @@ Bits   Field        Access Reset Meaning
 ====== ============ ====== ===== ==============================================
 
 A request bit reads 1 from the write until the sequencer has finished the
-operation. Writing 1 to either bit while ``STATUS.QUIESCED`` is clear returns
-``pslverr``, and a pending request keeps ``QUIESCED`` clear, so only one
-request can be started at a time. If one write sets both bits, the
+operation. Writing 1 to either bit is a locked write, and a pending request
+keeps ``QUIESCED`` clear and refuses the next one, so only one request can
+be started at a time. If one write sets both bits, the
 mode-register write runs first and the retraining second. Writing 0 has no
 effect.
 
@@ -282,10 +324,17 @@ Every entry resets to 0x00 except mode register 15, which resets to
 writing 0x01 there at the end of initialization is one more clearing write and
 harmless.
 
-Scrubber
-~~~~~~~~
+Patrol scrubber
+~~~~~~~~~~~~~~~
 
-These registers are fed by the scrubber and error log.
+Each PC has its own patrol scrubber. It reads every line of the PC in turn,
+so that a cell error is corrected before a second error joins it in the same
+codeword. The walk starts at line 0 after reset and goes up one line address
+at a time (the line address is the AXI address shifted right by six) to the
+last line of the PC, 2^25 - 1 in the large build and 2^23 - 1 in the small
+one, and then starts again at 0. Because the bank group sits in the lowest
+line bits, consecutive scrubs rotate over the bank groups. ``BANK_HASH``
+changes which bank a line lands in, not the walk.
 
 ``SCRUB_CTRL`` (0x060):
 
@@ -300,8 +349,57 @@ Bits   Field        Access Reset Meaning
 ====== ============ ====== ====== ============================================
 Bits   Field        Access Reset  Meaning
 ====== ============ ====== ====== ============================================
-23:0   ``INTERVAL`` RW     4096   cycles between two scrub reads of one PC
+23:0   ``INTERVAL`` RW     4096   cycles between two scrub requests of one PC
 ====== ============ ====== ====== ============================================
+
+A scrubber runs while ``SCRUB_CTRL.ENABLE``, ``CTRL.ENABLE`` and
+``STATUS.INIT_DONE`` are set and its PC is not fatal. Its first request comes
+``INTERVAL`` cycles after it starts running, and every later one
+``INTERVAL`` cycles after the channel took the one before. An ``INTERVAL``
+below 16 counts as 16, so that scrubs never take more than one cycle in 16
+of the enqueue port. A new ``INTERVAL`` applies at once to the request being
+timed. When the scrubber stops, its timer is cleared and its position kept,
+so it resumes with the next line. A request that is already raised when it
+stops is still taken by the channel. With the reset value a request comes
+every 4096 cycles, so at 400 MHz the large build covers its 2^25 lines once
+every 344 s.
+
+The channel takes a scrub request ahead of any waiting AXI line, and the
+request needs one read entry and one write entry. AXI reads can never take
+the last three read entries and AXI writes the last write entry, so AXI
+traffic can only delay a scrub until an entry of its own kind retires, never
+block it. On an idle channel the requests are therefore taken exactly
+``INTERVAL`` cycles apart, and each shows on the PHY as one read of the line.
+
+The scrub read is checked like any read (link parity, up to three link
+retries, then ECC) and then decides the write:
+
+============== ============================== ================================
+Line read      Write to the stack             Logged
+============== ============================== ================================
+clean          none                           nothing
+corrected      the corrected line, encoded    ``CNT_SCRUB_CORRECTED``,
+               afresh, as one full-line WR    ``FIRST_CE_*``, interrupt
+                                              ``SCRUB_CORRECTED``
+uncorrectable  none, the line keeps what the  ``CNT_UNCORRECTABLE``,
+               stack holds                    ``FIRST_UE_*``, interrupt
+                                              ``UNCORRECTABLE``
+============== ============================== ================================
+
+Link retries and a fourth link failure of a scrub read are counted in
+``CNT_LINK_RETRY`` and ``CNT_LINK_EXHAUSTED`` like those of any read. A
+scrub never changes what an AXI read returns. It takes its place in the
+line's order at the enqueue port like a full-line write of the line's own
+contents: its read sees every write enqueued before it, and a write
+enqueued after it is performed after the scrub's write-back, so a scrub
+never overwrites newer data. For example, with a write W1 to line L
+enqueued before the scrub S of L and a write W2 after it, the stack ends
+with W2's line, and S writes back W1's line only if it had to correct it.
+A line that stays uncorrectable keeps answering AXI reads with SLVERR until
+a full-line write.
+
+``SCRUB_POS`` in the error-log block of each PC shows the last line whose
+request the channel took.
 
 Interrupts
 ~~~~~~~~~~
@@ -321,54 +419,89 @@ Bits   Field              Access Meaning
 2      ``TRAIN_DONE``     W1C    a ``CMD.RETRAIN`` request has finished
 3      ``TRAIN_TIMEOUT``  W1C    a training request timed out
 4      ``ALIGN_FAIL``     W1C    a read-data alignment failed
+5      ``SEQ_TIMEOUT``    W1C    a sequencer command was not granted in time
 17:16  ``PC``             RO     bit ``p``: ``PC_INT_STATUS`` of PC ``p`` has a set
                                  bit whose enable is set
 ====== ================== ====== =================================================
 
-``INT_ENABLE`` (0x074) has an enable bit for each of bits 4:0 of
+``INT_ENABLE`` (0x074) has an enable bit for each of bits 5:0 of
 ``INT_STATUS``, resetting to 0. The ``PC`` bits are enabled through
 ``PC_INT_ENABLE`` alone.
 
 Error log
 ~~~~~~~~~
 
-These registers are fed by the scrubber and error log. Each PC has its own
-block at ``0x100 + 0x80 * PC`` (0x100 for PC 0, 0x180 for PC 1). Offsets
-below are within the block.
+Each PC has its own error log, in a block at ``0x100 + 0x80 * PC`` (0x100
+for PC 0, 0x180 for PC 1). Offsets below are within the block, and every
+other offset of the block answers ``pslverr``. The log takes events from
+three sources of its PC: the read data path (one decoded read per cycle at
+most), the retry engine and the dead-pin detector. Events of one cycle from
+different sources are all logged.
 
-======= ============================ ====== =========================================
-Offset  Name                         Access Meaning
-======= ============================ ====== =========================================
-0x00    ``CNT_CORRECTED``            WC     lines read with a corrected error
-0x04    ``CNT_UNCORRECTABLE``        WC     lines read uncorrectable (returned poisoned)
-0x08    ``CNT_LINK_RETRY``           WC     reads retried after a link parity failure
-0x0C    ``CNT_WPE_REPLAY``           WC     writes replayed after a write-parity error
-0x10    ``CNT_ALERT``                WC     command-parity alerts
-0x14    ``CNT_LINK_EXHAUSTED``       WC     reads that failed link parity four times
-                                            and went to ECC
-0x18    ``CNT_SCRUB_CORRECTED``      WC     scrub reads written back corrected
-0x1C    ``CNT_MERGE_UNCORRECTABLE``  WC     merge reads that were uncorrectable
-0x20    ``CNT_FATAL``                WC     fatal events
-0x24    ``SCRUB_POS``                RO     line address of the last scrub read
-0x30    ``FIRST_CE_ADDR``            WC     first corrected line
-0x34    ``FIRST_CE_SYM0``            RO     its symbol positions, codeword 0 data
-0x38    ``FIRST_CE_SYM1``            RO     its symbol positions, codeword 1 data
-0x3C    ``FIRST_CE_SYMC``            RO     its symbol positions, check symbols
-0x40    ``FIRST_UE_ADDR``            WC     first uncorrectable line
-0x44    ``FIRST_UE_SYM0``            RO     as above for the uncorrectable line
-0x48    ``FIRST_UE_SYM1``            RO
-0x4C    ``FIRST_UE_SYMC``            RO
-0x50    ``PC_INT_STATUS``            W1C    error interrupt status
-0x54    ``PC_INT_ENABLE``            RW     error interrupt enables
-======= ============================ ====== =========================================
+======= ============================ ====== =========== ================================
+Offset  Name                         Access Reset       Meaning
+======= ============================ ====== =========== ================================
+0x00    ``CNT_CORRECTED``            WC     0           AXI or merge reads corrected
+0x04    ``CNT_UNCORRECTABLE``        WC     0           AXI or scrub reads uncorrectable
+0x08    ``CNT_LINK_RETRY``           WC     0           reads retried after a link
+                                                        parity failure
+0x0C    ``CNT_WPE_REPLAY``           WC     0           writes resent after a
+                                                        write-parity error
+0x10    ``CNT_ALERT``                WC     0           command-parity alerts
+0x14    ``CNT_LINK_EXHAUSTED``       WC     0           reads that failed link parity
+                                                        four times and went to ECC
+0x18    ``CNT_SCRUB_CORRECTED``      WC     0           scrub reads written back
+                                                        corrected
+0x1C    ``CNT_MERGE_UNCORRECTABLE``  WC     0           merge reads that were
+                                                        uncorrectable
+0x20    ``CNT_FATAL``                WC     0           fatal events
+0x24    ``SCRUB_POS``                RO     0           last line taken by the scrubber
+0x28    ``CNT_WPE_EXHAUSTED``        WC     0           writes whose third resend
+                                                        failed write parity again
+0x30    ``FIRST_CE_ADDR``            WC     0           first corrected line
+0x34    ``FIRST_CE_SYM0``            RO     0           its symbols, codeword 0 data
+0x38    ``FIRST_CE_SYM1``            RO     0           its symbols, codeword 1 data
+0x3C    ``FIRST_CE_SYMC``            RO     0           its symbols, check symbols
+0x40    ``FIRST_UE_ADDR``            WC     0           first uncorrectable line
+0x44    ``FIRST_UE_SYM0``            RO     0           as above for the uncorrectable
+0x48    ``FIRST_UE_SYM1``            RO     0           line
+0x4C    ``FIRST_UE_SYMC``            RO     0
+0x50    ``PC_INT_STATUS``            W1C    0           error interrupt status
+0x54    ``PC_INT_ENABLE``            RW     0           error interrupt enables
+0x58    ``DEAD_PIN``                 RWA    0x08000000  dead-pin mark and threshold
+0x5C    ``FIRST_ALERT``              WC     0           command of the first alert
+======= ============================ ====== =========== ================================
 
-Counters. Each counter is 16 bits wide in bits 15:0 and counts one per event
-cycle. It stops at 0xFFFF and never wraps. Any write clears it. A write in
-the same cycle as an event leaves the counter at 1.
+Counters
+^^^^^^^^
 
-First-error capture. ``FIRST_CE_ADDR`` captures the first corrected line
-(a read or scrub read) after reset or after it was last cleared, and
-``FIRST_UE_ADDR`` the first uncorrectable line (a read or a merge read).
+Each counter is 16 bits wide in bits 15:0 and counts one per cycle with its
+event. It stops at 0xFFFF and never wraps. Any write clears it, whatever the
+data and strobes. A write in the same cycle as an event leaves the counter
+at 1. The events are these:
+
+- A read that decodes corrected counts in ``CNT_SCRUB_CORRECTED`` if it is a
+  scrub read and in ``CNT_CORRECTED`` otherwise.
+- A read that decodes uncorrectable counts in ``CNT_MERGE_UNCORRECTABLE`` if
+  it is the merge read of a partial write and in ``CNT_UNCORRECTABLE``
+  otherwise (AXI and scrub reads).
+- Each link-parity failure that sends a read back for another try counts in
+  ``CNT_LINK_RETRY``. The fourth failure, whose data goes to ECC, counts in
+  ``CNT_LINK_EXHAUSTED`` and not in ``CNT_LINK_RETRY``.
+- Each write-parity error that makes the retry engine resend a write counts
+  in ``CNT_WPE_REPLAY``. A write-parity error on the third resend, after
+  which the write is confirmed as stored, counts in ``CNT_WPE_EXHAUSTED``
+  only. It is never counted in ``CNT_LINK_EXHAUSTED``.
+- Each alert counts in ``CNT_ALERT``, and the PC becoming fatal in
+  ``CNT_FATAL``.
+
+First-error capture
+^^^^^^^^^^^^^^^^^^^
+
+``FIRST_CE_ADDR`` captures the first read that decodes corrected (an AXI,
+merge or scrub read) after reset or after it was last cleared, and
+``FIRST_UE_ADDR`` the first read that decodes uncorrectable (an AXI, merge or
+scrub read).
 
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning
@@ -379,82 +512,265 @@ Bits   Field        Access Reset Meaning
 
 A write to the address register clears it and its three symbol registers and
 arms the capture again. An event in the cycle of that write is captured. The
-symbol registers show the symbols that the decoder reported for the captured
-line. Bit ``i`` of ``SYM0`` is data symbol ``i`` of codeword 0 (line byte
+symbol registers show the symbols that the decoder corrected in the captured
+line, and read as zero for an uncorrectable line, whose error positions are
+unknown. Bit ``i`` of ``SYM0`` is data symbol ``i`` of codeword 0 (line byte
 ``i``), bit ``i`` of ``SYM1`` is data symbol ``i`` of codeword 1 (line byte
-``32+i``), and in ``SYMC`` bits 3:0 are check symbols 0 to 3 of codeword 0 and
-bits 11:8 check symbols 0 to 3 of codeword 1. Because symbol ``i`` of a
+``32+i``), and in ``SYMC`` bits 3:0 are check symbols 0 to 3 of codeword 0
+and bits 11:8 check symbols 0 to 3 of codeword 1. Because symbol ``i`` of a
 codeword is pin ``i``, a dead pin shows as the same bit in ``SYM0`` and
 ``SYM1``.
 
-``PC_INT_STATUS`` has one bit per counted event, in counter order, and one
-for the retry engine:
+``FIRST_ALERT`` captures the failing command of the first alert in the same
+way (armed by reset and by any write to it, an alert in the cycle of the
+write captured):
+
+====== ============== ====== ===== ==========================================
+Bits   Field          Access Reset Meaning
+====== ============== ====== ===== ==========================================
+14:0   ``ROW``        WC     0     row of the failing command
+19:16  ``COLUMN``     WC     0     column of the failing command
+21:20  ``BANK``       WC     0     bank within the bank group
+23:22  ``BANK_GROUP`` WC     0     bank group
+25:24  ``SID``        WC     0     stack ID
+29:28  ``SLOT``       WC     0     slot named by the alert
+31     ``VALID``      WC     0     an alert has been captured
+====== ============== ====== ===== ==========================================
+
+The address fields are those of the command that the retry engine finds in
+the named slot and cycle. Fields that the command does not carry, such as
+the row of a read or every field of a precharge-all, read as zero.
+
+Interrupts of a PC
+^^^^^^^^^^^^^^^^^^
+
+``PC_INT_STATUS`` has one bit per counted event, in counter order, and three
+more:
 
 ====== ========================= ====== ======================================
 Bits   Field                     Access Set when
 ====== ========================= ====== ======================================
-0      ``CORRECTED``             W1C    a line was corrected
-1      ``UNCORRECTABLE``         W1C    a line was uncorrectable
-2      ``LINK_RETRY``            W1C    a read was retried
-3      ``WPE_REPLAY``            W1C    a write was replayed
-4      ``ALERT``                 W1C    an alert was received
-5      ``LINK_EXHAUSTED``        W1C    a read exhausted its link retries
-6      ``SCRUB_CORRECTED``       W1C    a scrub corrected a line
-7      ``MERGE_UNCORRECTABLE``   W1C    a merge read was uncorrectable
-8      ``FATAL``                 W1C    the PC became fatal
-9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC rose
+0      ``CORRECTED``             W1C    ``CNT_CORRECTED`` counts
+1      ``UNCORRECTABLE``         W1C    ``CNT_UNCORRECTABLE`` counts
+2      ``LINK_RETRY``            W1C    ``CNT_LINK_RETRY`` counts
+3      ``WPE_REPLAY``            W1C    ``CNT_WPE_REPLAY`` counts
+4      ``ALERT``                 W1C    ``CNT_ALERT`` counts
+5      ``LINK_EXHAUSTED``        W1C    ``CNT_LINK_EXHAUSTED`` counts
+6      ``SCRUB_CORRECTED``       W1C    ``CNT_SCRUB_CORRECTED`` counts
+7      ``MERGE_UNCORRECTABLE``   W1C    ``CNT_MERGE_UNCORRECTABLE`` counts
+8      ``FATAL``                 W1C    ``CNT_FATAL`` counts
+9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC
+                                        rises
+10     ``WPE_EXHAUSTED``         W1C    ``CNT_WPE_EXHAUSTED`` counts
+11     ``DEAD_PIN``              W1C    the hardware marks a pin dead
 ====== ========================= ====== ======================================
 
-``PC_INT_ENABLE`` has the same layout and resets to 0.
+A bit is set by its event even while its counter is saturated. A software
+write to ``DEAD_PIN`` does not set bit 11. ``PC_INT_ENABLE`` has the same
+layout, every bit RW and reset to 0. Bits 31:12 of both read as zero.
+``INT_STATUS.PC`` bit ``p`` is high while ``PC_INT_STATUS`` and
+``PC_INT_ENABLE`` of PC ``p`` have a set bit in common, and it drives
+``irq_o`` like the other status bits.
+
+Dead pin
+^^^^^^^^
+
+``DEAD_PIN`` (0x58) shows and sets the pin that the PC treats as dead. The
+hardware marks a pin by itself, and software may set or clear the mark. What
+a mark does, and how the detector uses ``THRESHOLD``, is specified with the
+data paths.
+
+====== ============== ====== ===== =============================================
+Bits   Field          Access Reset Meaning
+====== ============== ====== ===== =============================================
+5:0    ``PIN``        RWA    0     pin of the mark, 0 to 35
+8      ``LEVEL``      RWA    0     level the pin is stuck at
+16     ``VALID``      RWA    0     a pin is marked
+31:24  ``THRESHOLD``  RW     8     detector threshold
+====== ============== ====== ===== =============================================
+
+A read returns the PC's current mark in ``PIN``, ``LEVEL`` and ``VALID``
+(all zero while no pin is marked) and the stored ``THRESHOLD``. A write whose
+strobe of byte lane 2 is high acts on the mark: with ``VALID`` 1 it sets the
+mark to ``PIN`` and ``LEVEL``, and with ``VALID`` 0 it clears the mark. A
+write with lane 2 low leaves the mark alone. Lanes 0 and 1 with their strobe
+low take ``PIN`` and ``LEVEL`` from the current mark. ``THRESHOLD`` is
+written like any RW field. A write that would set the mark with ``PIN`` of 36
+or more is refused with ``pslverr`` and changes nothing, ``THRESHOLD``
+included. A clearing write ignores ``PIN``. A read that follows the write
+shows the new mark, unless the hardware has marked another pin in between.
 
 PHY sequencer
 ~~~~~~~~~~~~~
 
-The sequencer owns the command bus of every PC while it runs
-(``STATUS.SEQ_BUSY``), and the schedulers pick nothing in that time. Refresh
-goes on as usual. The sequencer's commands go through each PC's issue stage
-like every other command and are issued only when every stack rule allows
-them, so other commands (a refresh, for example) may come between them. The
-sequence after reset is given under Reset. For ``REF_POSTPONE`` of 8 it runs
-as follows:
+The sequencer drives the PHY control ports and runs four operations:
+initialization after reset, a software mode-register write, and a retraining,
+which is the training handshake followed by read-data alignment. Its commands
+go through the issue stage of each PC and are granted like any other command,
+once every stack rule allows them, so refreshes and recovery commands may come
+between them. While an operation runs, ``STATUS.SEQ_BUSY`` is set and the
+schedulers of both PCs pick nothing. AXI requests accepted in that time wait in
+their queues.
 
-#. ``phy_init_start_o`` rises one cycle after reset is released and stays
-   high until ``phy_init_done_i`` is seen high. It is shared by both PCs.
-#. The sequencer waits ``INIT_SETTLE`` cycles.
+Initialization. For ``REF_POSTPONE`` of 8 the sequence after reset is:
+
+#. ``phy_init_start_o`` rises on the third rising edge of ``clk_i`` after
+   ``rst_ni`` rises and stays high up to and including the first cycle in which
+   ``phy_init_done_i`` is high. It is shared by both PCs.
+#. The sequencer waits ``INIT_SETTLE`` cycles. The clearing write of the next
+   step is on the PHY no earlier than ``INIT_SETTLE + 3`` cycles after that
+   first cycle of ``phy_init_done_i``.
 #. On every PC, MRW of 0x01 to mode register 15 (the clearing write).
 #. PREA.
 #. Nine REFAB (``REF_POSTPONE + 1``, the value of ``CTRL`` when the settle
    wait ends).
 #. MRW of mode registers 0 to 15 in order, from ``MR_TABLE``.
 #. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set once every PC has
-   finished.
+   finished, and the AXI ports open if ``CTRL.ENABLE`` is set.
 
-The PCs run these steps independently, and the sequencer waits for the
-slowest before it sets ``INIT_DONE``. A software mode-register write
-(``CMD.MRW``) sends a PREA and then the MRW on each PC in ``PC_MASK``,
-because an MRW needs every bank closed. A PREA with no open bank does
-nothing.
+The PCs run these steps independently, and the sequencer waits for the slowest.
+Initialization contains no training, and ``PHY_RD_DELAY`` resets to 0. With a
+PHY whose read delay is not 0, software retrains before it sends traffic: it
+waits for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
+``STATUS.QUIESCED``, sets ``CMD.RETRAIN``, waits until that bit reads 0, checks
+``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` and sets ``CTRL.ENABLE``
+again.
 
-A retraining (``CMD.RETRAIN``) runs on every PC at once. The sequencer sends a
-PREA on every PC, waits until no PC owes a refresh and ``phy_train_ack_i`` is
-low, raises ``phy_train_req_o`` and holds it until ``phy_train_ack_i`` is
-seen high, then drops it. While ``phy_train_req_o`` is high no command of any
-kind is sent to the PHY, refresh included. The PHY is therefore given a
-refresh budget of
-``max(REF_POSTPONE - 1, 1)`` intervals of ``T_REFI``, counted from the rise of
-the request. If no acknowledge comes within that time the request is dropped,
-``STATUS.TRAIN_TIMEOUT`` and ``INT_STATUS.TRAIN_TIMEOUT`` are set, and the
-retraining ends there with ``PHY_RD_DELAY`` unchanged.
+Mode-register write. ``CMD.MRW`` sends a PREA and then the MRW on each PC in
+``MRW_ARG.PC_MASK``, because an MRW needs every bank closed. A PREA with no
+open bank does nothing.
 
-After an acknowledge the sequencer aligns the read data. On every PC it
-activates row 0 of bank 0 (stack ID 0, bank group 0, bank 0), reads column 0,
-and counts the cycles from the read command on the PHY to ``valid`` on
-``phy_rdata_i``. The count minus ``RL`` is the PHY read delay. It then sends a
-PREA. If every PC measured the same delay, from 0 to 7, it is written to
-``PHY_RD_DELAY``. If a PC measured a value outside that range, saw no data
-within ``RL + 15`` cycles, or the PCs disagree, ``PHY_RD_DELAY`` keeps its
-value and ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set. The
-alignment read is not reported to the read data path, so its data goes
-nowhere. ``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` are cleared when
-the next retraining is requested, and ``INT_STATUS.TRAIN_DONE`` is set when a
-retraining ends either way.
+Retraining
+^^^^^^^^^^
+
+A retraining (``CMD.RETRAIN``) runs on every PC at once. It has three phases:
+quiesce, handshake and alignment.
+
+Quiesce. A new PHY read delay would move the data of a read in flight onto the
+tag of another read, which would then return the wrong line as good data. So
+no read may be in flight from the training request on. ``CMD.RETRAIN`` is
+accepted only while ``STATUS.QUIESCED`` is set, which needs ``CTRL.ENABLE``
+clear and no read or write in flight, so a retraining starts with none
+outstanding. Software may set ``CTRL.ENABLE`` again as soon as the write to
+``CMD`` has completed. New AXI requests are then accepted and queued, but none
+of their commands reaches the PHY before the retraining ends. The sequencer
+sends a PREA on every PC and then waits until no read is due, that is until
+``RL + PHY_RD_DELAY + 2`` cycles have passed since the last RD on the PHY of
+any PC, so a read replayed by a recovery is waited for as well.
+
+Handshake. The sequencer then waits for a cycle in which ``phy_train_ack_i``
+is low, no PC owes a refresh and no read is due. Refresh runs normally during
+this wait, so a refresh that falls due is paid. In that cycle the sequencer
+stops the issue stage of every PC, checks the same conditions once more one
+cycle later (and goes back to waiting if one fails), and raises
+``phy_train_req_o`` in the cycle after that check. A testbench can check the
+following:
+
+- ``phy_train_req_o`` rises only after two cycles in which
+  ``phy_train_ack_i`` was low.
+- No slot of ``phy_cmd_o`` of any PC is valid from the cycle in which
+  ``phy_train_req_o`` rises up to and including the first cycle after it
+  falls. This holds for every source: refresh, urgent refresh, the clearing
+  write and replays of a recovery, and the sequencer itself.
+- If ``phy_train_ack_i`` is high in cycle ``A`` while the request is high, the
+  request is low from cycle ``A + 1``, and alignment follows.
+- Otherwise the request stays high for exactly ``B * T_REFI`` cycles, with
+  ``B = max(REF_POSTPONE - 1, 1)``, and then falls. ``REF_POSTPONE`` and
+  ``T_REFI`` are the values at the rise. An acknowledge in the last of those
+  cycles still counts. On a time-out ``STATUS.TRAIN_TIMEOUT`` and
+  ``INT_STATUS.TRAIN_TIMEOUT`` are set, no alignment is run, and
+  ``PHY_RD_DELAY`` keeps its value.
+- If the request cannot be raised within 16,384 cycles of the start of the
+  wait (the acknowledge stays high, for example), the retraining ends the same
+  way, with ``STATUS.TRAIN_TIMEOUT`` set and no request.
+- No bank ever owes more refreshes than the stack rules allow
+  (``REF_POSTPONE + 1``), whenever the acknowledge comes. No refresh was owed
+  at the rise, the per-bank rotation adds at most ``B + 1`` owed refreshes to a
+  bank during the request, and the remaining interval is enough to pay them
+  after the fall.
+
+The sequencer does not look at ``phy_train_ack_i`` outside a request. A PHY
+that acknowledges late, after the time-out, must drop its acknowledge before
+the next request can rise.
+
+Alignment. After the acknowledge, on every PC, the sequencer activates row 0
+of bank 0 (stack ID 0, bank group 0, bank 0), reads column 0 and counts the
+cycles ``K`` from the cycle in which the RD is on ``phy_cmd_o`` to the cycle
+in which ``valid`` of that PC's ``phy_rdata_i`` is high. The measured delay is
+``K - RL``. It then sends a PREA on that PC. For example, with ``RL`` of 8 and
+a PHY read delay of 3, the RD is on the PHY in cycle 100, the data comes in
+cycle 111 and the delay is 3.
+
+A PC fails its alignment if its delay is outside 0 to 7, if no data has come
+by ``K = RL + 15``, or if ``phy_alert_i`` of that PC is high between the
+alignment ACT on the PHY and the end of its measurement. If a precharge closes
+bank 0 between the ACT and the RD (an urgent refresh can do that), the
+sequencer activates it again and the measurement is not affected. If every PC
+succeeds and all measured the same delay, that delay is written to
+``PHY_RD_DELAY``. Otherwise ``PHY_RD_DELAY`` keeps its value and
+``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set.
+
+The alignment read carries no read tag. Its data reaches no AXI port, merge or
+scrub path, counter, error log or interrupt, and it is never taken as a link
+failure of another read, because no other read is in flight at that time.
+
+End of a retraining. In the same cycle ``CMD.RETRAIN`` and
+``STATUS.TRAIN_BUSY`` clear, ``INT_STATUS.TRAIN_DONE`` is set and
+``PHY_RD_DELAY``, ``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` show the
+result. This happens whichever way the retraining ends. The two status bits
+are cleared when the next retraining is requested. Queued AXI requests then
+issue with the new delay.
+
+Commands not granted
+^^^^^^^^^^^^^^^^^^^^
+
+Every sequencer command waits in its issue stage until it is granted. If a
+command has waited 16,384 cycles without a grant, the sequencer withdraws it
+and abandons the operation on every PC, so none of its later commands is sent,
+and ``STATUS.SEQ_TIMEOUT`` and ``INT_STATUS.SEQ_TIMEOUT`` are set. The bound is
+far above any wait that the timing registers can cause (an all-bank refresh is
+at most 1,023 cycles), so a time-out means that an issue stage or the stack
+interface is stuck.
+
+An abandoned ``CMD.MRW`` or ``CMD.RETRAIN`` ends like a finished one: its
+request bit clears and ``INT_STATUS.MRW_DONE`` or ``INT_STATUS.TRAIN_DONE`` is
+set. ``PHY_RD_DELAY`` keeps its value, and an alignment that is abandoned also
+sets ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL``. An abandoned
+initialization stops the sequencer. ``STATUS.INIT_DONE`` stays clear,
+``STATUS.SEQ_BUSY`` stays set and the AXI ports stay closed until the next
+reset. ``STATUS.SEQ_TIMEOUT`` is cleared when the next ``CMD`` request is
+written.
+
+Reset in mid-operation
+^^^^^^^^^^^^^^^^^^^^^^
+
+A reset abandons whatever the sequencer was doing. ``phy_train_req_o`` and
+``phy_init_start_o`` fall in the cycle in which ``rst_ni`` falls, without
+waiting for a clock edge, and stay low while ``rst_ni`` is low. A PHY whose
+request falls before its acknowledge must abandon the training. After reset
+the initialization above runs normally, whatever ``phy_train_ack_i`` does, and
+a later retraining waits for the acknowledge to be low. ``PHY_RD_DELAY`` is 0
+again. The refresh catch-up of initialization pays for the refreshes that the
+stack missed during the cut-off training, so the stack rules hold across the
+reset.
+
+Status and interrupts
+^^^^^^^^^^^^^^^^^^^^^
+
+=============================== ===================================================
+Bit                             Meaning for the sequencer
+=============================== ===================================================
+``STATUS.INIT_DONE``            initialization has finished, set until reset
+``STATUS.SEQ_BUSY``             an operation runs or initialization is unfinished
+``STATUS.TRAIN_BUSY``           a retraining runs, clear again when ``CMD.RETRAIN`` is
+``STATUS.TRAIN_TIMEOUT``        the last retraining timed out in its handshake
+``STATUS.ALIGN_FAIL``           the last retraining failed or abandoned alignment
+``STATUS.SEQ_TIMEOUT``          the last operation was abandoned, a command was
+                                not granted
+``INT_STATUS.INIT_DONE``        set when initialization finishes
+``INT_STATUS.MRW_DONE``         set when a ``CMD.MRW`` ends, abandoned or not
+``INT_STATUS.TRAIN_DONE``       set when a ``CMD.RETRAIN`` ends, whichever way
+``INT_STATUS.TRAIN_TIMEOUT``    set with ``STATUS.TRAIN_TIMEOUT``
+``INT_STATUS.ALIGN_FAIL``       set with ``STATUS.ALIGN_FAIL``
+``INT_STATUS.SEQ_TIMEOUT``      set with ``STATUS.SEQ_TIMEOUT``
+=============================== ===================================================
