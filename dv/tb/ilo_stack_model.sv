@@ -92,7 +92,36 @@ module ilo_stack_model
 
   // Directed faults hit the first matching command at or after cycle `at` (-1: the next one)
   function automatic void cmd_parity_error(int slot = -1, int cmd = -1, longint at = -1);
-    stack.cmd_faults.push_back('{at: at, slot: slot, cmd: cmd});
+    stack.cmd_faults.push_back('{at: at, slot: slot, cmd: cmd, bank: -1, skip: 0, target: HIT_ANY});
+  endfunction
+
+  // Outside the error state: skip `skip` matching commands and fail the next
+  function automatic void cmd_parity_error_nth(int slot = -1, int cmd = -1, int skip = 0,
+                                               int bank = -1, longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: slot, cmd: cmd, bank: bank, skip: skip,
+                                 target: HIT_LIVE});
+  endfunction
+
+  // The next clearing write, in any state
+  function automatic void clear_write_error(longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: SLOT_MNT, cmd: int'(CMD_MRW), bank: -1, skip: 0,
+                                 target: HIT_CLEAR});
+  endfunction
+
+  // The next command that resends a dropped read, write or mode-register write
+  function automatic void replay_error(int skip = 0, longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: -1, cmd: -1, bank: -1, skip: skip,
+                                 target: HIT_REPLAY});
+  endfunction
+
+  // A maintenance command in a cycle whose column command the stack executed
+  function automatic void beside_column_error(int cmd = -1, longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: SLOT_MNT, cmd: cmd, bank: -1, skip: 0,
+                                 target: HIT_BESIDE_COLUMN});
+  endfunction
+
+  function automatic int unsigned faults_pending();
+    return stack.cmd_faults.size();
   endfunction
 
   function automatic void write_parity_error(int group = -1, int symbol = -1, int bit_index = -1,
@@ -200,6 +229,47 @@ module ilo_stack_model
 
   function automatic int unsigned injected(string kind);
     return stack.injections.exists(kind) ? stack.injections[kind] : 0;
+  endfunction
+
+  // Owed commands and recoveries
+  function automatic int unsigned owed_left();
+    return stack.owed_left();
+  endfunction
+
+  function automatic void forget_owed();
+    stack.forget_owed();
+  endfunction
+
+  function automatic int unsigned replay_count();
+    return stack.replays;
+  endfunction
+
+  function automatic int unsigned replay_order_errors();
+    return stack.replay_order;
+  endfunction
+
+  function automatic int unsigned recovery_count();
+    return stack.recoveries.size();
+  endfunction
+
+  function automatic recovery_t recovery(int unsigned index);
+    return stack.recoveries[index];
+  endfunction
+
+  function automatic int unsigned line_reads(dram_addr_t addr);
+    return stack.line_count(addr, CMD_RD, 1'b0);
+  endfunction
+
+  function automatic int unsigned line_writes(dram_addr_t addr);
+    return stack.line_count(addr, CMD_WR, 1'b0);
+  endfunction
+
+  function automatic int unsigned line_drops(dram_addr_t addr);
+    return stack.line_count(addr, CMD_NOP, 1'b1);
+  endfunction
+
+  function automatic int unsigned refresh_owed(int bank);
+    return bank < 0 ? stack.refab_owed : stack.ref_owed[bank];
   endfunction
 
   function automatic bit in_error_state();

@@ -57,11 +57,49 @@ package ilo_stack_pkg;
     cmd_e   kind;
   } last_cmd_t;
 
+  // Which commands a directed command fault may hit
+  typedef enum int {
+    HIT_ANY,
+    HIT_LIVE,
+    HIT_CLEAR,
+    HIT_REPLAY,
+    HIT_BESIDE_COLUMN
+  } fault_target_e;
+
   typedef struct {
-    longint at;
-    int     slot;
-    int     cmd;
+    longint        at;
+    int            slot;
+    int            cmd;
+    int            bank;
+    int            skip;
+    fault_target_e target;
   } cmd_fault_t;
+
+  // A dropped read, write or mode-register write that the controller owes
+  typedef struct {
+    cmd_e     kind;
+    int       bank;
+    row_t     row;
+    col_t     col;
+    mr_addr_t mr_addr;
+    longint   drop_cycle;
+  } owed_cmd_t;
+
+  // One alert and the first commands that made good on it
+  typedef struct {
+    longint fail_cycle;
+    longint alert_cycle;
+    int     slot;
+    cmd_e   kind;
+    longint first_replay;
+    longint first_column;
+    longint last_column;
+    int     column_bank;
+    bit     refresh_wait;
+    bit         beside_valid;
+    cmd_e       beside_kind;
+    dram_addr_t beside;
+  } recovery_t;
 
   typedef struct {
     longint at;
@@ -303,6 +341,21 @@ package ilo_stack_pkg;
     int unsigned writes_stored = 0;
     int unsigned injections[string];
 
+    // Owed commands and recoveries, seen from the stack
+    row_t shadow_row[STACK_BANKS];
+    owed_cmd_t owed[$];
+    int ref_owed[STACK_BANKS];
+    int refab_owed = 0;
+    recovery_t recoveries[$];
+    longint column_cycle = NEVER;
+    cmd_e column_kind = CMD_RD;
+    dram_addr_t column_addr = '0;
+    int unsigned replays = 0;
+    int unsigned replay_order = 0;
+    int unsigned line_reads[int unsigned];
+    int unsigned line_writes[int unsigned];
+    int unsigned line_drops[int unsigned];
+
     // Error injection
     cmd_fault_t cmd_faults[$];
     write_fault_t write_faults[$];
@@ -348,6 +401,8 @@ package ilo_stack_pkg;
         bank_cycle[bank] = NEVER;
         bank_cycle_cmd[bank] = CMD_NOP;
         ref_paid[bank] = 0;
+        shadow_row[bank] = '0;
+        ref_owed[bank] = 0;
       end
       foreach (group_col[group]) begin
         group_col[group] = NEVER;
@@ -827,15 +882,32 @@ package ilo_stack_pkg;
         CMD_REFAB: done = do_refresh_all();
         default: done = do_mode_write(c);
       endcase
-      if (done) executed[c.cmd]++;
+      if (done) begin
+        executed[c.cmd]++;
+        note_executed(c);
+      end
     endfunction
 
-    // The first pending directed fault that matches, else the random rate
+    // The first pending directed fault that matches, else the random rate. A
+    // fault with `skip` left lets that many matching commands pass first.
     function bit take_cmd_fault(int slot, phy_cmd_t c);
       foreach (cmd_faults[index]) begin
-        if (cmd_faults[index].at > cycle) continue;
-        if (cmd_faults[index].slot >= 0 && cmd_faults[index].slot != slot) continue;
-        if (cmd_faults[index].cmd >= 0 && cmd_faults[index].cmd != int'(c.cmd)) continue;
+        cmd_fault_t fault = cmd_faults[index];
+        if (fault.at > cycle) continue;
+        if (fault.slot >= 0 && fault.slot != slot) continue;
+        if (fault.cmd >= 0 && fault.cmd != int'(c.cmd)) continue;
+        if (fault.bank >= 0 && (!per_bank(c.cmd) || fault.bank != int'(c.bank))) continue;
+        case (fault.target)
+          HIT_LIVE: if (in_error) continue;
+          HIT_CLEAR: if (!is_clear(c)) continue;
+          HIT_REPLAY: if (in_error || owed_index(c, shadow_row[int'(c.bank)]) < 0) continue;
+          HIT_BESIDE_COLUMN: if (in_error || column_cycle != cycle) continue;
+          default: ;
+        endcase
+        if (fault.skip > 0) begin
+          cmd_faults[index].skip--;
+          continue;
+        end
         cmd_faults.delete(index);
         count_injection("cmd_parity");
         return 1'b1;
@@ -846,6 +918,127 @@ package ilo_stack_pkg;
         return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // Owed commands
+
+    function bit owes_replay(cmd_e kind);
+      return kind inside {CMD_RD, CMD_WR, CMD_MRW};
+    endfunction
+
+    function int owed_index(phy_cmd_t c, row_t row);
+      foreach (owed[index]) begin
+        if (owed[index].kind != c.cmd) continue;
+        if (c.cmd == CMD_MRW) begin
+          if (owed[index].mr_addr == c.mr_addr) return index;
+        end else if (owed[index].bank == int'(c.bank) && owed[index].row == row &&
+                     owed[index].col == c.col) begin
+          return index;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void count_line(ref int unsigned counts[int unsigned], input int unsigned key);
+      if (counts.exists(key)) counts[key]++;
+      else counts[key] = 1;
+    endfunction
+
+    // A dropped command stays owed until the stack executes it. A replay that
+    // is dropped again is the same owed command, not a new one.
+    function void note_dropped(phy_cmd_t c);
+      int bank = int'(c.bank);
+      if (c.cmd == CMD_ACT) shadow_row[bank] = c.row;
+      if (c.cmd inside {CMD_RD, CMD_WR})
+        count_line(line_drops, bank_key(bank, shadow_row[bank], c.col));
+      if (c.cmd == CMD_REFPB) ref_owed[bank]++;
+      if (c.cmd == CMD_REFAB) refab_owed++;
+      if (!owes_replay(c.cmd) || is_clear(c) || owed_index(c, shadow_row[bank]) >= 0) return;
+      owed.push_back('{kind: c.cmd, bank: bank, row: shadow_row[bank], col: c.col,
+                       mr_addr: c.mr_addr, drop_cycle: cycle});
+    endfunction
+
+    function int first_owed_column();
+      foreach (owed[index]) if (owed[index].kind inside {CMD_RD, CMD_WR}) return index;
+      return -1;
+    endfunction
+
+    function void note_replay(bit column, int bank);
+      recovery_t rec;
+      int last = recoveries.size() - 1;
+      replays++;
+      if (last < 0) return;
+      rec = recoveries[last];
+      if (rec.first_replay < 0) rec.first_replay = cycle;
+      if (column) begin
+        if (rec.first_column < 0) begin
+          rec.first_column = cycle;
+          rec.column_bank = bank;
+          rec.refresh_wait = last_ref[bank] != NEVER &&
+              last_ref[bank] + longint'(timing.t_rfc_pb) > rec.alert_cycle;
+        end
+        rec.last_column = cycle;
+      end
+      recoveries[last] = rec;
+    endfunction
+
+    function void note_executed(phy_cmd_t c);
+      int bank = int'(c.bank);
+      int index;
+      if (c.cmd == CMD_ACT) shadow_row[bank] = c.row;
+      if (c.cmd == CMD_RD) count_line(line_reads, bank_key(bank, bank_row[bank], c.col));
+      if (c.cmd == CMD_WR) count_line(line_writes, bank_key(bank, bank_row[bank], c.col));
+      if (c.cmd inside {CMD_RD, CMD_WR}) begin
+        column_cycle = cycle;
+        column_kind = c.cmd;
+        column_addr.bank = c.bank;
+        column_addr.row = bank_row[bank];
+        column_addr.col = c.col;
+      end
+      if (c.cmd == CMD_REFPB && ref_owed[bank] > 0) begin
+        ref_owed[bank]--;
+        note_replay(1'b0, bank);
+      end
+      if (c.cmd == CMD_REFAB && refab_owed > 0) begin
+        refab_owed--;
+        note_replay(1'b0, -1);
+      end
+      if (!owes_replay(c.cmd) || is_clear(c)) return;
+      index = owed_index(c, c.cmd == CMD_MRW ? row_t'(0) : bank_row[bank]);
+      if (index < 0) return;
+      if (c.cmd != CMD_MRW && index != first_owed_column()) begin
+        replay_order++;
+        $display("[stack PC%0d] cycle %0d: %s bank %0d col %0d replayed ahead of an older owed command",
+                 pc, cycle, cmd_name(c.cmd), bank, c.col);
+      end
+      owed.delete(index);
+      note_replay(c.cmd != CMD_MRW, bank);
+    endfunction
+
+    function void note_alert(int slot, cmd_e kind);
+      recoveries.push_back('{fail_cycle: cycle, alert_cycle: cycle + longint'(timing.alert_lat),
+                             slot: slot, kind: kind, first_replay: -1, first_column: -1,
+                             last_column: -1, column_bank: -1, refresh_wait: 1'b0,
+                             beside_valid: column_cycle == cycle, beside_kind: column_kind,
+                             beside: column_addr});
+    endfunction
+
+    // After a controller reset nothing dropped before it is owed any more
+    function void forget_owed();
+      owed.delete();
+      foreach (ref_owed[bank]) ref_owed[bank] = 0;
+      refab_owed = 0;
+    endfunction
+
+    function int unsigned owed_left();
+      return owed.size();
+    endfunction
+
+    function int unsigned line_count(dram_addr_t addr, cmd_e kind, bit drops);
+      int unsigned key = line_key(addr);
+      if (drops) return line_drops.exists(key) ? line_drops[key] : 0;
+      if (kind == CMD_RD) return line_reads.exists(key) ? line_reads[key] : 0;
+      return line_writes.exists(key) ? line_writes[key] : 0;
     endfunction
 
     function void take_command(int slot, phy_cmd_t c);
@@ -874,16 +1067,19 @@ package ilo_stack_pkg;
       // What the stack received
       if (!(sent_ok ^ take_cmd_fault(slot, c))) begin
         dropped[c.cmd]++;
+        if (known) note_dropped(c);
         // In the error state only a bad clearing write raises a new alert
         if (!in_error || is_clear(c)) begin
           in_error = 1'b1;
           alert_due[cycle+longint'(timing.alert_lat)] = slot;
           alerts++;
+          note_alert(slot, c.cmd);
         end
         return;
       end
       if (in_error && !is_clear(c)) begin
         dropped[c.cmd]++;
+        if (known) note_dropped(c);
         return;
       end
       if (is_clear(c)) in_error = 1'b0;
@@ -1025,6 +1221,16 @@ package ilo_stack_pkg;
       $display("[stack PC%0d] reads returned %0d, writes stored %0d, lines held %0d", pc,
                reads_returned, writes_stored, store.num());
       $display("[stack PC%0d] alerts %0d, write-parity errors %0d", pc, alerts, wpe_count);
+      $display("[stack PC%0d] replays %0d, out of order %0d, still owed %0d", pc, replays,
+               replay_order, owed.size());
+      foreach (recoveries[index]) begin
+        recovery_t rec = recoveries[index];
+        $display("[stack PC%0d]   alert %0d: %s in slot %0d @%0d, alert @%0d, first replay %0d, first column %0d%s",
+                 pc, index, cmd_name(rec.kind), rec.slot, rec.fail_cycle, rec.alert_cycle,
+                 rec.first_replay < 0 ? -1 : rec.first_replay - rec.alert_cycle,
+                 rec.first_column < 0 ? -1 : rec.first_column - rec.alert_cycle,
+                 rec.refresh_wait ? " behind a refresh of its bank" : "");
+      end
       if (!ref_started) $display("[stack PC%0d] refresh: none seen", pc);
       else
         $display(

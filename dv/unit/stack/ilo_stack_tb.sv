@@ -707,6 +707,107 @@ module ilo_stack_tb;
     check(u_large.violation_count() == total, "clearing write inside tRFCab is legal");
   endtask
 
+  // Directed faults by count, on the clearing write and on a replay, and the
+  // owed list that follows them
+  task automatic owed_tracking();
+    ilo_stack_pkg::recovery_t rec;
+    int unsigned total;
+    int unsigned reads;
+    int unsigned alerts;
+    longint fail_cycle;
+    int unsigned first_record;
+    settle();
+    u_large.forget_owed();
+    first_record = u_large.recovery_count();
+    total = u_large.violation_count();
+    alerts = u_large.alert_count();
+    put(make(CMD_ACT, BANK_A, 7));
+    tick();
+    put(make(CMD_ACT, BANK_D, 3));
+    tick();
+    wait_gap(6);
+
+    // The second RD to bank A fails, the RD to bank D behind it is owed
+    u_large.cmd_parity_error_nth(2, int'(CMD_RD), 1, BANK_A);
+    put(make(CMD_RD, BANK_D, 0, 2));
+    tick();
+    tick();
+    reads = u_large.cmd_count(CMD_RD);
+    put(make(CMD_RD, BANK_A, 0, 3));
+    tick();
+    check(!u_large.in_error_state(), "first matching RD passes");
+    put(make(CMD_RD, BANK_A, 0, 4));
+    tick();
+    fail_cycle = cur;
+    tick();
+    check(u_large.in_error_state(), "second matching RD fails");
+    put(make(CMD_RD, BANK_D, 0, 5));
+    tick();
+    idle(3);
+    check(u_large.owed_left() == 2, "both dropped reads owed");
+    check(u_large.line_drops(addr_of(BANK_A, 7, 4)) == 1, "drop counted on the line");
+    check(u_large.recovery_count() == first_record + 1, "one recovery record");
+    rec = u_large.recovery(first_record);
+    check(rec.fail_cycle == fail_cycle && rec.alert_cycle == fail_cycle + 6 && rec.slot == 2,
+          "recovery record names the failing command");
+
+    // The next clearing write fails, the one after it clears
+    u_large.clear_write_error();
+    put(clear_write());
+    tick();
+    idle(2);
+    check(u_large.in_error_state() && u_large.alert_count() == alerts + 2,
+          "directed fault on the clearing write");
+    put(clear_write());
+    tick();
+    idle(6);
+    check(!u_large.in_error_state(), "good clearing write");
+
+    // The replay of the older read fails, then both are replayed in order
+    u_large.replay_error();
+    put(make(CMD_RD, BANK_A, 0, 4));
+    tick();
+    idle(2);
+    check(u_large.in_error_state() && u_large.owed_left() == 2, "replay fault keeps both owed");
+    put(clear_write());
+    tick();
+    idle(6);
+    put(make(CMD_RD, BANK_A, 0, 4));
+    tick();
+    tick();
+    put(make(CMD_RD, BANK_D, 0, 5));
+    tick();
+    idle(12);
+    check(u_large.owed_left() == 0 && u_large.replay_order_errors() == 0, "owed reads replayed in order");
+    check(u_large.line_reads(addr_of(BANK_A, 7, 4)) == 1, "replayed read executed once");
+    check(u_large.cmd_count(CMD_RD) == reads + 3, "executed reads counted");
+    rec = u_large.recovery(u_large.recovery_count() - 1);
+    check(rec.first_column > rec.alert_cycle && rec.first_column == rec.first_replay,
+          "first replay after the last alert");
+
+    // Out of order replay is counted
+    u_large.cmd_parity_error_nth(2, int'(CMD_RD));
+    put(make(CMD_RD, BANK_A, 0, 6));
+    tick();
+    tick();
+    put(make(CMD_RD, BANK_D, 0, 7));
+    tick();
+    idle(8);
+    put(clear_write());
+    tick();
+    idle(6);
+    put(make(CMD_RD, BANK_D, 0, 7));
+    tick();
+    tick();
+    put(make(CMD_RD, BANK_A, 0, 6));
+    tick();
+    idle(12);
+    check(u_large.replay_order_errors() == 1, "replay out of order counted");
+    check(u_large.violation_count() == total, "no violation in the owed sequence");
+    u_large.forget_owed();
+    check(u_large.owed_left() == 0, "owed list dropped");
+  endtask
+
   // Injections
 
   task automatic write_parity_injection();
@@ -1112,6 +1213,7 @@ module ilo_stack_tb;
 
     round_trip();
     alert_sequence();
+    owed_tracking();
     write_parity_injection();
     link_injection();
     stuck_pin_injection();
