@@ -136,6 +136,14 @@ Hook                                                     Effect
 ======================================================== ================================================
 ``cmd_parity_error(slot, cmd, at)``                      flip the received parity of the next command
                                                          in ``slot`` of kind ``cmd`` (-1: any)
+``cmd_parity_error_nth(slot, cmd, skip, bank, at)``      same, outside the error state only, for the
+                                                         command after ``skip`` matching ones, and
+                                                         only to ``bank`` unless it is -1
+``clear_write_error(at)``                                the next clearing write, in any state
+``replay_error(skip, at)``                               the next command that resends a dropped read,
+                                                         write or mode-register write
+``beside_column_error(cmd, at)``                         the next slot-3 command in a cycle whose
+                                                         slot-2 command the stack executed
 ``set_cmd_parity_rate(rate)``                            same, at random, never in the error state
 ``write_parity_error(group, symbol, bit_index, at)``     flip bit ``bit_index`` (0 to 3) of ``symbol``
                                                          in beat group ``group`` of the next write's
@@ -170,6 +178,38 @@ parity error. Cell errors stay in the array until the line is rewritten.
 Random command parity errors spare the error state, because a bad clearing
 write would raise no alert and recovery would never start.
 
+Owed commands
+-------------
+
+The model keeps its own list of what the controller owes it. Every read,
+write and mode-register write that it drops (the failing command or one
+dropped in the error state) joins the list, keyed by command, bank, row and
+column, or by mode register. The row of a dropped RD or WR is the row of the
+last ACT the model received for that bank, executed or not, because that is
+the row the controller meant. A resend that is dropped again is the same
+entry. When the model later executes a command that matches an entry, the
+entry leaves the list and counts as a replay. A replayed RD or WR that is not
+the oldest owed RD or WR is counted in ``replay_order_errors()`` and printed,
+because the interface specification requires replay in the original order.
+Dropped refreshes are counted per bank and made good by any later REFPB of
+that bank (or REFAB), which is all the refresh manager promises.
+
+Each alert adds a ``recovery_t`` record with the failing command, its slot,
+its cycle and the alert cycle. The record takes the cycle of the first replay
+of any kind after it, the first and last replayed RD or WR, and whether the
+bank of that first RD or WR was under a per-bank refresh at some point after
+the alert (``refresh_wait``), which is the case of the interface that no
+controller can make faster. A maintenance command that fails in a cycle whose
+column command the model executed records that column command
+(``beside_valid``, ``beside_kind`` and ``beside``), so a test can check that it
+was not replayed. Replays are charged to the latest record only, so a
+recovery that an alert restarts keeps no replay time of its own.
+
+For example, the alert-to-first-replay time of the last recovery is::
+
+  ilo_stack_pkg::recovery_t rec = u_stack0.recovery(u_stack0.recovery_count() - 1);
+  int latency = int'(rec.first_column - rec.alert_cycle);
+
 Other hooks
 -----------
 
@@ -198,6 +238,17 @@ Hook                                 Use
                                      ``write_parity``, ``link``, ``read_loss``,
                                      ``stuck_pin``, ``cell``)
 ``in_error_state()``                 the stack drops commands
+``owed_left()``                      dropped reads, writes and MRWs not yet executed
+``forget_owed()``                    clear the owed list after a controller reset
+``replay_count()``                   executions of owed commands
+``replay_order_errors()``            owed reads and writes executed ahead of an
+                                     older owed one
+``recovery_count()``, ``recovery(i)`` alerts raised and what followed each one
+``refresh_owed(bank)``               dropped REFPB of a bank (-1: REFAB) not yet
+                                     made good
+``line_reads(addr)``,                executed RD and WR, and dropped RD and WR,
+``line_writes(addr)``,               of one line
+``line_drops(addr)``
 ``ref_debt(bank)``                   refreshes a bank owes now
 ``ref_worst_lag()``                  largest debt seen
 ``report()``                         summary lines
@@ -222,8 +273,9 @@ the minimum spacings of the test timing set and expects no violation. Then
 for each timing rule it plays one sequence at the minimum gap (no violation)
 and one cycle closer (exactly one violation of that rule and nothing else),
 and it breaks each state, slot, field, parity and write-data rule once. It
-also covers the alert sequence, the write and read round trip with ``wl``,
-``rl`` and a PHY read delay, the backdoor and the address map, every directed
+also covers the alert sequence, the counted, clearing-write and replay
+faults with the owed list and the recovery record, the write and read round
+trip with ``wl``, ``rl`` and a PHY read delay, the backdoor and the address map, every directed
 fault and every random rate on a fixed seed, and the refresh count with its
 credit limit. Expected data and parity come from an independent pin and beat
 view of the data word in the testbench. The expected violations are printed

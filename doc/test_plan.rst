@@ -150,6 +150,90 @@ old data with OKAY, or the merged data with OKAY, fails the check.
 ``CNT_UNCORRECTABLE`` may or may not count the merge read itself, and the
 test accepts both.
 
+Recovery
+--------
+
+The recovery tests fail commands and write data in the stack model and
+check what the controller does about it at the PHY and on AXI. The stack
+model keeps the list of reads, writes and mode-register writes it dropped and
+a record per alert (stack model document, section Owed commands), so the
+tests can tell a replay from a new command and measure the time from the
+alert to the first replayed read or write. Every recovery test checks, on
+top of the scoreboard:
+
+* nothing owed is left once the stack is out of its error state, and owed
+  reads and writes were executed again oldest first,
+* no REFPB or REFAB reaches the PHY after an alert before the recovery's PREA
+  and ``t_rp`` after it,
+* ``CNT_ALERT`` equals the alerts the stack raised,
+* the lines the traffic used read back as the reference model allows.
+
+Directed faults hit the next matching command outside the error state, so a
+test arms a fault and waits for the stack's record of it. Traffic runs on
+every PC, and the faults go to one PC at a time.
+
+============================ ========================================================== ===================================
+Test                         Stimulus                                                   Required
+============================ ========================================================== ===================================
+``alert_read``,              six alerts per PC on a RD, a WR or a REFPB under random    the alert names the command, reads
+``alert_write``,             traffic                                                    or writes dropped in at least one
+``alert_refresh``                                                                       round
+``alert_window``             a RD fails in a stream of reads at full column rate        at least ``alert_lat`` column
+                                                                                        commands dropped and replayed
+``alert_clear_parity``       a RD or WR fails, then the clearing write                  the second alert names the MRW
+``alert_clear_ref``          a REFPB fails, then the clearing write                     as above
+``alert_replayed``           a RD or WR fails, then its first replay                    the second alert names a RD or WR
+``alert_recovery``           a RD or WR fails, then the clearing write, the PREA, the   five alerts per round, nothing owed
+                             replay's ACT and the replayed command in turn              is lost
+``alert_edge``               a REFPB fails in slot 3 beside a RD or WR that the stack   that command runs exactly once
+                             executed in slot 2 of the same cycle
+``alert_reset``              reset between an alert and its clearing write              clearing write first after reset,
+                                                                                        nothing dropped, ``REF_POSTPONE +
+                                                                                        1`` REFAB, 17 MRW
+``fatal``                    ``ALERT_FATAL`` 3: a RD fails, then two clearing writes,   SLVERR for outstanding reads, no
+                             with 24 reads outstanding; later a reset with the stack    new AR or AW taken, MRW and REFPB
+                             in its error state                                         go on, ``STATUS.FATAL``,
+                                                                                        ``CNT_FATAL``, ``PC_INT_STATUS``,
+                                                                                        the other PC keeps working, the
+                                                                                        reset sequence as above
+``wpe_resend``               full-line writes that fail write parity 1, 1, 2 and 3      one WR more per failure,
+                             times                                                      ``CNT_WPE_REPLAY``, clean reads
+``wpe_exhaust``              writes that fail 4, 4 and 3 times                          four WR at most, the line read back
+                                                                                        corrected, ``CNT_CORRECTED`` and
+                                                                                        ``FIRST_CE_*``, no
+                                                                                        ``CNT_LINK_EXHAUSTED``
+``alert_ref_writes``         writes to bank B keep coming while B refreshes; another    writes to B queued at the alert,
+                             command fails during the refresh, or B's REFPB fails       every write read back
+``alert_ref_before_clear``   ``REF_POSTPONE`` 1, an urgent REFPB fails                  the refresh issues again within one
+                                                                                        interval
+``alert_ref_open_bank``      ``REF_POSTPONE`` 1, a RD to the bank whose refresh falls   B's REFPB issued during a recovery
+                             due next fails, swept over 12 offsets
+``hazard_retire_same_cycle`` R1, W and R2 to one line with W swept over 24 cycles       all three complete, R2 sees W
+                             after R1's RD
+``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
+                             command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
+                             15,000 cycles
+============================ ========================================================== ===================================
+
+Three tests are the counterexamples of the recovery models (recovery model
+document, section Counterexamples): ``alert_ref_before_clear``,
+``alert_ref_open_bank`` and ``hazard_retire_same_cycle``. The models'
+``alert_clear_parity`` case is ``alert_clear_parity`` together with
+``alert_clear_ref``, and ``merge_link_fail`` is the read-link test of that
+name. The cycle at which a write is compared at enqueue cannot be seen at the
+ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle
+around the retirement of the read instead of forcing that exact cycle.
+
+The time from the alert to the first replayed read or write is printed as
+``PERF alert_replay`` (and ``alert_replay_stream``, ``alert_replay_restart``,
+``alert_replay_random`` from the tests of those shapes) with the target of
+64 cycles. A recovery whose first replay goes to a bank that the stack is
+refreshing waits out ``t_rfc_pb`` and is left out of that figure. Where
+``alert_ref_open_bank`` makes such a case, it prints it as ``PERF
+alert_replay_refresh`` without a target. ``alert_window`` prints the time
+from the alert to the last replayed command of a full window as ``PERF
+replay_window``, also without a target, because the requirements give none.
+
 Performance
 -----------
 

@@ -31,6 +31,9 @@ class ilo_scoreboard;
   int unsigned     errors = 0;
   int unsigned     max_errors = 20;
   bit              whole_line = 1;
+  // After a fatal error any outstanding read may end in SLVERR with zero data
+  bit              fatal_slverr = 0;
+  int unsigned     cov_fatal_slverr = 0;
   int unsigned     reads_done = 0;
   int unsigned     writes_done = 0;
   int unsigned     read_visits = 0;
@@ -243,7 +246,14 @@ class ilo_scoreboard;
       error($sformatf("RRESP %s on beat %0d of %s", r.resp.name(), beat, txn.describe()));
     if (r.resp == RESP_SLVERR) txn.slverr_beats++;
 
-    if (beat == v.first) begin
+    if (beat == v.first && fatal_slverr && r.resp == RESP_SLVERR) begin
+      if (r.data != '0) error($sformatf("SLVERR beat %0d of %s carries data", beat, txn.describe()));
+      v.high = v.low;
+      v.data = r.data;
+      v.resp = r.resp;
+      v.ok   = 0;
+      cov_fatal_slverr++;
+    end else if (beat == v.first) begin
       ilo_ref_step_t   s;
       ilo_ref_result_t res;
       s.op        = REF_READ_CHECK;

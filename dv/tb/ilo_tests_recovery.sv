@@ -1,8 +1,1041 @@
 // Top-level tests: alert recovery, write-parity resends and the fatal state
 
+// Error-log offsets within a PC block
+localparam logic [APB_ADDR_W-1:0] LOG_WPE_REPLAY = 12'h00C;
+localparam logic [APB_ADDR_W-1:0] LOG_ALERT = 12'h010;
+localparam logic [APB_ADDR_W-1:0] LOG_FATAL = 12'h020;
+localparam logic [APB_ADDR_W-1:0] LOG_INT_STATUS = 12'h050;
+localparam int unsigned LOG_COUNTERS = 9;
+
+localparam int unsigned STATUS_FATAL = 8;
+localparam int unsigned INT_ALERT = 4;
+localparam int unsigned INT_FATAL = 8;
+
+localparam int unsigned ALERT_TARGET = 64;
+
+// Stack hooks by PC
+
+function automatic void stk_fault(int unsigned pc, int slot, int kind, int skip = 0, int bank = -1,
+                                  longint at = -1);
+  if (pc == 0) u_stack0.cmd_parity_error_nth(slot, kind, skip, bank, at);
+  else u_stack1.cmd_parity_error_nth(slot, kind, skip, bank, at);
+endfunction
+
+function automatic void stk_clear_fault(int unsigned pc);
+  if (pc == 0) u_stack0.clear_write_error();
+  else u_stack1.clear_write_error();
+endfunction
+
+function automatic void stk_replay_fault(int unsigned pc);
+  if (pc == 0) u_stack0.replay_error();
+  else u_stack1.replay_error();
+endfunction
+
+function automatic void stk_beside_fault(int unsigned pc, int kind);
+  if (pc == 0) u_stack0.beside_column_error(kind);
+  else u_stack1.beside_column_error(kind);
+endfunction
+
+function automatic void stk_wpe_fault(int unsigned pc, int symbol, int bit_index);
+  if (pc == 0) u_stack0.write_parity_error(-1, symbol, bit_index);
+  else u_stack1.write_parity_error(-1, symbol, bit_index);
+endfunction
+
+function automatic void stk_rates(int unsigned pc, real cmd_rate, real wpe_rate);
+  if (pc == 0) begin
+    u_stack0.set_cmd_parity_rate(cmd_rate);
+    u_stack0.set_write_parity_rate(wpe_rate);
+  end else begin
+    u_stack1.set_cmd_parity_rate(cmd_rate);
+    u_stack1.set_write_parity_rate(wpe_rate);
+  end
+endfunction
+
+function automatic void stk_clear_faults(int unsigned pc);
+  if (pc == 0) u_stack0.clear_faults();
+  else u_stack1.clear_faults();
+endfunction
+
+function automatic int unsigned stk_recoveries(int unsigned pc);
+  return pc == 0 ? u_stack0.recovery_count() : u_stack1.recovery_count();
+endfunction
+
+function automatic ilo_stack_pkg::recovery_t stk_recovery(int unsigned pc, int unsigned index);
+  return pc == 0 ? u_stack0.recovery(index) : u_stack1.recovery(index);
+endfunction
+
+function automatic int unsigned stk_owed(int unsigned pc);
+  return pc == 0 ? u_stack0.owed_left() : u_stack1.owed_left();
+endfunction
+
+function automatic void stk_forget_owed(int unsigned pc);
+  if (pc == 0) u_stack0.forget_owed();
+  else u_stack1.forget_owed();
+endfunction
+
+function automatic int unsigned stk_order_errors(int unsigned pc);
+  return pc == 0 ? u_stack0.replay_order_errors() : u_stack1.replay_order_errors();
+endfunction
+
+function automatic bit stk_in_error(int unsigned pc);
+  return pc == 0 ? u_stack0.in_error_state() : u_stack1.in_error_state();
+endfunction
+
+function automatic int unsigned stk_alerts(int unsigned pc);
+  return pc == 0 ? u_stack0.alert_count() : u_stack1.alert_count();
+endfunction
+
+function automatic int unsigned stk_wpe(int unsigned pc);
+  return pc == 0 ? u_stack0.wpe_raised() : u_stack1.wpe_raised();
+endfunction
+
+function automatic int unsigned stk_executed(int unsigned pc, cmd_e kind);
+  return pc == 0 ? u_stack0.cmd_count(kind) : u_stack1.cmd_count(kind);
+endfunction
+
+function automatic int unsigned stk_dropped(int unsigned pc, cmd_e kind);
+  return pc == 0 ? u_stack0.dropped_count(kind) : u_stack1.dropped_count(kind);
+endfunction
+
+function automatic int unsigned stk_line(int unsigned pc, dram_addr_t addr, cmd_e kind);
+  if (kind == CMD_NOP) return pc == 0 ? u_stack0.line_drops(addr) : u_stack1.line_drops(addr);
+  if (kind == CMD_RD) return pc == 0 ? u_stack0.line_reads(addr) : u_stack1.line_reads(addr);
+  return pc == 0 ? u_stack0.line_writes(addr) : u_stack1.line_writes(addr);
+endfunction
+
+function automatic int unsigned stk_refresh_owed(int unsigned pc, int bank);
+  return pc == 0 ? u_stack0.refresh_owed(bank) : u_stack1.refresh_owed(bank);
+endfunction
+
+// Addresses
+
+// AXI address of a line in bank {sid, bg, ba}, with the map of the interface
+// specification and no bank hash
+function automatic longint unsigned bank_line(int unsigned bank, int unsigned row, int unsigned col);
+  int unsigned     sid_w = (NUM_SID > 1) ? $clog2(NUM_SID) : 0;
+  bank_addr_t      b = bank_addr_t'(bank);
+  longint unsigned line;
+  line = longint'(b.bg) | (longint'(col) << 2) | (longint'(b.ba) << 6) | (longint'(b.sid) << 8) |
+         (longint'(row) << (8 + sid_w));
+  return line << LINE_OFFSET_W;
+endfunction
+
+function automatic int unsigned bank_of(int unsigned pc, longint unsigned addr);
+  dram_addr_t where = stack_addr(pc, addr);
+  return int'(where.bank);
+endfunction
+
+// Recovery monitor at the PHY. No refresh may follow an alert until the
+// recovery's precharge-all has issued and t_rp has passed.
+
+bit              hold_check = 0;
+longint unsigned last_alert[NUM_PC];
+longint unsigned prea_after[NUM_PC];
+bit              alert_open[NUM_PC];
+int unsigned     hold_errors = 0;
+int unsigned     refresh_held[NUM_PC];
+longint unsigned refpb_at[NUM_PC][NUM_BANKS];
+int unsigned     wr_per_bank[NUM_PC][NUM_BANKS];
+bit              first_armed = 0;
+cmd_e            first_cmd[NUM_PC];
+bit              first_clear[NUM_PC];
+bit              first_seen[NUM_PC];
+int unsigned     t_rp_now = 6;
+
+always @(posedge clk) begin : recovery_monitor
+  for (int p = 0; p < NUM_PC; p++) begin
+    phy_cmd_t pre;
+    phy_cmd_t mnt;
+    pre = phy_cmd[p][SLOT_PRE];
+    mnt = phy_cmd[p][SLOT_MNT];
+    if (rst_n && mnt.valid && mnt.cmd inside {CMD_REFPB, CMD_REFAB} && alert_open[p] &&
+        cycle > last_alert[p]) begin
+      if (prea_after[p] == 0 || cycle < prea_after[p] + t_rp_now) begin
+        refresh_held[p]++;
+        if (hold_check) begin
+          hold_errors++;
+          tb_error($sformatf("PC%0d %s @%0d after the alert @%0d, %s", p, mnt.cmd.name(), cycle,
+                             last_alert[p], prea_after[p] == 0 ? "before the recovery PREA" :
+                             $sformatf("within t_rp of the PREA @%0d", prea_after[p])));
+        end
+      end
+    end
+    if (rst_n && pre.valid && pre.cmd == CMD_PREA && alert_open[p] && prea_after[p] == 0 &&
+        cycle > last_alert[p])
+      prea_after[p] = cycle;
+    if (rst_n && phy_alert[p].valid) begin
+      last_alert[p] = cycle;
+      prea_after[p] = 0;
+      alert_open[p] = 1;
+    end
+    if (!rst_n) alert_open[p] = 0;
+    if (mnt.valid && mnt.cmd == CMD_REFPB) refpb_at[p][int'(mnt.bank) % NUM_BANKS] = cycle;
+    if (phy_cmd[p][SLOT_COL].valid && phy_cmd[p][SLOT_COL].cmd == CMD_WR)
+      wr_per_bank[p][int'(phy_cmd[p][SLOT_COL].bank) % NUM_BANKS]++;
+
+    // First command after a reset, lowest slot first
+    if (!rst_n) first_seen[p] = 0;
+    else if (first_armed && !first_seen[p]) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (phy_cmd[p][s].valid && !first_seen[p]) begin
+          first_seen[p]  = 1;
+          first_cmd[p]   = phy_cmd[p][s].cmd;
+          first_clear[p] = phy_cmd[p][s].cmd == CMD_MRW && phy_cmd[p][s].mr_addr == MR_CLEAR_ADDR &&
+                           phy_cmd[p][s].mr_data == MR_CLEAR_DATA;
+        end
+      end
+    end
+  end
+end
+
+// Error log
+
+function automatic logic [31:0] ctrl_fatal(bit enable, int unsigned postpone, int unsigned fatal);
+  return {20'd0, 4'(fatal), 4'(postpone), 1'b0, 1'b0, 1'b1, enable};
+endfunction
+
+task automatic log_clear(int unsigned pc);
+  for (int unsigned i = 0; i < LOG_COUNTERS; i++) apb.write_ok(errlog_reg(pc, 12'(4 * i)), 32'h0);
+  apb.write_ok(errlog_reg(pc, REG_FIRST_CE_ADDR), 32'h0);
+  apb.write_ok(errlog_reg(pc, REG_FIRST_UE_ADDR), 32'h0);
+  apb.write_ok(errlog_reg(pc, LOG_INT_STATUS), 32'hFFFF_FFFF);
+endtask
+
+task automatic log_count(int unsigned pc, logic [APB_ADDR_W-1:0] offset, output int unsigned count);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, offset), value);
+  count = value[15:0];
+endtask
+
+// Recovery bookkeeping
+
+int unsigned     rec_base[NUM_PC];
+int unsigned     alert_base[NUM_PC];
+int              worst_latency[NUM_PC];
+int unsigned     measured[NUM_PC];
+int unsigned     column_drops[NUM_PC];
+
+task automatic recovery_start(int unsigned postpone = 8, int unsigned fatal = 8);
+  timing_cfg_t timing = test_timing();
+  if (postpone != 8 || fatal != 8) begin
+    apb.write_ok(REG_CTRL, ctrl_fatal(1'b1, postpone, fatal));
+    for (int p = 0; p < NUM_PC; p++) stack_setup(p, timing, postpone);
+  end
+  wait_init();
+  t_rp_now = timing.t_rp;
+  for (int p = 0; p < NUM_PC; p++) begin
+    log_clear(p);
+    rec_base[p]      = stk_recoveries(p);
+    alert_base[p]    = stk_alerts(p);
+    worst_latency[p] = -1;
+    measured[p]      = 0;
+    column_drops[p]  = 0;
+  end
+  hold_check = 1;
+endtask
+
+// Nothing in the stack's error state and nothing owed
+task automatic wait_recovered(int unsigned pc, int unsigned limit);
+  int unsigned waited = 0;
+  while ((stk_in_error(pc) || stk_owed(pc) != 0) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (stk_in_error(pc) || stk_owed(pc) != 0)
+    tb_error($sformatf("PC%0d: %0d commands still owed %0d cycles after the alert%s", pc, stk_owed(pc), limit,
+                       stk_in_error(pc) ? ", stack still in its error state" : ""));
+endtask
+
+// Wait for the next alert of the PC after `start` records
+task automatic wait_alert(int unsigned pc, int unsigned start, int unsigned limit, string what);
+  int unsigned waited = 0;
+  while (stk_recoveries(pc) <= start && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (stk_recoveries(pc) <= start) tb_error($sformatf("PC%0d: %s never hit a command", pc, what));
+endtask
+
+// Alert-to-first-replay of one recovery, from the stack's record. The replay
+// counted is the first dropped read or write that the stack executes again.
+function automatic int recovery_latency(int unsigned pc, int unsigned index, output bit refresh_wait);
+  ilo_stack_pkg::recovery_t rec = stk_recovery(pc, index);
+  refresh_wait = rec.refresh_wait;
+  if (rec.first_column < 0) return -1;
+  return int'(rec.first_column - rec.alert_cycle);
+endfunction
+
+// Every record from `from` on whose recovery ran to a replay
+function automatic void collect_latency(int unsigned pc, int unsigned from);
+  for (int unsigned i = from; i < stk_recoveries(pc); i++) begin
+    bit                       waited;
+    int                       latency = recovery_latency(pc, i, waited);
+    ilo_stack_pkg::recovery_t rec = stk_recovery(pc, i);
+    if (latency < 0) continue;
+    $display("PC%0d: alert @%0d on %s, first replay after %0d cycles%s", pc, rec.alert_cycle,
+             ilo_stack_pkg::cmd_name(rec.kind), latency, waited ? " (its bank was refreshing)" : "");
+    if (waited) continue;
+    measured[pc]++;
+    if (latency > worst_latency[pc]) worst_latency[pc] = latency;
+  end
+endfunction
+
+// Common end checks of a recovery test
+task automatic recovery_finish(string perf_name);
+  hold_check = 0;
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned alerts;
+    int unsigned raised = stk_alerts(p) - alert_base[p];
+    wait_recovered(p, 3000);
+    log_count(p, LOG_ALERT, alerts);
+    $display("PC%0d: %0d alerts raised by the stack, CNT_ALERT %0d, %0d replays out of order", p, raised, alerts,
+             stk_order_errors(p));
+    require(alerts == raised, "CNT_ALERT counts every alert");
+    require(stk_order_errors(p) == 0, "owed commands replayed oldest first");
+    require(stk_owed(p) == 0, "nothing owed is lost");
+    if (perf_name != "") begin
+      require(measured[p] > 0, "at least one recovery replayed a read or write");
+      if (measured[p] > 0) perf(perf_name, p, real'(worst_latency[p]), "cycles", "<=", real'(ALERT_TARGET));
+    end
+  end
+endtask
+
+// Read back a set of lines after the traffic has stopped
+task automatic read_back(int unsigned pc, longint unsigned base, int unsigned lines, int unsigned stride);
+  for (int unsigned l = 0; l < lines; l++) axi[pc].push(line_read(63, base + longint'(l) * stride * LINE_BYTES));
+endtask
+
+// Tests
+
+// Alerts on reads, writes or refreshes, one at a time, under random traffic
+task automatic test_alert_kind(cmd_e kind);
+  localparam int unsigned ROUNDS = 6;
+  ilo_traffic_t shape = default_shape();
+  int           slot = (kind == CMD_REFPB) ? SLOT_MNT : SLOT_COL;
+  recovery_start();
+  shape.hot_pct   = 70;
+  shape.hot_lines = 64;
+  shape.max_len   = 7;
+  for (int p = 0; p < NUM_PC; p++) begin
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+  end
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned start = stk_recoveries(p);
+      int unsigned drops = stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR);
+      wait_cycles(rng.range(100, 400));
+      stk_fault(p, slot, int'(kind));
+      wait_alert(p, start, 6000, $sformatf("the fault on a %s", kind.name()));
+      wait_recovered(p, 3000);
+      if (stk_recoveries(p) > start) begin
+        ilo_stack_pkg::recovery_t rec = stk_recovery(p, start);
+        require(rec.kind == kind && rec.slot == slot, "the alert names the faulted command");
+      end
+      if (stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR) > drops) column_drops[p]++;
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+    collect_latency(p, rec_base[p]);
+    require(column_drops[p] > 0, "an alert dropped reads or writes in flight");
+  end
+  wait_idle();
+  recovery_finish("alert_replay");
+endtask
+
+// A full window of column commands dropped by one alert, replayed in order
+task automatic test_alert_window();
+  localparam int unsigned ROUNDS = 4;
+  ilo_traffic_t shape = default_shape();
+  recovery_start();
+  shape.read_pct   = 100;
+  shape.full_pct   = 0;
+  shape.hot_pct    = 0;
+  shape.narrow_pct = 0;
+  shape.max_len    = 31;
+  shape.ids        = 16;
+  feed_depth       = 16;
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+  end
+  wait_cycles(600);
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned start = stk_recoveries(p);
+      int unsigned drops = stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR);
+      ilo_stack_pkg::recovery_t rec;
+      wait_cycles(rng.range(200, 400));
+      stk_fault(p, SLOT_COL, int'(CMD_RD));
+      wait_alert(p, start, 3000, "the fault on a streaming read");
+      wait_recovered(p, 3000);
+      if (stk_recoveries(p) <= start) continue;
+      rec   = stk_recovery(p, start);
+      drops = stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR) - drops;
+      $display("PC%0d: %0d column commands dropped, replayed from %0d to %0d cycles after the alert", p, drops,
+               rec.first_column - rec.alert_cycle, rec.last_column - rec.alert_cycle);
+      if (drops >= test_timing().alert_lat && rec.last_column > 0) begin
+        real span = real'(rec.last_column - rec.alert_cycle);
+        $display("PERF %s replay_window pc%0d %0.1f cycles for %0d column commands, %0.2f cycles each, no target",
+                 BUILD, p, span, drops, real'(rec.last_column - rec.first_column) / real'(drops - 1));
+        column_drops[p]++;
+      end
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    collect_latency(p, rec_base[p]);
+    require(column_drops[p] > 0, "an alert dropped a full window of column commands");
+  end
+  recovery_finish("alert_replay_stream");
+endtask
+
+// Alerts during recovery: on the clearing write, the precharge-all, the
+// replay's activate or the replayed command itself. Each restart must resume
+// from the oldest owed command.
+task automatic test_alert_restart(string variant);
+  localparam int unsigned ROUNDS = 4;
+  ilo_traffic_t shape = default_shape();
+  recovery_start();
+  shape.hot_pct   = 70;
+  shape.hot_lines = 64;
+  shape.max_len   = 7;
+  for (int p = 0; p < NUM_PC; p++) begin
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+  end
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned start = stk_recoveries(p);
+      cmd_e        first = (round % 2 == 0) ? CMD_WR : CMD_RD;
+      string       steps[$];
+      if (variant == "clear") steps = '{"clear"};
+      else if (variant == "clear_ref") begin
+        first = CMD_REFPB;
+        steps = '{"clear"};
+      end else if (variant == "replay") steps = '{"replay"};
+      else if (variant == "prea") steps = '{"prea"};
+      else if (variant == "act") steps = '{"act"};
+      else steps = '{"clear", "prea", "act", "replay"};
+
+      wait_cycles(rng.range(100, 400));
+      stk_fault(p, first == CMD_REFPB ? SLOT_MNT : SLOT_COL, int'(first));
+      wait_alert(p, start, 6000, $sformatf("the fault on a %s", first.name()));
+      foreach (steps[i]) begin
+        int unsigned seen = stk_recoveries(p);
+        case (steps[i])
+          "clear":  stk_clear_fault(p);
+          "prea":   stk_fault(p, SLOT_PRE, int'(CMD_PREA));
+          "act":    stk_fault(p, SLOT_ACT, int'(CMD_ACT));
+          default:  stk_replay_fault(p);
+        endcase
+        wait_alert(p, seen, 2000, $sformatf("the fault on the recovery's %s", steps[i]));
+        if (stk_recoveries(p) > seen) begin
+          ilo_stack_pkg::recovery_t rec = stk_recovery(p, seen);
+          case (steps[i])
+            "clear": require(rec.kind == CMD_MRW && rec.slot == SLOT_MNT, "the second alert names the clearing write");
+            "prea":  require(rec.kind == CMD_PREA, "the alert names the recovery's PREA");
+            "act":   require(rec.kind == CMD_ACT, "the alert names the replay's ACT");
+            default: require(rec.kind inside {CMD_RD, CMD_WR}, "the alert names a replayed column command");
+          endcase
+        end
+      end
+      wait_recovered(p, 3000);
+      require(stk_recoveries(p) - start == steps.size() + 1, "one alert per injected fault");
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+    collect_latency(p, rec_base[p]);
+  end
+  wait_idle();
+  recovery_finish("alert_replay_restart");
+endtask
+
+// Window edge: a refresh in slot 3 fails beside a column command that the
+// stack executed in slot 2 of the same cycle. That command is not owed.
+task automatic test_alert_edge();
+  localparam int unsigned ROUNDS = 5;
+  ilo_traffic_t shape = default_shape();
+  int unsigned  beside[NUM_PC];
+  recovery_start();
+  shape.hot_pct    = 0;
+  shape.full_pct   = 100;
+  shape.read_pct   = 60;
+  shape.ids        = 32;
+  feed_depth       = 16;
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+    beside[p]     = 0;
+  end
+  wait_cycles(300);
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned start = stk_recoveries(p);
+      ilo_stack_pkg::recovery_t rec;
+      stk_beside_fault(p, int'(CMD_REFPB));
+      wait_alert(p, start, 8000, "the fault on a refresh beside a column command");
+      wait_recovered(p, 3000);
+      if (stk_recoveries(p) <= start) continue;
+      rec = stk_recovery(p, start);
+      require(rec.kind == CMD_REFPB && rec.slot == SLOT_MNT && rec.beside_valid, "refresh failed beside a column command");
+      if (rec.beside_valid) begin
+        int unsigned count = stk_line(p, rec.beside, rec.beside_kind);
+        $display("PC%0d: REFPB failed @%0d beside %s bank %0d row 0x%0h col %0d, executed %0d times", p,
+                 rec.fail_cycle, rec.beside_kind.name(), rec.beside.bank, rec.beside.row, rec.beside.col, count);
+        require(count == 1, "the column command beside the failing refresh is not replayed");
+        beside[p]++;
+      end
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    collect_latency(p, rec_base[p]);
+    require(beside[p] == ROUNDS, "every round failed a refresh beside a column command");
+  end
+  recovery_finish("");
+endtask
+
+// The sequence after a reset: the clearing write start anything else, then
+// PREA, the refresh catch-up and the mode-register table, with nothing dropped
+int unsigned reset_refab[NUM_PC];
+int unsigned reset_mrw[NUM_PC];
+int unsigned reset_drops[NUM_PC];
+
+function automatic int unsigned all_drops(int unsigned pc);
+  int unsigned total = 0;
+  cmd_e kinds[8] = '{CMD_PRE, CMD_PREA, CMD_ACT, CMD_RD, CMD_WR, CMD_REFPB, CMD_REFAB, CMD_MRW};
+  foreach (kinds[i]) total += stk_dropped(pc, kinds[i]);
+  return total;
+endfunction
+
+task automatic controller_reset(bit assert_reset);
+  if (assert_reset) begin
+    for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+    set_reset(1'b0);
+    stack_listen(1'b0);
+    for (int p = 0; p < NUM_PC; p++) begin
+      sb[p].controller_reset();
+      sb[p].fatal_slverr = 0;
+      stk_forget_owed(p);
+    end
+    hold_check = 0;
+  end else begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      reset_refab[p] = stk_executed(p, CMD_REFAB);
+      reset_mrw[p]   = stk_executed(p, CMD_MRW);
+      reset_drops[p] = all_drops(p);
+    end
+    first_armed = 1;
+    stack_listen(1'b1);
+    set_reset(1'b1);
+  end
+endtask
+
+task automatic check_reset_sequence(int unsigned postpone);
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    $display("PC%0d: after the reset first %s%s, %0d REFAB, %0d MRW, %0d dropped", p, first_cmd[p].name(),
+             first_clear[p] ? " (clearing write)" : "", stk_executed(p, CMD_REFAB) - reset_refab[p],
+             stk_executed(p, CMD_MRW) - reset_mrw[p], all_drops(p) - reset_drops[p]);
+    require(first_seen[p] && first_clear[p], "the clearing write is the first command after reset");
+    require(!stk_in_error(p), "the stack left its error state");
+    require(all_drops(p) == reset_drops[p], "the stack dropped nothing after the reset");
+    require(stk_executed(p, CMD_REFAB) - reset_refab[p] == postpone + 1, "refresh catch-up of REF_POSTPONE + 1");
+    require(stk_executed(p, CMD_MRW) - reset_mrw[p] == NUM_MR + 1, "clearing write and the mode-register table");
+  end
+  first_armed = 0;
+  hold_check  = 1;
+endtask
+
+// A reset between an alert and its clearing write
+task automatic test_alert_reset();
+  localparam int unsigned ROUNDS = 2;
+  ilo_traffic_t shape = default_shape();
+  int unsigned  hits = 0;
+  recovery_start();
+  shape.hot_pct   = 70;
+  shape.hot_lines = 64;
+  for (int p = 0; p < NUM_PC; p++) begin
+    sb[p].model.track_reset = 1;
+    feed_shape[p]           = shape;
+    feed_on[p]              = 1;
+  end
+  for (int round = 0; round < ROUNDS; round++) begin
+    int unsigned p = round % NUM_PC;
+    int unsigned waited = 0;
+    bit          caught;
+    wait_cycles(rng.range(300, 800));
+    stk_fault(p, SLOT_COL, int'(rng.chance(50) ? CMD_RD : CMD_WR));
+    while (!stk_in_error(p) && waited < 6000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(rng.range(0, test_timing().alert_lat));
+    caught = stk_in_error(p);
+    controller_reset(1'b1);
+    $display("PC%0d: reset %s", p, caught ? "with the stack in its error state" : "after the clearing write");
+    hits += caught;
+    wait_cycles(rng.range(4, 12));
+    controller_reset(1'b0);
+    check_reset_sequence(8);
+    for (int q = 0; q < NUM_PC; q++) feed_on[q] = 1;
+  end
+  require(hits > 0, "a reset came between an alert and its clearing write");
+  wait_cycles(1500);
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+  wait_idle();
+  recovery_finish("");
+endtask
+
+// ALERT_FATAL consecutive alerts: a read fails and then two clearing writes
+task automatic test_fatal();
+  localparam int unsigned FATAL_LIMIT = 3;
+  localparam int unsigned LINES = 24;
+  int unsigned     p = 0;
+  longint unsigned base = 64'h0300_0000 + 64'h1_0000 * rng.range(0, 255);
+  longint unsigned lines[$];
+  ilo_axi_txn      reads[$];
+  ilo_axi_txn      late_read;
+  ilo_axi_txn      late_write;
+  ilo_traffic_t    shape = default_shape();
+  logic [31:0]     status;
+  int unsigned     count;
+  int unsigned     start;
+  int unsigned     mrw0;
+  int unsigned     refpb0;
+  int unsigned     other_reads;
+  longint unsigned window = 2 * test_timing().t_refi;
+
+  recovery_start(8, FATAL_LIMIT);
+  for (int q = 0; q < NUM_PC; q++) sb[q].model.track_reset = 1;
+  for (int i = 0; i < LINES; i++) lines.push_back(base + 64'h40 * (3 * i + 1));
+  write_lines(p, lines);
+
+  // The other PC keeps working through the fatal state
+  for (int q = 1; q < NUM_PC; q++) begin
+    feed_shape[q] = shape;
+    feed_on[q]    = 1;
+  end
+
+  sb[p].fatal_slverr = 1;
+  start = stk_recoveries(p);
+  stk_fault(p, SLOT_COL, int'(CMD_RD), 4);
+  stk_clear_fault(p);
+  stk_clear_fault(p);
+  foreach (lines[i]) begin
+    ilo_axi_txn rd = line_read(axi_id_t'(i % 8), lines[i]);
+    reads.push_back(rd);
+    axi[p].push(rd);
+  end
+  wait_alert(p, start + 2, 4000, "the third fault");
+  wait_status(STATUS_FATAL + p, 1'b1, 2000);
+  foreach (reads[i]) wait_done(reads[i], 3000, "read outstanding at the fatal error");
+  $display("PC%0d: %0d reads answered SLVERR after the fatal error", p, sb[p].cov_fatal_slverr);
+  require(sb[p].cov_fatal_slverr > 0, "outstanding reads answered SLVERR");
+
+  // No new work, and the clearing write and refresh go on
+  mrw0        = stk_executed(p, CMD_MRW);
+  refpb0      = stk_executed(p, CMD_REFPB);
+  other_reads = (NUM_PC > 1) ? sb[NUM_PC-1].reads_done : 0;
+  late_read   = line_read(9, lines[0]);
+  late_write  = line_write(10, lines[1]);
+  axi[p].push(late_read);
+  axi[p].push(late_write);
+  wait_cycles(int'(window));
+  $display("PC%0d: in %0d fatal cycles %0d MRW and %0d REFPB executed", p, window, stk_executed(p, CMD_MRW) - mrw0,
+           stk_executed(p, CMD_REFPB) - refpb0);
+  require(!late_read.accepted && !late_write.accepted, "no new work accepted after the fatal error");
+  require(stk_executed(p, CMD_MRW) - mrw0 >= 2, "the clearing write keeps going");
+  require(stk_executed(p, CMD_REFPB) - refpb0 >= NUM_BANKS, "refresh keeps going");
+  if (NUM_PC > 1) require(sb[NUM_PC-1].reads_done > other_reads, "the other PC keeps working");
+
+  apb.read_ok(REG_STATUS, status);
+  require(status[STATUS_FATAL+p] && status[9:8] == 2'(1 << p), "STATUS.FATAL names the PC");
+  log_count(p, LOG_FATAL, count);
+  require(count == 1, "CNT_FATAL counts the fatal event");
+  log_count(p, LOG_ALERT, count);
+  require(count == FATAL_LIMIT, "CNT_ALERT counts the alerts up to the fatal one");
+  apb.read_ok(errlog_reg(p, LOG_INT_STATUS), status);
+  require(status[INT_FATAL] && status[INT_ALERT], "PC_INT_STATUS shows the alert and the fatal error");
+
+  // Reset with the stack in its error state: the next clearing write fails
+  stk_clear_fault(p);
+  for (int waited = 0; waited < 4000 && !stk_in_error(p); waited++) @(posedge clk);
+  require(stk_in_error(p), "the stack is in its error state at the reset");
+  controller_reset(1'b1);
+  wait_cycles(8);
+  controller_reset(1'b0);
+  check_reset_sequence(8);
+  apb.read_ok(REG_STATUS, status);
+  require(status[9:8] == 2'b00, "STATUS.FATAL clear after reset");
+  alert_base[p] = stk_alerts(p);
+  foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
+  write_lines(p, lines);
+  foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
+  for (int q = 1; q < NUM_PC; q++) feed_on[q] = 0;
+  wait_idle();
+  recovery_finish("");
+endtask
+
+// Write-parity errors: each line's write fails `fails` times in a row. Up to
+// three failures cost one resend each; the fourth is confirmed as stored.
+task automatic test_wpe(bit exhaust);
+  int failures[$];
+  if (exhaust) failures = '{4, 4, 3};
+  else failures = '{1, 1, 2, 3};
+  recovery_start();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = 64'h0400_0000 + 64'h1000 * rng.range(0, 1023);
+    int unsigned     replays = 0;
+    int unsigned     exhausted = 0;
+    int unsigned     symbol[$];
+    longint unsigned first_exhausted = 0;
+    int unsigned     count;
+    logic [31:0]     value;
+    foreach (failures[i]) begin
+      longint unsigned addr = base + 64'h40 * (5 * i + 1);
+      dram_addr_t      where = stack_addr(p, addr);
+      int unsigned     writes = (failures[i] > 3) ? 4 : failures[i] + 1;
+      int unsigned     wpe0 = stk_wpe(p);
+      int unsigned     start = stk_line(p, where, CMD_WR);
+      ilo_axi_txn      wr = line_write(axi_id_t'(i), addr);
+      symbol.push_back(rng.range(0, RS_K - 1));
+      for (int f = 0; f < failures[i]; f++) begin
+        if (p == 0) u_stack0.write_parity_error(0, symbol[i], rng.range(0, 3));
+        else u_stack1.write_parity_error(0, symbol[i], rng.range(0, 3));
+      end
+      axi[p].push(wr);
+      wait_done(wr, 2000, "write with parity errors");
+      for (int waited = 0; waited < 2000 && stk_line(p, where, CMD_WR) - start < writes; waited++) @(posedge clk);
+      wait_cycles(60);
+      $display("PC%0d: write of 0x%08h with %0d parity failures: %0d WR, %0d write-parity errors", p, addr,
+               failures[i], stk_line(p, where, CMD_WR) - start, stk_wpe(p) - wpe0);
+      require(stk_line(p, where, CMD_WR) - start == writes, "one resend per failure, three at most");
+      require(stk_wpe(p) - wpe0 == failures[i], "every injected write-parity error raised");
+      stk_clear_faults(p);
+      replays += writes - 1;
+      if (failures[i] > 3) begin
+        if (exhausted == 0) first_exhausted = sb[p].line_of(addr);
+        exhausted++;
+      end
+    end
+    log_count(p, LOG_WPE_REPLAY, count);
+    require(count == replays, "CNT_WPE_REPLAY counts every resend");
+    log_count(p, REG_CNT_LINK_EXHAUSTED, count);
+    require(count == 0, "CNT_LINK_EXHAUSTED does not count writes");
+
+    // Later reads decide by ECC: the exhausted line holds one bad symbol
+    foreach (failures[i]) begin
+      ilo_axi_txn rd = line_read(axi_id_t'(8 + i), base + 64'h40 * (5 * i + 1));
+      axi[p].push(rd);
+      wait_done(rd, 2000, "read after write-parity errors");
+      require(rd.slverr_beats == 0, "read after write-parity errors answers OKAY");
+    end
+    wait_cycles(20);
+    log_count(p, REG_CNT_CORRECTED, count);
+    require(count == exhausted, "CNT_CORRECTED counts the exhausted lines read back");
+    if (exhausted > 0) begin
+      apb.read_ok(errlog_reg(p, REG_FIRST_CE_ADDR), value);
+      require(value[31] && value[24:0] == 25'(first_exhausted), "FIRST_CE_ADDR holds the first exhausted line");
+      apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYM0), value);
+      require(value == 32'(1) << symbol[0], "FIRST_CE_SYM0 names the symbol the stack stored wrong");
+    end
+  end
+  recovery_finish("");
+endtask
+
+// Requirement corner case: an alert while bank B refreshes and writes to B
+// wait in the queue. Half the rounds fail another command during B's
+// refresh, half fail B's own REFPB.
+task automatic test_alert_ref_writes();
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned ROWS = 8;
+  ilo_traffic_t shape = default_shape();
+  int unsigned  queued_rounds[NUM_PC];
+  int unsigned  target[NUM_PC];
+  ilo_axi_txn   bank_writes[NUM_PC][$];
+  recovery_start();
+  shape.hot_pct  = 0;
+  shape.read_pct = 70;
+  shape.max_len  = 3;
+  for (int p = 0; p < NUM_PC; p++) begin
+    target[p]        = rng.range(0, NUM_BANKS - 1);
+    queued_rounds[p] = 0;
+    feed_shape[p]    = shape;
+    feed_on[p]       = 1;
+  end
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned     bank = target[p];
+      int unsigned     start = stk_recoveries(p);
+      longint unsigned seen_ref = refpb_at[p][bank];
+      int unsigned     waited = 0;
+      int              queued = 0;
+      bit              own_refresh = round % 2 == 1;
+
+      // Keep writes to bank B coming, on rows that miss each other
+      fork
+        begin
+          for (int fed = 0; stk_recoveries(p) == start && fed < 6000; fed++) begin
+            if (axi[p].aw_queue.size() < 4) begin
+              ilo_axi_txn wr = line_write(axi_id_t'(40 + rng.range(0, 7)),
+                                          bank_line(bank, rng.range(0, ROWS - 1), rng.range(0, 15)));
+              axi[p].push(wr);
+              bank_writes[p].push_back(wr);
+            end
+            @(posedge clk);
+          end
+        end
+      join_none
+
+      if (own_refresh) begin
+        wait_cycles(100);
+        stk_fault(p, SLOT_MNT, int'(CMD_REFPB), 0, int'(bank));
+      end else begin
+        while (refpb_at[p][bank] == seen_ref && waited < 4000) begin
+          @(posedge clk);
+          waited++;
+        end
+        stk_fault(p, -1, -1);
+      end
+      wait_alert(p, start, 4000, own_refresh ? "the fault on bank B's REFPB" : "the fault during bank B's refresh");
+
+      // Writes to B that have their B response but no WR yet are queued
+      foreach (bank_writes[p][i]) queued += bank_writes[p][i].done;
+      queued -= int'(wr_per_bank[p][bank]);
+      $display("PC%0d: alert during %s of bank %0d with at least %0d writes to it queued", p,
+               own_refresh ? "the failing REFPB" : "the refresh", bank, queued);
+      if (queued > 0) queued_rounds[p]++;
+      if (stk_recoveries(p) > start) begin
+        ilo_stack_pkg::recovery_t rec = stk_recovery(p, start);
+        if (own_refresh) require(rec.kind == CMD_REFPB, "the alert names bank B's REFPB");
+      end
+      wait_recovered(p, 3000);
+      wait fork;
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    require(queued_rounds[p] > 0, "writes to the refreshing bank queued at the alert");
+    foreach (bank_writes[p][i]) axi[p].push(line_read(63, bank_writes[p][i].ax.addr));
+    collect_latency(p, rec_base[p]);
+  end
+  wait_idle();
+  recovery_finish("");
+endtask
+
+// Counterexample of the message model: an urgent REFPB fails. It is owed
+// again and must not issue start the recovery's PREA and t_rp after it.
+task automatic test_alert_ref_before_clear();
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned POSTPONE = 1;
+  ilo_traffic_t shape = default_shape();
+  recovery_start(POSTPONE, 8);
+  shape.hot_pct  = 50;
+  shape.read_pct = 60;
+  for (int p = 0; p < NUM_PC; p++) begin
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+  end
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned start = stk_recoveries(p);
+      ilo_stack_pkg::recovery_t rec;
+      wait_cycles(rng.range(100, 300));
+      stk_fault(p, SLOT_MNT, int'(CMD_REFPB));
+      wait_alert(p, start, 4000, "the fault on an urgent REFPB");
+      wait_recovered(p, 3000);
+      if (stk_recoveries(p) <= start) continue;
+      rec = stk_recovery(p, start);
+      require(rec.kind == CMD_REFPB, "the alert names the REFPB");
+      // The dropped refresh is owed again and paid within one interval
+      for (int waited = 0; waited < int'(test_timing().t_refi) && stk_refresh_owed(p, -1) == 0 &&
+           !all_refreshes_paid(p); waited++) @(posedge clk);
+      require(all_refreshes_paid(p), "the dropped refresh issues again");
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) collect_latency(p, rec_base[p]);
+  recovery_finish("");
+endtask
+
+function automatic bit all_refreshes_paid(int unsigned pc);
+  for (int b = 0; b < NUM_BANKS; b++) if (stk_refresh_owed(pc, b) != 0) return 0;
+  return 1;
+endfunction
+
+// Counterexample of the cycle model, also design review finding 10: a read to
+// bank B fails while B's refresh is urgent. B's REFPB follows the recovery's
+// PREA by t_rp, and where the stack is then refreshing B the replay of the
+// read waits out t_rfc_pb.
+task automatic test_alert_ref_open_bank();
+  localparam int unsigned POSTPONE = 1;
+  localparam int unsigned ATTEMPTS = 12;
+  timing_cfg_t timing = test_timing();
+  recovery_start(POSTPONE, 8);
+  // One full rotation of per-bank refreshes shows when each bank is due
+  wait_cycles(timing.t_refi + 100);
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned during = 0;
+    int unsigned waits = 0;
+    int          worst_wait = -1;
+    for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+      int unsigned     offset = 4 + (attempt * 3) % 30;
+      int unsigned     bank = 0;
+      longint unsigned due = 0;
+      int unsigned     start = stk_recoveries(p);
+      ilo_axi_txn      rd[2];
+      bit              waited;
+      int              latency;
+
+      // The bank whose refresh falls due next, at least 40 cycles away
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        longint unsigned next = refpb_at[p][b] + timing.t_refi;
+        while (next < cycle + 40) next += timing.t_refi;
+        if (due == 0 || next < due) begin
+          due  = next;
+          bank = b;
+        end
+      end
+      while (cycle + offset + 12 < due) @(posedge clk);
+      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, int'(bank));
+      for (int i = 0; i < 2; i++) begin
+        rd[i] = line_read(axi_id_t'(i), bank_line(bank, rng.range(0, 255), 2 * i + 1));
+        axi[p].push(rd[i]);
+      end
+      wait_alert(p, start, 2000, "the fault on the read to bank B");
+      wait_recovered(p, 3000);
+      foreach (rd[i]) wait_done(rd[i], 2000, "read of bank B after the alert");
+      stk_clear_faults(p);
+      if (stk_recoveries(p) <= start) continue;
+      latency = recovery_latency(p, start, waited);
+      if (refpb_at[p][bank] > stk_recovery(p, start).alert_cycle) during++;
+      $display("PC%0d: read to bank %0d failed %0d cycles before its refresh was due, first replay after %0d cycles%s",
+               p, bank, int'(due) - int'(stk_recovery(p, start).fail_cycle), latency,
+               waited ? ", behind the refresh of its bank" : "");
+      if (waited && latency >= 0) begin
+        waits++;
+        if (latency > worst_wait) worst_wait = latency;
+      end
+    end
+    require(during > 0, "bank B's refresh issued during a recovery");
+    if (waits > 0)
+      $display("PERF %s alert_replay_refresh pc%0d %0.1f cycles, first replay behind a refresh of its bank (%0d of %0d), not held to %0d",
+               BUILD, p, real'(worst_wait), waits, ATTEMPTS, ALERT_TARGET);
+    else
+      $display("NOTE PC%0d: in %0d attempts no replay waited behind a refresh of its bank", p, ATTEMPTS);
+    collect_latency(p, rec_base[p]);
+  end
+  recovery_finish("alert_replay");
+endtask
+
+// Counterexample of the cycle model: read R1 of line L retires in the cycle
+// in which a write W to L is compared at enqueue. The delay of W after R1's
+// RD is swept, so that one of them lands on that cycle.
+task automatic test_hazard_retire_same_cycle();
+  localparam int unsigned SWEEP = 24;
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    for (int delay = 0; delay < SWEEP; delay++) begin
+      longint unsigned addr = 64'h0500_0000 + 64'h40 * rng.range(0, 65535);
+      dram_addr_t      where = stack_addr(p, addr);
+      int unsigned     reads;
+      ilo_axi_txn      r1 = line_read(1, addr);
+      ilo_axi_txn      wr = line_write(2, addr);
+      ilo_axi_txn      r2 = line_read(3, addr);
+      begin
+        longint unsigned one[$] = '{addr};
+        write_lines(p, one);
+      end
+      reads = stk_line(p, where, CMD_RD);
+      axi[p].push(r1);
+      for (int waited = 0; waited < 1000 && stk_line(p, where, CMD_RD) == reads; waited++) @(posedge clk);
+      wait_cycles(delay);
+      axi[p].push(wr);
+      wait_done(wr, 1000, "write behind the first read");
+      axi[p].push(r2);
+      wait_done(r1, 1000, "first read");
+      wait_done(r2, 1000, "second read");
+      require(r1.done && wr.done && r2.done, "R1, W and R2 complete");
+    end
+  end
+endtask
+
+// Random command-parity and write-parity errors under random traffic
+task automatic test_random_recovery();
+  localparam real CMD_RATE = 0.0015;
+  localparam real WPE_RATE = 0.01;
+  ilo_traffic_t shape = default_shape();
+  int unsigned  wpe0[NUM_PC];
+  recovery_start();
+  shape.hot_lines = 128;
+  for (int p = 0; p < NUM_PC; p++) begin
+    wpe0[p]       = stk_wpe(p);
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+    stk_rates(p, CMD_RATE, WPE_RATE);
+  end
+  wait_cycles(15000);
+  for (int p = 0; p < NUM_PC; p++) begin
+    stk_rates(p, 0.0, 0.0);
+    feed_on[p] = 0;
+  end
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned replays;
+    logic [31:0] status;
+    collect_latency(p, rec_base[p]);
+    log_count(p, LOG_WPE_REPLAY, replays);
+    $display("PC%0d: %0d alerts, %0d write-parity errors, CNT_WPE_REPLAY %0d", p, stk_alerts(p) - alert_base[p],
+             stk_wpe(p) - wpe0[p], replays);
+    require(stk_alerts(p) - alert_base[p] > 0 && stk_wpe(p) - wpe0[p] > 0, "alerts and write-parity errors injected");
+    require(replays == stk_wpe(p) - wpe0[p], "CNT_WPE_REPLAY counts every write-parity error");
+    apb.read_ok(REG_STATUS, status);
+    require(status[9:8] == 2'b00, "no PC fatal");
+  end
+  recovery_finish("alert_replay_random");
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "alert_read":               test_alert_kind(CMD_RD);
+    "alert_write":              test_alert_kind(CMD_WR);
+    "alert_refresh":            test_alert_kind(CMD_REFPB);
+    "alert_window":             test_alert_window();
+    "alert_clear_parity":       test_alert_restart("clear");
+    "alert_clear_ref":          test_alert_restart("clear_ref");
+    "alert_replayed":           test_alert_restart("replay");
+    "alert_recovery":           test_alert_restart("chain");
+    "alert_edge":               test_alert_edge();
+    "alert_reset":              test_alert_reset();
+    "fatal":                    test_fatal();
+    "wpe_resend":               test_wpe(1'b0);
+    "wpe_exhaust":              test_wpe(1'b1);
+    "alert_ref_writes":         test_alert_ref_writes();
+    "alert_ref_before_clear":   test_alert_ref_before_clear();
+    "alert_ref_open_bank":      test_alert_ref_open_bank();
+    "hazard_retire_same_cycle": test_hazard_retire_same_cycle();
+    "random_recovery":          test_random_recovery();
     default: found = 1'b0;
   endcase
 endtask
