@@ -1092,6 +1092,19 @@ package ilo_stack_pkg;
       execute(c);
     endfunction
 
+    // Parity of the data as sent, or, under a dead-pin mark of the
+    // controller, of the data with one pin that really is stuck at its level
+    function bit parity_as_sent(line_t line, beat_par_t par);
+      if (group_parity(line) == par) return 1'b1;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        line_t forced = line;
+        if (!pin_stuck[pin]) continue;
+        for (int cw = 0; cw < NUM_CW; cw++) forced = with_symbol(forced, cw, pin, {8{pin_value[pin]}});
+        if (group_parity(forced) == par) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void take_write_data(phy_data_t wdata);
       write_due_t due;
       line_t received;
@@ -1108,7 +1121,7 @@ package ilo_stack_pkg;
         return;
       end
       received = '{data: wdata.data, check: wdata.check};
-      if (group_parity(received) != wdata.par)
+      if (!parity_as_sent(received, wdata.par))
         violation("WDATA_PARITY", -1, $sformatf(
                   "write data of WR @%0d has bad beat-group parity", due.cmd_cycle));
       if (!due.execute) return;
