@@ -153,8 +153,8 @@ module ilo_wr_data
       if (merge_read) merge_rd_ptr_q <= merge_rd_ptr_q + 1'b1;
       merge_count_q   <= merge_count_q + MergeCountW'(merge_arrive) - MergeCountW'(merge_read);
       merge_pending_q <= merge_pending_d;
-      pending_one_q   <= (merge_pending_d == MergeCountW'(1));
-      pending_many_q  <= (merge_pending_d > MergeCountW'(1));
+      pending_one_q   <= (merge_pending_d == MergeCountW'(1'b1));
+      pending_many_q  <= (merge_pending_d > MergeCountW'(1'b1));
     end
   end
 
@@ -358,7 +358,7 @@ module ilo_wr_data
   `ILO_ASSERT(wr_insert_has_pending, !hold_q || merge_pending_q != '0)
   `ILO_ASSERT(
       wr_pending_flags,
-      pending_one_q == (merge_pending_q == MergeCountW'(1)) && pending_many_q == (merge_pending_q > MergeCountW'(1)))
+      pending_one_q == (merge_pending_q == MergeCountW'(1'b1)) && pending_many_q == (merge_pending_q > MergeCountW'(1'b1)))
   `ILO_ASSERT(wr_cancel_only_scrub, !merge_done_o.cancel || merge_done_o.valid)
   `ILO_ASSERT(wr_cancel_not_poison, !(merge_done_o.cancel && merge_done_o.poison))
   `ILO_ASSERT(wr_dead_pin_range, !dead_pin_i.valid || 32'(dead_pin_i.pin) < NUM_PINS)
