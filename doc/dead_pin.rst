@@ -62,8 +62,9 @@ decides:
 
 #. ``cfg_i.set`` with ``cfg_i.pin`` below 36 sets the mark to
    ``cfg_i.pin`` and ``cfg_i.level`` and clears the run.
-#. ``cfg_i.set`` with a pin of 36 or more, or ``cfg_i.clear``, clears the
-   mark and the run. While the mark is clear its pin and level are zero.
+#. ``cfg_i.clear`` clears the mark and the run. While the mark is clear
+   its pin and level are zero. The register refuses a set with a pin of 36
+   or more, and should one arrive anyway it is taken as a clear.
 #. While the mark is set or ``cfg_i.threshold`` is 0, the run is held at
    zero.
 #. A pin read extends or starts the run. If the new length reaches
@@ -106,8 +107,9 @@ Verification
 
 The datapath unit testbench (``make unit-ecc``) drives ``ilo_dead_pin``
 against its own model of the run rules with random observations, register
-pulses and thresholds, including threshold 0 and 1, pins of 36 and more, and
-a run that completes in the cycle of a register write. Write parity with a
+pulses and thresholds, including threshold 0 and 1, thresholds written
+without a pulse, pins of 36 and more, and a run that completes in the cycle
+of a register write. Write parity with a
 marked pin is checked on the write data path against a parity computed in
 the testbench from the pin and beat view of the word with the pin forced to
 its level.

@@ -215,27 +215,22 @@ stuck at 1 and random data, two AXI reads that each take four tries mark pin
 17 at level 1. While a mark is set, or while ``THRESHOLD`` is 0, no run is
 counted, so the hardware never replaces a mark.
 
-Software controls the mark through ``DEAD_PIN``:
+Software reads, sets and clears the mark through ``DEAD_PIN`` (see the
+register description, Error log, Dead pin). The register and the detector
+meet in these rules:
 
-- A write with ``VALID`` set and ``PIN`` from 0 to 35 sets the mark to
-  ``PIN`` and ``LEVEL``. It raises no interrupt.
-- A write with ``VALID`` clear clears the mark. A write with ``VALID`` set and
-  ``PIN`` of 36 or more is taken the same way, as a clear, without
-  ``pslverr``.
-- Every write stores ``THRESHOLD`` and restarts the run from zero. A write
-  with some ``pstrb`` lanes low writes the current value of those lanes, so
-  a write of ``THRESHOLD`` alone keeps the mark.
-- A read returns the mark, whether software or hardware set it, with ``PIN``
-  and ``LEVEL`` zero while ``VALID`` is clear, and ``THRESHOLD``.
-- If the run completes in the cycle of a write, the write decides and no
-  interrupt is raised.
+- A write that sets or clears the mark also restarts the run from zero. A
+  mark set by software raises no interrupt.
+- ``THRESHOLD`` applies from the next pin read. A run that is already as long
+  as a lowered threshold marks its pin on its next pin read.
+- If a run completes in the cycle of a write that sets or clears the mark,
+  the write decides and no interrupt is raised.
 
-Reset clears the mark and sets ``THRESHOLD`` to 8. A mark set by the
-hardware applies to read results from the cycle after the read result that
-completed the run, and to write data on the PHY from the third cycle after
-it. Writes and reads in flight across any change of the mark may see either
-the old or the new mark, so a test allows one write-parity resend or one link
-retry for each of them.
+A mark set by the hardware applies to read results from the cycle after the
+read result that completed the run, and to write data on the PHY from the
+third cycle after it. Writes and reads in flight across any change of the
+mark may see either the old or the new mark, so a test allows one
+write-parity resend or one link retry for each of them.
 
 Reed-Solomon code
 ~~~~~~~~~~~~~~~~~
