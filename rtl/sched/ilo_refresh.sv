@@ -197,16 +197,19 @@ module ilo_refresh
   assign prea_cand = !per_bank && urgent_all && allow_urgent && prea_legal_i && (pre_legal_i != '0);
 
   // Candidates are registered before the arbiters, and requests after them.
-  // A grant clears both stages, because neither yet shows the granted command.
+  // Neither stage shows a granted command yet, so the cycle after a grant
+  // masks the request and the arbiter input. The grant arrives late in its
+  // cycle, which is why it is registered first and not used to clear the
+  // two stages directly.
   logic                    ref_valid_q;
   logic                    ref_urgent_q;
   phy_cmd_t                ref_cmd_q;
   logic                    pre_valid_q;
   logic                    pre_urgent_q;
   phy_cmd_t                pre_cmd_q;
+  logic                    ref_gnt_q;
+  logic                    pre_gnt_q;
 
-  logic                    ref_gnt_now;
-  logic                    pre_gnt_now;
   logic     [NumBanks-1:0] ref_urgent_cand_q;
   logic     [NumBanks-1:0] ref_normal_cand_q;
   logic     [NumBanks-1:0] pre_urgent_cand_q;
@@ -215,11 +218,10 @@ module ilo_refresh
   logic                    refab_urgent_q;
   logic                    prea_cand_q;
 
-  assign ref_gnt_now = ref_valid_q && ref_gnt_i;
-  assign pre_gnt_now = pre_valid_q && ref_pre_gnt_i;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ref_gnt_q         <= 1'b0;
+      pre_gnt_q         <= 1'b0;
       ref_urgent_cand_q <= '0;
       ref_normal_cand_q <= '0;
       pre_urgent_cand_q <= '0;
@@ -228,13 +230,15 @@ module ilo_refresh
       refab_urgent_q    <= 1'b0;
       prea_cand_q       <= 1'b0;
     end else begin
-      ref_urgent_cand_q <= ref_gnt_now ? '0 : ref_urgent_cand;
-      ref_normal_cand_q <= ref_gnt_now ? '0 : ref_normal_cand;
-      refab_cand_q      <= refab_cand && !ref_gnt_now;
+      ref_gnt_q         <= ref_gnt_i;
+      pre_gnt_q         <= ref_pre_gnt_i;
+      ref_urgent_cand_q <= ref_urgent_cand;
+      ref_normal_cand_q <= ref_normal_cand;
+      refab_cand_q      <= refab_cand;
       refab_urgent_q    <= urgent_all;
-      pre_urgent_cand_q <= pre_gnt_now ? '0 : pre_urgent_cand;
-      pre_normal_cand_q <= pre_gnt_now ? '0 : pre_normal_cand;
-      prea_cand_q       <= prea_cand && !pre_gnt_now;
+      pre_urgent_cand_q <= pre_urgent_cand;
+      pre_normal_cand_q <= pre_normal_cand;
+      prea_cand_q       <= prea_cand;
     end
   end
 
@@ -243,10 +247,15 @@ module ilo_refresh
   logic                ref_cand_urgent;
   logic                pre_cand_urgent;
 
-  assign ref_cand_urgent = (ref_urgent_cand_q != '0);
-  assign pre_cand_urgent = (pre_urgent_cand_q != '0);
-  assign ref_cand        = ref_cand_urgent ? ref_urgent_cand_q : ref_normal_cand_q;
-  assign pre_cand        = pre_cand_urgent ? pre_urgent_cand_q : pre_normal_cand_q;
+  assign ref_cand_urgent = !ref_gnt_q && (ref_urgent_cand_q != '0);
+  assign pre_cand_urgent = !pre_gnt_q && (pre_urgent_cand_q != '0);
+
+  always_comb begin
+    ref_cand = ref_cand_urgent ? ref_urgent_cand_q : ref_normal_cand_q;
+    pre_cand = pre_cand_urgent ? pre_urgent_cand_q : pre_normal_cand_q;
+    if (ref_gnt_q) ref_cand = '0;
+    if (pre_gnt_q) pre_cand = '0;
+  end
 
   logic                     ref_pick_valid;
   logic                     pre_pick_valid;
@@ -289,17 +298,17 @@ module ilo_refresh
       pre_cmd_q    <= '0;
     end else begin
       if (per_bank) begin
-        ref_valid_q  <= ref_pick_valid && !ref_gnt_now;
+        ref_valid_q  <= ref_pick_valid;
         ref_urgent_q <= ref_cand_urgent;
         ref_cmd_q    <= make_cmd(CMD_REFPB, ref_pick);
-        pre_valid_q  <= pre_pick_valid && !pre_gnt_now;
+        pre_valid_q  <= pre_pick_valid;
         pre_urgent_q <= pre_cand_urgent;
         pre_cmd_q    <= make_cmd(CMD_PRE, pre_pick);
       end else begin
-        ref_valid_q  <= refab_cand_q && !ref_gnt_now;
+        ref_valid_q  <= refab_cand_q && !ref_gnt_q;
         ref_urgent_q <= refab_urgent_q;
         ref_cmd_q    <= make_cmd(CMD_REFAB, '0);
-        pre_valid_q  <= prea_cand_q && !pre_gnt_now;
+        pre_valid_q  <= prea_cand_q && !pre_gnt_q;
         pre_urgent_q <= 1'b1;
         pre_cmd_q    <= make_cmd(CMD_PREA, '0);
       end
@@ -307,10 +316,10 @@ module ilo_refresh
   end
 
   // Requests already registered when recovery starts are held back too
-  assign ref_valid_o      = ref_valid_q && !recovery_block_i;
+  assign ref_valid_o      = ref_valid_q && !ref_gnt_q && !recovery_block_i;
   assign ref_urgent_o     = ref_urgent_q;
   assign ref_cmd_o        = ref_cmd_q;
-  assign ref_pre_valid_o  = pre_valid_q && !recovery_block_i;
+  assign ref_pre_valid_o  = pre_valid_q && !pre_gnt_q && !recovery_block_i;
   assign ref_pre_urgent_o = pre_urgent_q;
   assign ref_pre_o        = pre_cmd_q;
 
@@ -321,8 +330,10 @@ module ilo_refresh
   `ILO_ASSERT(ref_all_within_limit, enabled && !per_bank |-> (owed_all_q <= limit + 1'b1))
   `ILO_ASSERT(ref_urgent_first, ref_cand_urgent |-> ((ref_pick_hot & ~ref_urgent_cand_q) == '0))
   `ILO_ASSERT(pre_urgent_first, pre_cand_urgent |-> ((pre_pick_hot & ~pre_urgent_cand_q) == '0))
-  `ILO_ASSERT(ref_gnt_requested, ref_gnt_i |-> ref_valid_q)
-  `ILO_ASSERT(ref_pre_gnt_requested, ref_pre_gnt_i |-> pre_valid_q)
+  `ILO_ASSERT(ref_gnt_requested, ref_gnt_i |-> ref_valid_q && !ref_gnt_q)
+  `ILO_ASSERT(ref_pre_gnt_requested, ref_pre_gnt_i |-> pre_valid_q && !pre_gnt_q)
+  `ILO_ASSERT(ref_no_repeat, ref_gnt_q |=> !ref_valid_q)
+  `ILO_ASSERT(ref_pre_no_repeat, pre_gnt_q |=> !pre_valid_q)
   `ILO_ASSERT(owed_back_refresh,
               owed_back_i.valid |-> (owed_back_i.cmd inside {CMD_REFPB, CMD_REFAB}))
   `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
