@@ -24,6 +24,8 @@ SECTIONS = {
     "cells_per_unit": rf"({NAME}) (\d+) (\d+) ({NUM})",
     "macros": rf"({NAME}) ({NAME})",
 }
+# Sections that hold at least one line in every complete report
+REQUIRED = ["summary", "worst_paths", "cells_per_unit", "macros"]
 SUMMARY_KEYS = [
     "clock_period_ps",
     "worst_setup_slack_ps",
@@ -58,6 +60,9 @@ def read_sta(path):
     for name in SECTIONS:
         if name not in sections:
             fail(f"{path.name}: section {name} is missing")
+    for name in REQUIRED:
+        if not sections[name]:
+            fail(f"{path.name}: section {name} is empty")
     return sections
 
 
@@ -108,6 +113,10 @@ def main():
         print(f"check_synth: timing check: {count} {message}")
     if sta["checks"]:
         fail("the netlist has unconstrained or unclocked points")
+
+    failing = sum(int(count) for _, count, _, _ in sta["failing_per_unit"])
+    if failing != int(summary["failing_endpoints"]):
+        fail(f"{failing} failing endpoints per unit, {summary['failing_endpoints']} in the summary")
 
     cells = {unit: (int(n), int(flops), float(area)) for unit, n, flops, area in sta["cells_per_unit"]}
     total = sum(n for n, _, _ in cells.values())

@@ -116,8 +116,12 @@ puts $out "## failing_per_unit"
 set failing [dict create]
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
                     -endpoint_path_count 1 -slack_max 0] {
-  set unit [pin_unit [get_property $path_end endpoint]]
   set slack [get_property $path_end slack]
+  # Same rule as the summary count, which leaves out a slack of exactly zero
+  if {$slack >= 0} {
+    continue
+  }
+  set unit [pin_unit [get_property $path_end endpoint]]
   if {![dict exists $failing $unit]} {
     dict set failing $unit [list 0 $slack 0.0]
   }
