@@ -511,8 +511,8 @@ a PHY read delay of 3, the RD is on the PHY in cycle 100, the data comes in
 cycle 111 and the delay is 3.
 
 A PC fails its alignment if its delay is outside 0 to 7, if no data has come
-by ``K = RL + 15``, or if ``phy_alert_i`` of that PC is high between the
-alignment ACT on the PHY and the end of its measurement. If a precharge closes
+by ``K = RL + 15``, or if ``phy_alert_i`` of that PC is high in any cycle
+from the fall of the request to the end of its measurement. If a precharge closes
 bank 0 between the ACT and the RD (an urgent refresh can do that), the
 sequencer activates it again and the measurement is not affected. If every PC
 succeeds and all measured the same delay, that delay is written to

@@ -1,0 +1,158 @@
+PHY sequencer
+=============
+
+``ilo_phy_seq`` is one block for the whole controller. It has a global state
+machine for the operation in hand and, for each PC, a step register that
+names the next command it wants on that PC. A step's command is offered to
+the PC's issue stage (``seq_valid``, ``seq_cmd``) and held until it is granted.
+The PCs step independently, and the global state moves on when every PC has
+reached ``STEP_DONE``. What the sequencer does at the ports and registers is
+specified in the register map, section PHY sequencer. This document explains
+how.
+
+Operations
+----------
+
+=================== ======================================================
+Global state        What happens
+=================== ======================================================
+``SEQ_RESET``       one cycle after reset
+``SEQ_PHY_INIT``    ``phy_init_start_o`` high until ``phy_init_done_i``
+``SEQ_SETTLE``      count down ``INIT_SETTLE``
+``SEQ_INIT``        steps: clearing write, PREA, REFAB catch-up, MR table
+``SEQ_READY``       idle, takes ``CMD.MRW`` first, then ``CMD.RETRAIN``
+``SEQ_MRW``         steps: PREA, MRW on the PCs of the mask
+``SEQ_TRAIN_CLOSE`` steps: PREA on every PC
+``SEQ_TRAIN_WAIT``  wait for acknowledge low, no refresh owed, no read due
+``SEQ_TRAIN_HOLD``  issue stages held, conditions checked again
+``SEQ_TRAIN_REQ``   ``phy_train_req_o`` high, budget counting
+``SEQ_ALIGN``       steps: ACT, RD, wait for data, PREA
+``SEQ_HALT``        initialization abandoned, stays until reset
+=================== ======================================================
+
+``busy_o`` is high in every state but ``SEQ_READY``. It goes to each channel
+as ``seq_busy``, which stops the schedulers' picks, so AXI requests queue up
+while the sequencer works.
+
+Holds
+-----
+
+The sequencer drives three holds into each channel:
+
+============== ================================= ==================================
+Signal         High in                           Effect in the channel
+============== ================================= ==================================
+``seq_busy``   every state but ``SEQ_READY``     scheduler picks stop
+``ref_hold``   busy, except the three training   non-urgent refresh requests stop
+               handshake states
+``issue_hold`` ``SEQ_TRAIN_HOLD`` and            the issue stage grants nothing,
+               ``SEQ_TRAIN_REQ``                 from any source
+============== ================================= ==================================
+
+Refresh is let through while we wait for the request, because the request
+may only rise with no refresh owed. In per-bank mode a bank falls due every
+24 cycles (large build, test timing set), so the refresh manager keeps paying
+and ``ref_owed`` is low most of the time. Everywhere else in an operation the
+non-urgent refreshes wait, so that they do not cut into an MRW or close the
+alignment bank. Urgent refreshes are never held by the sequencer except by
+``issue_hold``.
+
+``issue_hold`` rises one cycle before ``phy_train_req_o``, in
+``SEQ_TRAIN_HOLD``. A command granted in the cycle before is then on the PHY
+while the request is still low, and from the rise on nothing can be granted.
+The hold drops with the request, so the first command after the request is on
+the PHY two cycles after the request was last high. The hold also stops the
+retry engine. That is safe because nothing is issued, so nothing can raise a
+new alert, and a recovery that was running simply resumes after the
+handshake.
+
+Reads in flight
+---------------
+
+The PHY may change its read delay during training. A read in flight then
+returns its data in a cycle where the read data path expects another read's
+tag. To avoid this we count, per PC, ``RL + PHY_RD_DELAY + 1`` cycles from
+every RD seen on ``phy_cmd_i``, whatever its source, and the request rises
+only when every count is zero and no RD is on the PHY. A retraining normally
+starts quiesced, so the counts are already zero. They matter for reads that a
+recovery replays while the sequencer closes the banks.
+
+Training budget
+---------------
+
+The request is held for at most ``B`` intervals of ``T_REFI`` with
+``B = max(REF_POSTPONE - 1, 1)``. Two counters do this without a multiply:
+``refi_q`` counts one interval and ``intervals_q`` the intervals left. With no
+refresh owed at the rise, a bank can fall ``B + 1`` refreshes behind by the
+fall, because the per-bank rotation (``T_REFI >> log2(banks)`` per bank) runs
+a little faster than ``T_REFI``. That is ``REF_POSTPONE`` at most, which is
+where the refresh manager makes a bank urgent, and leaves the interval of
+margin that the stack allows.
+
+The wait for the rise has its own limit of 16,384 cycles (``rise_wait_q``),
+so an acknowledge that never drops ends the retraining with a time-out.
+
+Alignment
+---------
+
+After the acknowledge each PC activates bank 0 row 0, reads column 0 and
+counts cycles in ``wait_q`` from the cycle the RD is on the PHY. The first
+``rd_data_valid`` on that PC gives the count, and the delay is the count
+minus ``RL``. The window closes at ``RL + 15``. The alignment read is sent
+without a queue tag, so ``ilo_rd_return`` finds no tag for its data and
+neither decodes nor reports it (see the data path document). Because no other
+read is in flight, the data cannot land on another read's tag either.
+
+Two things can disturb a PC's alignment:
+
+- A precharge of bank 0 (a PRE to bank 0 or a PREA) seen on ``phy_cmd_i``
+  while the RD waits. An urgent refresh or a recovery can close the bank, and
+  the RD would never become legal. We withdraw the RD for one cycle
+  (``STEP_REOPEN``) and activate again.
+- An alert on the PC between the end of the handshake and the end of the
+  measurement. The read may have been dropped or replayed, so the PC's result
+  is marked bad (``align_bad_q``) and the alignment fails.
+
+The delay is written only if every PC has a good result and all agree.
+
+Grant time-out
+--------------
+
+Each PC counts the cycles its current command has waited for a grant in
+``grant_wait_q`` (14 bits). When a command has waited 16,384 cycles, every
+step is set to ``STEP_DONE`` in the next cycle, ``seq_timeout_o`` pulses, and
+the operation ends as described in the register map. This is the only case in
+which a command is withdrawn without a grant, apart from ``STEP_REOPEN``, and
+the handshake assertion allows exactly these two.
+
+Checks
+------
+
+The module carries assertions for the command handshake, that nothing is on
+any PHY slot while the request is high and in the cycle after, that the
+request rises only after two cycles of acknowledge low and with no read due,
+that it falls in the cycle after an acknowledge, and that the issue stage
+grants nothing under ``issue_hold``. ``ilo_cmd_issue`` asserts that its slot
+registers are empty in the cycle after ``issue_hold``.
+
+The unit testbench (``dv/unit/seq``, ``make unit-seq``) drives the sequencer
+with an issue-stage model that grants at random and with a stack model that
+returns read data ``RL`` plus a programmed delay after each RD. It checks,
+on both builds:
+
+- the initialization command sequence, the settle wait and the edge on which
+  ``phy_init_start_o`` rises,
+- alignment for every delay from 0 to 7, and failure for a delay of 9, for
+  missing data, for PCs that disagree and for an alert in the measurement,
+- the re-activation after a precharge of bank 0 between ACT and RD,
+- the rise after a replayed read's data and only with no refresh owed,
+- the request length on a time-out for three budgets, and the time-out with
+  the acknowledge stuck high,
+- the grant time-out in a mode-register write, in alignment and in
+  initialization,
+- reset with the request high, then initialization with the acknowledge
+  still high and a retraining after it.
+
+The top-level tests of retraining (every delay found under traffic, reset in
+mid-training and the training time-out) belong to the maintenance group of
+the top-level testbench.
