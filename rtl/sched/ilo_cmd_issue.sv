@@ -45,6 +45,8 @@ module ilo_cmd_issue
     output logic                          rty_gnt_o,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          win_room_i,
+    // Training: nothing may reach the PHY, whatever its source
+    input  logic                          issue_hold_i,
     // Legal next cycle, from ilo_timing
     input  logic           [NumBanks-1:0] act_legal_i,
     input  logic           [NumBanks-1:0] pre_legal_i,
@@ -251,7 +253,7 @@ module ilo_cmd_issue
   always_comb begin
     gnt = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      gnt[r] = req_ready[r];
+      gnt[r] = req_ready[r] && !issue_hold_i;
       for (int unsigned q = 0; q < r; q++) begin
         if (gnt[q] && clash(req_cmd[r].cmd, req_cmd[r].bank, req_cmd[q].cmd, req_cmd[q].bank)) begin
           gnt[r] = 1'b0;
@@ -351,7 +353,9 @@ module ilo_cmd_issue
   `ILO_ASSERT(col_issue_aligned, col_issue_q.valid |-> slots_q[SLOT_COL].valid)
   `ILO_ASSERT(col_issue_kind,
               col_issue_q.valid |-> (col_issue_q.write == (slots_q[SLOT_COL].cmd == CMD_WR)))
-  `ILO_ASSERT_HANDSHAKE(seq_cmd_held, seq_valid_i, seq_gnt_o, seq_cmd_i)
+  // The sequencer may withdraw a command that was never granted, but never change it
+  `ILO_ASSERT(seq_cmd_held, $past(seq_valid_i && !seq_gnt_o) && seq_valid_i |-> $stable(seq_cmd_i))
+  `ILO_ASSERT(hold_empties_slots, $past(issue_hold_i) |-> (slots_q == '0))
   `ILO_ASSERT(seq_cmd_class, seq_valid_i |-> is_command(seq_cmd_i.cmd))
   `ILO_ASSERT(rty_cmd_class, rty_valid_i |-> is_command(rty_cmd_i.cmd))
   `ILO_ASSERT(ref_pre_class, ref_pre_valid_i |-> (ref_pre_i.cmd inside {CMD_PRE, CMD_PREA}))

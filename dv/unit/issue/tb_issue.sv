@@ -188,6 +188,7 @@ module tb_issue
       .rty_col_i       (rty_col),
       .rty_gnt_o       (rty_gnt),
       .win_room_i      (win_room),
+      .issue_hold_i    (1'b0),
       .act_legal_i     (act_legal),
       .pre_legal_i     (pre_legal),
       .rd_legal_i      (rd_legal),
