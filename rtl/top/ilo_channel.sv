@@ -44,6 +44,8 @@ module ilo_channel
     input  phy_cmd_t       seq_cmd_i,
     output logic           seq_gnt_o,
     input  logic           seq_busy_i,
+    input  logic           seq_ref_hold_i,
+    input  logic           issue_hold_i,
 
     // Scrub requests
     input  logic           scrub_valid_i,
@@ -392,7 +394,7 @@ module ilo_channel
       .prea_legal_i    (prea_legal),
       .refab_legal_i   (refab_legal),
       .init_done_i     (init_done_i),
-      .hold_i          (seq_busy_i),
+      .hold_i          (seq_ref_hold_i),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
       .ref_block_o     (ref_block),
@@ -435,6 +437,7 @@ module ilo_channel
       .rty_col_i       (rty_col),
       .rty_gnt_o       (rty_gnt),
       .win_room_i      (win_room),
+      .issue_hold_i    (issue_hold_i),
       .act_legal_i     (act_legal),
       .pre_legal_i     (pre_legal),
       .rd_legal_i      (rd_legal),

@@ -80,6 +80,8 @@ module ilo_hbmc
   logic     [NUM_PC-1:0] seq_valid;
   logic     [NUM_PC-1:0] seq_gnt;
   logic     [NUM_PC-1:0] seq_busy;
+  logic     [NUM_PC-1:0] seq_ref_hold;
+  logic     [NUM_PC-1:0] issue_hold;
 
   logic                mrw_req;
   mr_addr_t            mrw_addr;
@@ -90,6 +92,7 @@ module ilo_hbmc
   logic                train_done;
   logic                train_timeout;
   logic                align_fail;
+  logic                seq_timeout;
   logic                rd_delay_valid;
   logic [RdDelayW-1:0] rd_delay;
   logic                init_done;
@@ -134,6 +137,7 @@ module ilo_hbmc
       .train_done_i     (train_done),
       .train_timeout_i  (train_timeout),
       .align_fail_i     (align_fail),
+      .seq_timeout_i    (seq_timeout),
       .rd_delay_valid_i (rd_delay_valid),
       .rd_delay_i       (rd_delay),
       .irq_o            (irq_o)
@@ -157,6 +161,7 @@ module ilo_hbmc
       .train_done_o    (train_done),
       .train_timeout_o (train_timeout),
       .align_fail_o    (align_fail),
+      .seq_timeout_o   (seq_timeout),
       .rd_delay_valid_o(rd_delay_valid),
       .rd_delay_o      (rd_delay),
       .init_done_o     (init_done),
@@ -166,8 +171,12 @@ module ilo_hbmc
       .seq_valid_o     (seq_valid),
       .seq_gnt_i       (seq_gnt),
       .seq_busy_o      (seq_busy),
+      .ref_hold_o      (seq_ref_hold),
+      .issue_hold_o    (issue_hold),
       .ref_owed_i      (ref_owed),
       .rd_data_valid_i (rd_data_valid),
+      .phy_cmd_i       (phy_cmd_o),
+      .phy_alert_i     (phy_alert_i),
       .phy_init_start_o(phy_init_start_o),
       .phy_init_done_i (phy_init_done_i),
       .phy_train_req_o (phy_train_req_o),
@@ -209,6 +218,8 @@ module ilo_hbmc
         .seq_cmd_i        (seq_cmd[pc]),
         .seq_gnt_o        (seq_gnt[pc]),
         .seq_busy_i       (seq_busy[pc]),
+        .seq_ref_hold_i   (seq_ref_hold[pc]),
+        .issue_hold_i     (issue_hold[pc]),
         .scrub_valid_i    (1'b0),
         .scrub_ready_o    (scrub_ready[pc]),
         .scrub_line_i     ('0),
