@@ -51,6 +51,7 @@ module ilo_regs
     input  logic                      train_done_i,
     input  logic                      train_timeout_i,
     input  logic                      align_fail_i,
+    input  logic                      seq_timeout_i,
     input  logic                      rd_delay_valid_i,
     input  logic     [RD_DELAY_W-1:0] rd_delay_i,
 
@@ -63,7 +64,7 @@ module ilo_regs
   localparam int unsigned EVENT_W = $clog2(NUM_EVENTS);
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned PC_INT_W = NUM_EVENTS + 1;
-  localparam int unsigned INT_W = 5;
+  localparam int unsigned INT_W = 6;
   localparam int unsigned MR_WORDS = NUM_MR / 4;
   localparam int unsigned MR_WORD_W = $clog2(MR_WORDS);
   localparam int unsigned PC_REG_W = 5;
@@ -198,6 +199,7 @@ module ilo_regs
   logic cmd_train_q;
   logic train_timeout_q;
   logic align_fail_q;
+  logic seq_timeout_q;
   logic init_done_q;
   logic [INT_W-1:0] int_status_q;
   logic [INT_W-1:0] int_enable_q;
@@ -322,7 +324,8 @@ module ilo_regs
             unhandled_bits,
             2'd0,
             fatal_bits,
-            2'd0,
+            1'd0,
+            seq_timeout_q,
             align_fail_q,
             train_timeout_q,
             train_busy_i,
@@ -384,7 +387,7 @@ module ilo_regs
         end
         ADDR_SCRUB_CTRL: rd_word = APB_DATA_W'(scrub_enable_q);
         ADDR_SCRUB_RATE: rd_word = APB_DATA_W'(scrub_interval_q);
-        ADDR_INT_STATUS: rd_word = {14'd0, pc_pending, 11'd0, int_status_q};
+        ADDR_INT_STATUS: rd_word = {14'd0, pc_pending, 10'd0, int_status_q};
         ADDR_INT_ENABLE: rd_word = APB_DATA_W'(int_enable_q);
         default: mapped = 1'b0;
       endcase
@@ -556,7 +559,14 @@ module ilo_regs
       cmd_train_q <= 1'b0;
       train_timeout_q <= 1'b0;
       align_fail_q <= 1'b0;
+      seq_timeout_q <= 1'b0;
     end else begin
+      if (seq_timeout_i) begin
+        seq_timeout_q <= 1'b1;
+      end else if (cmd_wr && (|wr_ones[1:0])) begin
+        seq_timeout_q <= 1'b0;
+      end
+
       if (mrw_done_i) begin
         cmd_mrw_q <= 1'b0;
       end else if (cmd_wr && wr_ones[0]) begin
@@ -580,6 +590,7 @@ module ilo_regs
   logic int_clear;
 
   assign int_events = {
+    seq_timeout_i,
     train_done_i && align_fail_i,
     train_done_i && train_timeout_i,
     train_done_i,

@@ -46,6 +46,7 @@ module ilo_regs_tb;
   logic train_done;
   logic train_timeout;
   logic align_fail;
+  logic seq_timeout;
   logic rd_delay_valid;
   logic [2:0] rd_delay;
   logic irq;
@@ -53,6 +54,10 @@ module ilo_regs_tb;
   logic [NUM_PC-1:0] seq_valid;
   logic [NUM_PC-1:0] seq_gnt;
   logic [NUM_PC-1:0] seq_busy;
+  logic [NUM_PC-1:0] ref_hold;
+  logic [NUM_PC-1:0] issue_hold;
+  phy_cmd_slots_t [NUM_PC-1:0] phy_slots;
+  phy_alert_t [NUM_PC-1:0] phy_alert = '0;
   logic [NUM_PC-1:0] ref_owed;
   logic [NUM_PC-1:0] rd_data_valid;
   logic phy_init_start;
@@ -91,6 +96,7 @@ module ilo_regs_tb;
       .train_done_i(train_done),
       .train_timeout_i(train_timeout),
       .align_fail_i(align_fail),
+      .seq_timeout_i(seq_timeout),
       .rd_delay_valid_i(rd_delay_valid),
       .rd_delay_i(rd_delay),
       .irq_o(irq)
@@ -114,6 +120,7 @@ module ilo_regs_tb;
       .train_done_o(train_done),
       .train_timeout_o(train_timeout),
       .align_fail_o(align_fail),
+      .seq_timeout_o(seq_timeout),
       .rd_delay_valid_o(rd_delay_valid),
       .rd_delay_o(rd_delay),
       .init_done_o(init_done),
@@ -123,8 +130,12 @@ module ilo_regs_tb;
       .seq_valid_o(seq_valid),
       .seq_gnt_i(seq_gnt),
       .seq_busy_o(seq_busy),
+      .ref_hold_o(ref_hold),
+      .issue_hold_o(issue_hold),
       .ref_owed_i(ref_owed),
       .rd_data_valid_i(rd_data_valid),
+      .phy_cmd_i(phy_slots),
+      .phy_alert_i(phy_alert),
       .phy_init_start_o(phy_init_start),
       .phy_init_done_i(phy_init_done),
       .phy_train_req_o(phy_train_req),
@@ -167,6 +178,15 @@ module ilo_regs_tb;
   always @(posedge clk) begin
     grant_roll <= NUM_PC'($urandom);
     for (int pc = 0; pc < NUM_PC; pc++) begin
+      phy_slots[pc] <= '0;
+      if (seq_valid[pc] && seq_gnt[pc]) begin
+        case (seq_cmd[pc].cmd)
+          CMD_PRE, CMD_PREA: phy_slots[pc][SLOT_PRE] <= seq_cmd[pc];
+          CMD_ACT: phy_slots[pc][SLOT_ACT] <= seq_cmd[pc];
+          CMD_RD, CMD_WR: phy_slots[pc][SLOT_COL] <= seq_cmd[pc];
+          default: phy_slots[pc][SLOT_MNT] <= seq_cmd[pc];
+        endcase
+      end
       if (seq_valid[pc] && seq_gnt[pc]) begin
         cmd_log[pc].push_back(seq_cmd[pc]);
         if (seq_cmd[pc].cmd == CMD_RD) begin
@@ -350,7 +370,7 @@ module ilo_regs_tb;
         '{12'h060, 32'h0, 32'h0000_0001, "SCRUB_CTRL"},
         '{12'h064, 32'h0000_1000, 32'h00FF_FFFF, "SCRUB_RATE"},
         '{12'h070, 32'h0, 32'h0, "INT_STATUS"},
-        '{12'h074, 32'h0, 32'h0000_001F, "INT_ENABLE"}
+        '{12'h074, 32'h0, 32'h0000_003F, "INT_ENABLE"}
     };
   end
 
