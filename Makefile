@@ -50,7 +50,7 @@ model:
 # Unit testbenches, each with its own make file
 UNIT_BUILD := $(abspath $(BUILD))/unit
 
-UNIT_TESTS := unit-fe unit-sched unit-issue unit-ecc unit-regs unit-stack
+UNIT_TESTS := unit-fe unit-sched unit-issue unit-ecc unit-regs unit-stack unit-seq
 
 .PHONY: $(UNIT_TESTS)
 
@@ -68,6 +68,8 @@ unit-regs:
 	$(MAKE) -C dv/unit/regs test BUILD=$(UNIT_BUILD)/regs
 unit-stack:
 	$(MAKE) -C dv/unit/stack test BUILD=$(UNIT_BUILD)/stack
+unit-seq:
+	$(MAKE) -C dv/unit/seq test BUILD=$(UNIT_BUILD)/seq
 
 test: unit-test
 
