@@ -76,6 +76,7 @@ test: unit-test
 include dv/tests.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)
