@@ -194,8 +194,8 @@ because the interface specification requires replay in the original order.
 Dropped refreshes are counted per bank and made good by any later REFPB of
 that bank (or REFAB), which is all the refresh manager promises.
 
-Each alert adds a ``recovery_t`` record with the failing command, its slot,
-its cycle and the alert cycle. The record takes the cycle of the first replay
+Each alert adds a ``recovery_t`` record with the failing command as it was
+sent, its slot, its cycle and the alert cycle. The record takes the cycle of the first replay
 of any kind after it, the first and last replayed RD or WR, and whether the
 bank of that first RD or WR was under a per-bank refresh at some point after
 the alert (``refresh_wait``), which is the case of the interface that no

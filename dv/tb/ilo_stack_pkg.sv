@@ -91,6 +91,7 @@ package ilo_stack_pkg;
     longint alert_cycle;
     int     slot;
     cmd_e   kind;
+    phy_cmd_t command;
     longint first_replay;
     longint first_column;
     longint last_column;
@@ -1015,9 +1016,9 @@ package ilo_stack_pkg;
       note_replay(c.cmd != CMD_MRW, bank);
     endfunction
 
-    function void note_alert(int slot, cmd_e kind);
+    function void note_alert(int slot, phy_cmd_t c);
       recoveries.push_back('{fail_cycle: cycle, alert_cycle: cycle + longint'(timing.alert_lat),
-                             slot: slot, kind: kind, first_replay: -1, first_column: -1,
+                             slot: slot, kind: c.cmd, command: c, first_replay: -1, first_column: -1,
                              last_column: -1, column_bank: -1, refresh_wait: 1'b0,
                              beside_valid: column_cycle == cycle, beside_kind: column_kind,
                              beside: column_addr});
@@ -1073,7 +1074,7 @@ package ilo_stack_pkg;
           in_error = 1'b1;
           alert_due[cycle+longint'(timing.alert_lat)] = slot;
           alerts++;
-          note_alert(slot, c.cmd);
+          note_alert(slot, c);
         end
         return;
       end

@@ -4,12 +4,15 @@
 localparam logic [APB_ADDR_W-1:0] LOG_WPE_REPLAY = 12'h00C;
 localparam logic [APB_ADDR_W-1:0] LOG_ALERT = 12'h010;
 localparam logic [APB_ADDR_W-1:0] LOG_FATAL = 12'h020;
+localparam logic [APB_ADDR_W-1:0] LOG_WPE_EXHAUSTED = 12'h028;
 localparam logic [APB_ADDR_W-1:0] LOG_INT_STATUS = 12'h050;
+localparam logic [APB_ADDR_W-1:0] LOG_FIRST_ALERT = 12'h05C;
 localparam int unsigned LOG_COUNTERS = 9;
 
 localparam int unsigned STATUS_FATAL = 8;
 localparam int unsigned INT_ALERT = 4;
 localparam int unsigned INT_FATAL = 8;
+localparam int unsigned INT_WPE_EXHAUSTED = 10;
 
 localparam int unsigned ALERT_TARGET = 64;
 
@@ -129,6 +132,11 @@ endfunction
 // recovery's precharge-all has issued and t_rp has passed.
 
 bit              hold_check = 0;
+// Without hold_strict a refresh in the cycle right after the alert, which
+// was in the slot registers before the alert could be registered, is only
+// counted. The two tests of the refresh-hold counterexamples keep it strict.
+bit              hold_strict = 0;
+int unsigned     refresh_after_alert = 0;
 longint unsigned last_alert[NUM_PC];
 longint unsigned prea_after[NUM_PC];
 bit              alert_open[NUM_PC];
@@ -152,7 +160,10 @@ always @(posedge clk) begin : recovery_monitor
         cycle > last_alert[p]) begin
       if (prea_after[p] == 0 || cycle < prea_after[p] + t_rp_now) begin
         refresh_held[p]++;
-        if (hold_check) begin
+        if (cycle == last_alert[p] + 1 && !hold_strict) begin
+          refresh_after_alert++;
+          $display("NOTE @%0d: PC%0d %s in the cycle after the alert", cycle, p, mnt.cmd.name());
+        end else if (hold_check) begin
           hold_errors++;
           tb_error($sformatf("PC%0d %s @%0d after the alert @%0d, %s", p, mnt.cmd.name(), cycle,
                              last_alert[p], prea_after[p] == 0 ? "before the recovery PREA" :
@@ -195,7 +206,11 @@ function automatic logic [31:0] ctrl_fatal(bit enable, int unsigned postpone, in
 endfunction
 
 task automatic log_clear(int unsigned pc);
+  bit slverr;
   for (int unsigned i = 0; i < LOG_COUNTERS; i++) apb.write_ok(errlog_reg(pc, 12'(4 * i)), 32'h0);
+  // The tests that read these two check their answers themselves
+  apb.write(errlog_reg(pc, LOG_WPE_EXHAUSTED), 32'h0, slverr);
+  apb.write(errlog_reg(pc, LOG_FIRST_ALERT), 32'h0, slverr);
   apb.write_ok(errlog_reg(pc, REG_FIRST_CE_ADDR), 32'h0);
   apb.write_ok(errlog_reg(pc, REG_FIRST_UE_ADDR), 32'h0);
   apb.write_ok(errlog_reg(pc, LOG_INT_STATUS), 32'hFFFF_FFFF);
@@ -205,6 +220,27 @@ task automatic log_count(int unsigned pc, logic [APB_ADDR_W-1:0] offset, output 
   logic [31:0] value;
   apb.read_ok(errlog_reg(pc, offset), value);
   count = value[15:0];
+endtask
+
+// FIRST_ALERT against the command the stack failed. Fields a command does not
+// carry read as zero, the row of a RD or WR included.
+task automatic check_first_alert(int unsigned pc, int unsigned index);
+  ilo_stack_pkg::recovery_t rec = stk_recovery(pc, index);
+  logic [31:0] value;
+  logic [31:0] expect_value = '0;
+  apb.read_ok(errlog_reg(pc, LOG_FIRST_ALERT), value);
+  expect_value[31]    = 1'b1;
+  expect_value[29:28] = 2'(rec.slot);
+  if (ilo_stack_pkg::per_bank(rec.command.cmd)) begin
+    expect_value[25:24] = rec.command.bank.sid;
+    expect_value[23:22] = rec.command.bank.bg;
+    expect_value[21:20] = rec.command.bank.ba;
+  end
+  if (rec.command.cmd inside {CMD_RD, CMD_WR}) expect_value[19:16] = rec.command.col;
+  if (rec.command.cmd == CMD_ACT) expect_value[14:0] = rec.command.row;
+  $display("PC%0d: FIRST_ALERT 0x%08h, expected 0x%08h for %s in slot %0d @%0d", pc, value, expect_value,
+           rec.command.cmd.name(), rec.slot, rec.fail_cycle);
+  require(value == expect_value, "FIRST_ALERT holds the command of the first alert");
 endtask
 
 // Recovery bookkeeping
@@ -271,10 +307,11 @@ function automatic void collect_latency(int unsigned pc, int unsigned from);
     bit                       waited;
     int                       latency = recovery_latency(pc, i, waited);
     ilo_stack_pkg::recovery_t rec = stk_recovery(pc, i);
+    string                    note = "";
     if (latency < 0) continue;
+    if (waited) note = " (its bank was refreshing)";
     $display("PC%0d: alert @%0d on %s, first replay after %0d cycles%s", pc, rec.alert_cycle,
-             ilo_stack_pkg::cmd_name(rec.kind), latency, waited ? " (its bank was refreshing)" : "");
-    if (waited) continue;
+             ilo_stack_pkg::cmd_name(rec.kind), latency, note);
     measured[pc]++;
     if (latency > worst_latency[pc]) worst_latency[pc] = latency;
   end
@@ -556,6 +593,8 @@ task automatic check_reset_sequence(int unsigned postpone);
   end
   first_armed = 0;
   hold_check  = 1;
+  // The reset cleared the error log
+  for (int p = 0; p < NUM_PC; p++) alert_base[p] = stk_alerts(p);
 endtask
 
 // A reset between an alert and its clearing write
@@ -681,7 +720,6 @@ task automatic test_fatal();
   check_reset_sequence(8);
   apb.read_ok(REG_STATUS, status);
   require(status[9:8] == 2'b00, "STATUS.FATAL clear after reset");
-  alert_base[p] = stk_alerts(p);
   foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
   write_lines(p, lines);
   foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
@@ -734,6 +772,12 @@ task automatic test_wpe(bit exhaust);
     end
     log_count(p, LOG_WPE_REPLAY, count);
     require(count == replays, "CNT_WPE_REPLAY counts every resend");
+    if (exhaust) begin
+      log_count(p, LOG_WPE_EXHAUSTED, count);
+      require(count == exhausted, "CNT_WPE_EXHAUSTED counts writes confirmed after the third resend failed");
+      apb.read_ok(errlog_reg(p, LOG_INT_STATUS), value);
+      require(value[INT_WPE_EXHAUSTED], "PC_INT_STATUS.WPE_EXHAUSTED set");
+    end
     log_count(p, REG_CNT_LINK_EXHAUSTED, count);
     require(count == 0, "CNT_LINK_EXHAUSTED does not count writes");
 
@@ -786,6 +830,7 @@ task automatic test_alert_ref_writes();
       int unsigned     waited = 0;
       int              queued = 0;
       bit              own_refresh = round % 2 == 1;
+      bit              feeding = 1;
 
       // Keep writes to bank B coming, on rows that miss each other
       fork
@@ -799,6 +844,7 @@ task automatic test_alert_ref_writes();
             end
             @(posedge clk);
           end
+          feeding = 0;
         end
       join_none
 
@@ -825,7 +871,7 @@ task automatic test_alert_ref_writes();
         if (own_refresh) require(rec.kind == CMD_REFPB, "the alert names bank B's REFPB");
       end
       wait_recovered(p, 3000);
-      wait fork;
+      wait (!feeding);
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
@@ -846,6 +892,7 @@ task automatic test_alert_ref_before_clear();
   localparam int unsigned POSTPONE = 1;
   ilo_traffic_t shape = default_shape();
   recovery_start(POSTPONE, 8);
+  hold_strict    = 1;
   shape.hot_pct  = 50;
   shape.read_pct = 60;
   for (int p = 0; p < NUM_PC; p++) begin
@@ -889,6 +936,7 @@ task automatic test_alert_ref_open_bank();
   localparam int unsigned ATTEMPTS = 12;
   timing_cfg_t timing = test_timing();
   recovery_start(POSTPONE, 8);
+  hold_strict = 1;
   // One full rotation of per-bank refreshes shows when each bank is due
   wait_cycles(timing.t_refi + 100);
   for (int p = 0; p < NUM_PC; p++) begin
@@ -896,7 +944,7 @@ task automatic test_alert_ref_open_bank();
     int unsigned waits = 0;
     int          worst_wait = -1;
     for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
-      int unsigned     offset = 4 + (attempt * 3) % 30;
+      int unsigned     offset = 10 + 10 * attempt;
       int unsigned     bank = 0;
       longint unsigned due = 0;
       int unsigned     start = stk_recoveries(p);
@@ -904,10 +952,10 @@ task automatic test_alert_ref_open_bank();
       bit              waited;
       int              latency;
 
-      // The bank whose refresh falls due next, at least 40 cycles away
+      // The bank whose refresh falls due next, far enough away for the offset
       for (int b = 0; b < NUM_BANKS; b++) begin
         longint unsigned next = refpb_at[p][b] + timing.t_refi;
-        while (next < cycle + 40) next += timing.t_refi;
+        while (next < cycle + offset + 20) next += timing.t_refi;
         if (due == 0 || next < due) begin
           due  = next;
           bank = b;
@@ -928,16 +976,14 @@ task automatic test_alert_ref_open_bank();
       if (refpb_at[p][bank] > stk_recovery(p, start).alert_cycle) during++;
       $display("PC%0d: read to bank %0d failed %0d cycles before its refresh was due, first replay after %0d cycles%s",
                p, bank, int'(due) - int'(stk_recovery(p, start).fail_cycle), latency,
-               waited ? ", behind the refresh of its bank" : "");
+               waited ? ", behind a refresh of its bank" : ".");
       if (waited && latency >= 0) begin
         waits++;
         if (latency > worst_wait) worst_wait = latency;
       end
     end
     require(during > 0, "bank B's refresh issued during a recovery");
-    if (waits > 0)
-      $display("PERF %s alert_replay_refresh pc%0d %0.1f cycles, first replay behind a refresh of its bank (%0d of %0d), not held to %0d",
-               BUILD, p, real'(worst_wait), waits, ATTEMPTS, ALERT_TARGET);
+    if (waits > 0) perf("alert_replay_refresh", p, real'(worst_wait), "cycles", "<=", real'(ALERT_TARGET));
     else
       $display("NOTE PC%0d: in %0d attempts no replay waited behind a refresh of its bank", p, ATTEMPTS);
     collect_latency(p, rec_base[p]);
@@ -1015,6 +1061,122 @@ task automatic test_random_recovery();
   recovery_finish("alert_replay_random");
 endtask
 
+// ALERT_LAT above RL: a read dropped by an alert is replayed, a read whose
+// data the link loses is retried, and only the second counts as a link retry
+task automatic test_alert_lat_long();
+  localparam int unsigned ALERT_LAT = 12;
+  localparam int unsigned ROUNDS = 3;
+  timing_cfg_t timing = test_timing();
+  wait_init();
+  timing.alert_lat = ALERT_LAT;
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  write_quiesced(REG_LATENCY, {3'd0, 5'(timing.wpe_lat), 3'd0, 5'(timing.alert_lat), 3'd0, 5'(timing.wl), 3'd0,
+                               5'(timing.rl)});
+  for (int p = 0; p < NUM_PC; p++) stack_setup(p, timing, 8);
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
+  recovery_start();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = 64'h0600_0000 + 64'h1000 * rng.range(0, 1023);
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned addr[2];
+      longint unsigned lines[$];
+      int unsigned     retries0;
+      int unsigned     retries;
+      int unsigned     alerts0;
+      int unsigned     alerts;
+      int unsigned     start = stk_recoveries(p);
+      int unsigned     reads[2];
+      int unsigned     drops[2];
+      ilo_axi_txn      rd[2];
+      addr[0] = base + 64'h40 * (8 * round + 1);
+      addr[1] = base + 64'h40 * (8 * round + 2);
+      lines   = '{addr[0], addr[1]};
+      write_lines(p, lines);
+      log_count(p, REG_CNT_LINK_RETRY, retries0);
+      log_count(p, LOG_ALERT, alerts0);
+      foreach (addr[i]) begin
+        reads[i] = stk_line(p, stack_addr(p, addr[i]), CMD_RD);
+        drops[i] = stk_line(p, stack_addr(p, addr[i]), CMD_NOP);
+      end
+
+      // Round 0 drops a read, round 1 loses one, round 2 does both at once
+      if (round != 0) begin
+        if (p == 0) u_stack0.read_loss();
+        else u_stack1.read_loss();
+      end
+      if (round != 1) stk_fault(p, SLOT_COL, int'(CMD_RD), round == 2 ? 1 : 0);
+      foreach (rd[i]) begin
+        rd[i] = line_read(axi_id_t'(i), addr[i]);
+        if (round != 2 && i == 1) continue;
+        axi[p].push(rd[i]);
+      end
+      wait_done(rd[0], 3000, "read with a long alert latency");
+      if (round == 2) wait_done(rd[1], 3000, "second read with a long alert latency");
+      wait_recovered(p, 2000);
+      wait_cycles(40);
+      log_count(p, REG_CNT_LINK_RETRY, retries);
+      log_count(p, LOG_ALERT, alerts);
+      $display("PC%0d round %0d: RD %0d/%0d, dropped %0d/%0d, link retries %0d, alerts %0d", p, round,
+               stk_line(p, stack_addr(p, addr[0]), CMD_RD) - reads[0], stk_line(p, stack_addr(p, addr[1]), CMD_RD) - reads[1],
+               stk_line(p, stack_addr(p, addr[0]), CMD_NOP) - drops[0], stk_line(p, stack_addr(p, addr[1]), CMD_NOP) - drops[1],
+               retries - retries0, alerts - alerts0);
+      require(retries - retries0 == (round == 0 ? 0 : 1), "only the lost read counts as a link retry");
+      require(alerts - alerts0 == (round == 1 ? 0 : 1), "one alert for the dropped read");
+      require(stk_recoveries(p) - start == (round == 1 ? 0 : 1), "the stack raised the alert");
+      foreach (rd[i]) begin
+        int unsigned executed;
+        int unsigned dropped;
+        if (round != 2 && i == 1) continue;
+        executed = stk_line(p, stack_addr(p, addr[i]), CMD_RD) - reads[i];
+        dropped  = stk_line(p, stack_addr(p, addr[i]), CMD_NOP) - drops[i];
+        require(rd[i].slverr_beats == 0, "both reads answer OKAY");
+        // A dropped read runs once more, a lost read is read again
+        require((executed == 1 && dropped == 1) || (executed == 2 && dropped == 0), "each read replayed or retried once");
+        if (round == 0) require(dropped == 1, "the dropped read is replayed");
+        if (round == 1) require(executed == 2, "the lost read is read again");
+      end
+    end
+  end
+  recovery_finish("alert_replay_long");
+endtask
+
+// A link retry and an alert close together, with the alert swept across the
+// link retry's event cycle: both are counted every time, and FIRST_ALERT
+// names the failing command
+task automatic test_alert_link_same_cycle();
+  localparam int unsigned SWEEP = 8;
+  recovery_start();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = 64'h0700_0000 + 64'h1_0000 * rng.range(0, 255);
+    longint unsigned lines[$];
+    for (int l = 0; l <= SWEEP; l++) lines.push_back(base + 64'h40 * l);
+    write_lines(p, lines);
+    for (int offset = 1; offset <= SWEEP; offset++) begin
+      int unsigned start = stk_recoveries(p);
+      int unsigned retries;
+      int unsigned alerts;
+      ilo_axi_txn  rd;
+      log_clear(p);
+      inject_link(p, 1);
+      stk_fault(p, SLOT_COL, int'(CMD_RD), offset);
+      rd = make_burst(1'b0, 5, base, SWEEP, 6, BURST_INCR);
+      axi[p].push(rd);
+      wait_done(rd, 3000, "burst with a link error and an alert");
+      wait_recovered(p, 2000);
+      wait_cycles(40);
+      log_count(p, REG_CNT_LINK_RETRY, retries);
+      log_count(p, LOG_ALERT, alerts);
+      $display("PC%0d: alert on the RD %0d after the link error: link retries %0d, alerts %0d", p, offset, retries,
+               alerts);
+      require(retries == 1, "the link retry is counted");
+      require(alerts == 1, "the alert is counted");
+      require(rd.slverr_beats == 0, "the burst answers OKAY");
+      if (stk_recoveries(p) > start) check_first_alert(p, start);
+    end
+  end
+  recovery_finish("");
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1036,6 +1198,8 @@ task automatic run_recovery_test(string name, output bit found);
     "alert_ref_open_bank":      test_alert_ref_open_bank();
     "hazard_retire_same_cycle": test_hazard_retire_same_cycle();
     "random_recovery":          test_random_recovery();
+    "alert_lat_long":           test_alert_lat_long();
+    "alert_link_same_cycle":    test_alert_link_same_cycle();
     default: found = 1'b0;
   endcase
 endtask
