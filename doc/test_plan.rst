@@ -164,7 +164,9 @@ top of the scoreboard:
 * nothing owed is left once the stack is out of its error state, and owed
   reads and writes were executed again oldest first,
 * no REFPB or REFAB reaches the PHY after an alert before the recovery's PREA
-  and ``t_rp`` after it,
+  and ``t_rp`` after it (a refresh in the cycle right after the alert is
+  only printed as a ``NOTE``, except in ``alert_ref_before_clear`` and
+  ``alert_ref_open_bank``, which test that rule),
 * ``CNT_ALERT`` equals the alerts the stack raised,
 * the lines the traffic used read back as the reference model allows.
 
@@ -210,6 +212,11 @@ Test                         Stimulus                                           
                              due next fails, swept over 12 offsets
 ``hazard_retire_same_cycle`` R1, W and R2 to one line with W swept over 24 cycles       all three complete, R2 sees W
                              after R1's RD
+``alert_lat_long``           ``ALERT_LAT`` 12 (above ``RL``, set while quiesced): a RD  only the lost read counts in
+                             fails, a RD is lost on the link, then both in one round    ``CNT_LINK_RETRY``, the dropped read
+                                                                                        runs once more, the lost one twice
+``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
+                             command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -224,15 +231,21 @@ name. The cycle at which a write is compared at enqueue cannot be seen at the
 ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle
 around the retirement of the read instead of forcing that exact cycle.
 
-The time from the alert to the first replayed read or write is printed as
-``PERF alert_replay`` (and ``alert_replay_stream``, ``alert_replay_restart``,
-``alert_replay_random`` from the tests of those shapes) with the target of
-64 cycles. A recovery whose first replay goes to a bank that the stack is
-refreshing waits out ``t_rfc_pb`` and is left out of that figure. Where
-``alert_ref_open_bank`` makes such a case, it prints it as ``PERF
-alert_replay_refresh`` without a target. ``alert_window`` prints the time
-from the alert to the last replayed command of a full window as ``PERF
-replay_window``, also without a target, because the requirements give none.
+The time from the alert on ``phy_alert_i`` to the first replayed read or
+write on the PHY is printed as ``PERF alert_replay`` (and
+``alert_replay_stream``, ``alert_replay_restart``, ``alert_replay_long``,
+``alert_replay_random`` from the tests of those shapes) with the target of 64
+cycles, the worst recovery of the test per PC. The interface specification
+holds the same bound when the stack is refreshing the bank of the oldest owed
+command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
+alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
+12 attempts waited behind a refresh. ``alert_window`` prints the time from
+the alert to the last replayed command of a full window as ``PERF
+replay_window`` without a target, because the requirements give none.
+
+``FIRST_ALERT`` is checked against the command the stack failed, with the
+fields that the command does not carry (the row of a RD or WR among them) at
+zero, as the register description gives them.
 
 Performance
 -----------

@@ -803,6 +803,24 @@ module ilo_stack_tb;
     tick();
     idle(12);
     check(u_large.replay_order_errors() == 1, "replay out of order counted");
+
+    // A REFPB fails beside an executed RD: the record names that RD
+    u_large.beside_column_error(int'(CMD_REFPB));
+    put(make(CMD_REFPB, 2));
+    tick();
+    idle(2);
+    check(!u_large.in_error_state(), "no fault on a REFPB without a column command beside it");
+    put(make(CMD_RD, BANK_D, 0, 9));
+    put(make(CMD_REFPB, 3));
+    tick();
+    idle(2);
+    rec = u_large.recovery(u_large.recovery_count() - 1);
+    check(u_large.in_error_state() && rec.kind == CMD_REFPB && rec.beside_valid && rec.beside_kind == CMD_RD &&
+          rec.beside == addr_of(BANK_D, 3, 9), "fault beside a column command, which the record names");
+    check(u_large.line_reads(addr_of(BANK_D, 3, 9)) == 1, "the RD beside the fault executed");
+    put(clear_write());
+    tick();
+    idle(8);
     check(u_large.violation_count() == total, "no violation in the owed sequence");
     u_large.forget_owed();
     check(u_large.owed_left() == 0, "owed list dropped");
