@@ -176,6 +176,86 @@ The worst idle read includes any read whose bank happens to be under a
 per-bank refresh when it arrives, which adds up to ``t_rfc_pb``. The median
 shows the latency of the pipeline itself.
 
+Data errors
+-----------
+
+These tests put errors into the stack model and check what comes out at AXI
+and in the error log. Stored-symbol errors are XORed into the stack's array
+through its backdoor (``cell_error``), so they stay until the line is
+rewritten, and link errors and lost reads go through the directed link hooks.
+
+The outcome of a pattern of three or more symbols is decided offline.
+``dv/ecc/gen_cell_patterns.py`` draws error patterns on the all-zero codeword
+with galois and writes ``dv/tests/cases/cell_patterns.txt``, one line per
+test line with its error, the status of each codeword and, where galois
+decodes the pattern to another codeword, that codeword (the delta). Because
+the code is linear, a stored codeword ``c`` with the error ``e`` reads back as
+``c`` XOR the decoding of ``e``. A test tells the model about a line before it
+reads it: an uncorrectable line is marked poisoned, and a miscorrected one is
+given its new contents (``alter_line``), so that the usual window check
+applies.
+
+The testbench also has its own decoder (``ilo_rs_ref`` in the reference model
+file), written from the code's definition in the interface specification. It
+searches every single position and every pair, so it is slow but simple. The
+cell and random tests first run it over every line of
+``dv/tests/cases/rs_vectors.txt`` and require it to agree with galois on
+status, data, check symbols and corrected positions.
+
+======================== ============================================== ========================================
+Test                     Stimulus                                       Checked
+======================== ============================================== ========================================
+``cell_errors``          22 lines with one to four stored-symbol errors  OKAY with the written data where
+                         in one or both codewords (data and check        corrected, the miscorrected data where
+                         symbols), read alone, then twice at once on     galois says so, SLVERR where
+                         random IDs, full and narrow; partial writes to  uncorrectable; ``CNT_CORRECTED``,
+                         a corrected and an uncorrectable line           ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
+                                                                         (address and symbol registers) and
+                                                                         ``FIRST_UE_ADDR``; no link retry
+``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
+                         with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``link_errors``          uncaught flips of one and two symbols, galois   RD count per read, RRESP, and exact
+                         patterns sent uncaught (uncorrectable and       ``CNT_LINK_RETRY``,
+                         miscorrected), one and three lost reads, three  ``CNT_LINK_EXHAUSTED``,
+                         caught failures and a caught fourth copy, lost  ``CNT_CORRECTED`` and
+                         and caught copies mixed                         ``CNT_UNCORRECTABLE``
+``poison_write_order``   a read of an uncorrectable line retried three   the read answers SLVERR, the WR follows
+                         times on the link, a full or partial write to   all four RD, a read after B sees the
+                         the line while it is outstanding, a read        new data (full) or SLVERR (partial)
+                         racing the write and one after its B
+``cell_retry_order``     an older read with a corrected stored error     R in AR order, younger RD issued before
+                         and two link failures, six younger reads of     the older read's last copy
+                         its ID on other columns
+``random_errors``        random traffic with caught and uncaught link    every scoreboard invariant, counters
+                         errors, lost reads, cell errors and one pin     against the copies the stack sent
+                         stuck inside the stack
+``random_errors_link``   as above with the pin stuck on the link         as above
+======================== ============================================== ========================================
+
+A lost read and a caught link error count alike. The first three failures of
+a read are retried and the fourth failing copy goes to ECC, so a read with
+one to three failures costs one more RD each and ``CNT_LINK_RETRY`` counts
+every retry. A line with one codeword corrected and the other uncorrectable
+answers SLVERR, and ``cell_errors`` accepts it in ``CNT_CORRECTED`` or not,
+because the specification only defines the line's outcome. Merge reads are
+accepted in ``CNT_CORRECTED`` or not, for the same reason.
+
+In the random runs the stack model logs every read it sends, with the line
+that the controller last wrote to that address, and the testbench decodes
+each copy with its own decoder. A copy that fails beat-group parity is
+retried unless it is the fourth failure in a row of its line. The scoreboard
+checks a read against the model as usual. Only where that check fails does it
+look at the copies of the line sent between the AR handshake and the R beat:
+SLVERR, or data other than the model's, is accepted when a decoded copy had
+three or more symbols changed by the stack and the reference decoder gives
+that outcome. Once a line has had such a copy, what the controller wrote back
+from it (a poison word, or a merge of miscorrected data) is accepted by the
+same rule for the rest of the test. ``CNT_LINK_RETRY`` and
+``CNT_LINK_EXHAUSTED`` must equal the retried and exhausted copies,
+``CNT_CORRECTED`` may not exceed the corrected copies, and
+``CNT_UNCORRECTABLE`` must lie between the SLVERR visits and the
+uncorrectable copies.
+
 Random initial state
 --------------------
 

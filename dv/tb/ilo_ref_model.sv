@@ -27,6 +27,7 @@ typedef enum {
   REF_READ_CHECK,
   REF_READ_CLOSE,
   REF_POISON,
+  REF_ALTER,
   REF_RESET
 } ilo_ref_op_e;
 
@@ -153,6 +154,18 @@ class ilo_ref_model;
           foreach (r.base[i]) r.base[i].poisoned = 1'b1;
         end
       end
+      // The stack holds a pattern that decodes to other data (a miscorrection
+      // that the code allows), or that decodes uncorrectable
+      REF_ALTER: begin
+        r = rec(s.line);
+        if (r.hist.size() != 0 || r.open_min.size() != 0) begin
+          result.ok  = 0;
+          result.why = "line altered while accesses to it are open";
+        end else begin
+          r.base.delete();
+          r.base.push_back('{poisoned: s.poisoned, data: s.data});
+        end
+      end
       REF_RESET: reset_all();
       default: begin
         result.ok  = 0;
@@ -267,6 +280,153 @@ class ilo_ref_model;
   function int unsigned open_lines();
     int unsigned count = 0;
     foreach (lines[line]) if (lines[line].open_min.size() != 0) count++;
+    return count;
+  endfunction
+endclass
+
+// RS(36,32) over GF(2^8) as the interface specification defines it, for
+// expected values in the testbench. Bounded-distance decoding by search:
+// every single position, then every pair solved from S0 and S1 and checked
+// against S2 and S3. A syndrome has at most one pattern of weight two or
+// less, so the first hit is the decoding.
+typedef enum int {
+  RS_CLEAN,
+  RS_CORRECTED,
+  RS_UNCORRECTABLE
+} ilo_rs_status_e;
+
+class ilo_rs_ref;
+  static symbol_t gf_exp[512];
+  static int      gf_log[256];
+  static bit      ready = 0;
+
+  static function void init();
+    int unsigned value = 1;
+    if (ready) return;
+    for (int i = 0; i < 255; i++) begin
+      gf_exp[i]     = symbol_t'(value);
+      gf_exp[i+255] = symbol_t'(value);
+      gf_log[value] = i;
+      value <<= 1;
+      if (value & 32'h100) value ^= 32'h11D;
+    end
+    gf_exp[510] = gf_exp[0];
+    gf_exp[511] = gf_exp[1];
+    gf_log[0]   = 0;
+    ready       = 1;
+  endfunction
+
+  static function symbol_t mul(symbol_t a, symbol_t b);
+    if (a == 0 || b == 0) return 8'h00;
+    return gf_exp[gf_log[a]+gf_log[b]];
+  endfunction
+
+  static function symbol_t div(symbol_t a, symbol_t b);
+    if (a == 0) return 8'h00;
+    return gf_exp[(gf_log[a] + 255 - gf_log[b]) % 255];
+  endfunction
+
+  // Locator of symbol i raised to the power j
+  static function symbol_t loc(int i, int j);
+    return gf_exp[(j * (RS_N - 1 - i)) % 255];
+  endfunction
+
+  static function symbol_t get(line_data_t data, check_t check, int cw, int i);
+    if (i < RS_K) return data[8*(RS_K*cw+i)+:8];
+    return check[8*(RS_CHECK*cw+i-RS_K)+:8];
+  endfunction
+
+  static function void put(ref line_data_t data, ref check_t check, input int cw, input int i, input symbol_t value);
+    if (i < RS_K) data[8*(RS_K*cw+i)+:8] = value;
+    else check[8*(RS_CHECK*cw+i-RS_K)+:8] = value;
+  endfunction
+
+  // Check symbols of codeword cw: remainder of d(x) x^4 by the generator
+  // with roots alpha^0 to alpha^3, symbol i the coefficient of x^(35-i)
+  static function void encode(ref line_data_t data, ref check_t check);
+    symbol_t gen[5];
+    init();
+    gen = '{8'h01, 8'h00, 8'h00, 8'h00, 8'h00};
+    for (int r = 0; r < RS_CHECK; r++) begin
+      symbol_t root = gf_exp[r];
+      symbol_t next[5];
+      for (int k = 0; k <= RS_CHECK; k++) begin
+        next[k] = (k > 0 ? gen[k-1] : 8'h00) ^ mul(gen[k], root);
+      end
+      gen = next;
+    end
+    // gen[k] is the coefficient of x^k, monic at k = 4
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      symbol_t rem[RS_CHECK];
+      foreach (rem[k]) rem[k] = 8'h00;
+      for (int i = 0; i < RS_K; i++) begin
+        symbol_t feedback = get(data, check, cw, i) ^ rem[RS_CHECK-1];
+        for (int k = RS_CHECK - 1; k > 0; k--) rem[k] = rem[k-1] ^ mul(feedback, gen[k]);
+        rem[0] = mul(feedback, gen[0]);
+      end
+      // Check symbol j is the coefficient of x^(3-j)
+      for (int j = 0; j < RS_CHECK; j++) put(data, check, cw, RS_K + j, rem[RS_CHECK-1-j]);
+    end
+  endfunction
+
+  static function void syndromes(line_data_t data, check_t check, int cw, output symbol_t s[RS_CHECK]);
+    init();
+    for (int j = 0; j < RS_CHECK; j++) begin
+      s[j] = 8'h00;
+      for (int i = 0; i < RS_N; i++) s[j] ^= mul(get(data, check, cw, i), loc(i, j));
+    end
+  endfunction
+
+  // Decode one codeword in place; mask gets bit i for every changed symbol
+  static function ilo_rs_status_e decode_cw(ref line_data_t data, ref check_t check, input int cw,
+                                            output logic [RS_N-1:0] mask);
+    symbol_t s[RS_CHECK];
+    mask = '0;
+    syndromes(data, check, cw, s);
+    if (s[0] == 0 && s[1] == 0 && s[2] == 0 && s[3] == 0) return RS_CLEAN;
+    for (int i = 0; i < RS_N; i++) begin
+      if (s[0] != 0 && s[1] == mul(s[0], loc(i, 1)) && s[2] == mul(s[0], loc(i, 2)) && s[3] == mul(s[0], loc(i, 3))) begin
+        put(data, check, cw, i, get(data, check, cw, i) ^ s[0]);
+        mask[i] = 1'b1;
+        return RS_CORRECTED;
+      end
+    end
+    for (int i = 0; i < RS_N; i++) begin
+      for (int k = i + 1; k < RS_N; k++) begin
+        symbol_t xi = loc(i, 1);
+        symbol_t xk = loc(k, 1);
+        symbol_t ek = div(s[1] ^ mul(s[0], xi), xi ^ xk);
+        symbol_t ei = s[0] ^ ek;
+        if (ei == 0 || ek == 0) continue;
+        if (s[2] != (mul(ei, loc(i, 2)) ^ mul(ek, loc(k, 2)))) continue;
+        if (s[3] != (mul(ei, loc(i, 3)) ^ mul(ek, loc(k, 3)))) continue;
+        put(data, check, cw, i, get(data, check, cw, i) ^ ei);
+        put(data, check, cw, k, get(data, check, cw, k) ^ ek);
+        mask[i] = 1'b1;
+        mask[k] = 1'b1;
+        return RS_CORRECTED;
+      end
+    end
+    return RS_UNCORRECTABLE;
+  endfunction
+
+  // Whole line: uncorrectable if either codeword is
+  static function ilo_rs_status_e decode(ref line_data_t data, ref check_t check,
+                                         output logic [NUM_CW*RS_N-1:0] mask);
+    ilo_rs_status_e status = RS_CLEAN;
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      logic [RS_N-1:0] cw_mask;
+      ilo_rs_status_e  cw_status = decode_cw(data, check, cw, cw_mask);
+      mask[RS_N*cw+:RS_N] = cw_mask;
+      if (cw_status > status) status = cw_status;
+    end
+    return status;
+  endfunction
+
+  // Symbols that differ, per codeword
+  static function int unsigned weight(line_data_t data, check_t check, int cw);
+    int unsigned count = 0;
+    for (int i = 0; i < RS_N; i++) if (get(data, check, cw, i) != 8'h00) count++;
     return count;
   endfunction
 endclass

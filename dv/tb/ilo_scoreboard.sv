@@ -17,6 +17,17 @@ class ilo_visit;
   bit              ok;
 endclass
 
+// One copy of a line as the stack sent it, decoded by the reference code.
+// injected is the largest number of symbols of one codeword that the stack
+// changed against the line the controller wrote.
+typedef struct {
+  longint unsigned cycle;
+  bit              decoded;
+  int unsigned     injected;
+  ilo_rs_status_e  status;
+  line_data_t      data;
+} ilo_line_copy_t;
+
 class ilo_scoreboard;
   string           name;
   int unsigned     addr_w;
@@ -52,6 +63,21 @@ class ilo_scoreboard;
   int unsigned     cov_interleave = 0;
   int unsigned     last_r_id = 0;
   bit              last_r_mid = 0;
+
+  // Copies read from the stack, kept while check_copies is set. A read may
+  // return what the code makes of an injected pattern of three or more
+  // symbols: SLVERR where it is uncorrectable, or the codeword it decodes to.
+  bit              check_copies = 0;
+  ilo_line_copy_t  copies[longint unsigned][$];
+  int unsigned     fail_run[longint unsigned];
+  longint unsigned beyond_since[longint unsigned];
+  int unsigned     copies_seen = 0;
+  int unsigned     copies_retried = 0;
+  int unsigned     copies_exhausted = 0;
+  int unsigned     copies_corrected = 0;
+  int unsigned     copies_uncorrectable = 0;
+  int unsigned     copies_beyond = 0;
+  int unsigned     cov_beyond_code = 0;
 
   // +TRACE_AXI prints every accepted burst and every response
   bit              trace;
@@ -259,7 +285,13 @@ class ilo_scoreboard;
       v.resp      = r.resp;
       v.ok        = res.ok;
       v.index     = res.index;
-      if (!res.ok) begin
+      if (!res.ok && check_copies && copy_allows(v.line, txn.addr_cycle, cycle, r.data, s.poisoned)) begin
+        v.ok    = 1;
+        v.index = 0;
+        cov_beyond_code++;
+        $display("NOTE %s @%0d: read line 0x%0h %s, allowed by an injected pattern beyond the code", name,
+                 cycle, v.line, r.resp.name());
+      end else if (!res.ok) begin
         ilo_line_state_t expect_state = model.newest(v.line, s.max_index);
         error($sformatf("read line 0x%0h beat %0d of %s: %s; seen %s %h, newest allowed %s %h", v.line,
                         beat, txn.describe(), res.why, r.resp.name(), r.data[63:0],
@@ -292,6 +324,67 @@ class ilo_scoreboard;
       txn.visits.delete();
       reads_done++;
     end
+  endfunction
+
+  // A line read from the stack. Only a copy that passes beat-group parity,
+  // or the fourth failing one in a row, reaches the decoder; the others
+  // and lost copies are retried.
+  function void add_copy(longint unsigned line, longint unsigned cycle, line_data_t data, check_t check,
+                         line_data_t written_data, check_t written_check, bit parity_ok, bit lost);
+    ilo_line_copy_t  copy;
+    line_data_t      diff_data = data ^ written_data;
+    check_t          diff_check = check ^ written_check;
+    logic [NUM_CW*RS_N-1:0] mask;
+    int unsigned     run = fail_run.exists(line) ? fail_run[line] : 0;
+    copies_seen++;
+    copy.cycle = cycle;
+    if (parity_ok && !lost) begin
+      copy.decoded = 1;
+      run = 0;
+    end else begin
+      run++;
+      copy.decoded = !lost && run >= 4;
+      if (run >= 4) begin
+        copies_exhausted++;
+        run = 0;
+      end else begin
+        copies_retried++;
+      end
+    end
+    fail_run[line] = run;
+    if (lost) return;
+    copy.injected = 0;
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      int unsigned w = ilo_rs_ref::weight(diff_data, diff_check, cw);
+      if (w > copy.injected) copy.injected = w;
+    end
+    copy.data   = data;
+    copy.status = ilo_rs_ref::decode(copy.data, check, mask);
+    if (copy.decoded) begin
+      if (copy.status == RS_CORRECTED) copies_corrected++;
+      if (copy.status == RS_UNCORRECTABLE) copies_uncorrectable++;
+      if (copy.injected >= 3) begin
+        copies_beyond++;
+        if (!beyond_since.exists(line)) beyond_since[line] = cycle;
+      end
+    end
+    copies[line].push_back(copy);
+    if (copies[line].size() > 64) void'(copies[line].pop_front());
+  endfunction
+
+  // Once a line has had a decoded copy beyond the code, what the controller
+  // wrote back from it (a poison word, or a merge of miscorrected data) is
+  // allowed as well. That mark is kept for the rest of the test.
+  function bit copy_allows(longint unsigned line, longint unsigned from, longint unsigned upto, line_data_t data,
+                           bit slverr);
+    if (!copies.exists(line)) return 0;
+    foreach (copies[line][i]) begin
+      ilo_line_copy_t c = copies[line][i];
+      if (!c.decoded || c.cycle + 2 < from || c.cycle > upto) continue;
+      if (c.injected < 3 && !(beyond_since.exists(line) && beyond_since[line] <= c.cycle)) continue;
+      if (slverr ? c.status == RS_UNCORRECTABLE : (c.status != RS_UNCORRECTABLE && c.data == data)) return 1;
+    end
+    return 0;
   endfunction
 
   function bit same_lanes(line_data_t a, line_data_t b, axi_ax_t ax, int unsigned beat);
@@ -331,6 +424,18 @@ class ilo_scoreboard;
     if (!r.ok) error($sformatf("poisoning line 0x%0h: %s", line, r.why));
   endfunction
 
+  // A line changed in the stack that reads back as other data
+  function void alter_line(longint unsigned line, line_data_t data, bit poisoned);
+    ilo_ref_step_t   s;
+    ilo_ref_result_t r;
+    s.op       = REF_ALTER;
+    s.line     = line;
+    s.data     = data;
+    s.poisoned = poisoned;
+    r          = model.step(s);
+    if (!r.ok) error($sformatf("altering line 0x%0h: %s", line, r.why));
+  endfunction
+
   // The controller was reset: drop every open burst and forget which posted
   // writes made it to the stack
   function void controller_reset();
@@ -348,5 +453,9 @@ class ilo_scoreboard;
     $display("%s: cover race=%0d old=%0d new=%0d revisit=%0d partial=%0d narrow=%0d slverr=%0d interleave=%0d",
              name, cov_race, cov_old_seen, cov_new_seen, cov_revisit, cov_partial, cov_narrow, cov_slverr,
              cov_interleave);
+    if (check_copies)
+      $display("%s: copies %0d, retried %0d, exhausted %0d, corrected %0d, uncorrectable %0d, beyond the code %0d, allowed %0d",
+               name, copies_seen, copies_retried, copies_exhausted, copies_corrected, copies_uncorrectable,
+               copies_beyond, cov_beyond_code);
   endfunction
 endclass

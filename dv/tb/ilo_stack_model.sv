@@ -169,6 +169,18 @@ module ilo_stack_model
     stack.clear_faults();
   endfunction
 
+  // Every executed read as sent, with the line the controller last wrote there
+  function automatic void set_read_log(bit on);
+    stack.log_reads = on;
+    if (!on) stack.read_log.delete();
+  endfunction
+
+  function automatic bit next_read_copy(output read_copy_t copy);
+    if (stack.read_log.size() == 0) return 1'b0;
+    copy = stack.read_log.pop_front();
+    return 1'b1;
+  endfunction
+
   // Statistics
   function automatic longint now();
     return stack.cycle;

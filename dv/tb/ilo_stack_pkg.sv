@@ -83,6 +83,16 @@ package ilo_stack_pkg;
     int     codeword;
   } cell_fault_t;
 
+  // One read as the stack sent it, beside the line the controller last wrote
+  typedef struct {
+    longint      cycle;
+    int unsigned key;
+    line_t       sent;
+    beat_par_t   par;
+    line_t       written;
+    bit          lost;
+  } read_copy_t;
+
   // Timing rules, named as counted
   typedef enum int {
     RULE_TRCD,
@@ -277,6 +287,9 @@ package ilo_stack_pkg;
 
     // Storage and scheduled transfers
     line_t store[int unsigned];
+    line_t written[int unsigned];
+    bit log_reads = 1'b0;
+    read_copy_t read_log[$];
     phy_data_t read_out[longint];
     write_due_t write_due[longint];
     int alert_due[longint];
@@ -685,6 +698,9 @@ package ilo_stack_pkg;
         count_injection("link");
       end
       sent = force_pins(sent, when, 1'b1);
+      if (log_reads)
+        read_log.push_back('{cycle: cycle, key: key, sent: sent, par: par, lost: lost,
+                             written: written.exists(key) ? written[key] : '0});
       if (lost) return 1'b1;
       if (read_out.exists(when))
         violation("RDATA_COLLISION", bank, $sformatf(
@@ -916,6 +932,7 @@ package ilo_stack_pkg;
         violation("WDATA_PARITY", -1, $sformatf(
                   "write data of WR @%0d has bad beat-group parity", due.cmd_cycle));
       if (!due.execute) return;
+      written[due.key] = '{data: wdata.data, check: wdata.check};
 
       maybe_stick_random_pin(cycle);
       received = force_pins(received, cycle, 1'b1);
