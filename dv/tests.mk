@@ -27,7 +27,9 @@ TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwa
 TB_ERR     := link_retry link_retry_order merge_link_fail
 # Runs of the recovery, data-error and maintenance groups, build:test:seed
 TB_RECOVERY :=
-TB_DATA_ERR :=
+TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
+                 dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark,large:$(t):1 small:$(t):1) \
+               large:random_errors:1 large:random_errors_link:2 small:random_errors:3 small:random_errors_link:4
 TB_MAINT    :=
 
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \

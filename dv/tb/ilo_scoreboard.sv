@@ -78,6 +78,14 @@ class ilo_scoreboard;
   int unsigned     copies_uncorrectable = 0;
   int unsigned     copies_beyond = 0;
   int unsigned     cov_beyond_code = 0;
+  bit              dead_mark = 0;
+  int unsigned     dead_pin = 0;
+  bit              dead_level = 0;
+  int unsigned     dead_threshold = 8;
+  int unsigned     dead_run = 0;
+  int unsigned     dead_run_pin = 0;
+  bit              dead_run_level = 0;
+  int unsigned     dead_marks = 0;
 
   // +TRACE_AXI prints every accepted burst and every response
   bit              trace;
@@ -326,24 +334,48 @@ class ilo_scoreboard;
     end
   endfunction
 
-  // A line read from the stack. Only a copy that passes beat-group parity,
-  // or the fourth failing one in a row, reaches the decoder; the others
-  // and lost copies are retried.
+  // A line read from the stack. A copy that fails beat-group parity is
+  // retried, unless it is the fourth try of its read (the decoder decides,
+  // and missing data answers SLVERR) or a dead pin is marked and the
+  // decoder corrected that pin alone.
   function void add_copy(longint unsigned line, longint unsigned cycle, line_data_t data, check_t check,
                          line_data_t written_data, check_t written_check, bit parity_ok, bit lost);
-    ilo_line_copy_t  copy;
-    line_data_t      diff_data = data ^ written_data;
-    check_t          diff_check = check ^ written_check;
-    logic [NUM_CW*RS_N-1:0] mask;
-    int unsigned     run = fail_run.exists(line) ? fail_run[line] : 0;
+    ilo_line_copy_t         copy;
+    line_data_t             diff_data = data ^ written_data;
+    check_t                 diff_check = check ^ written_check;
+    logic [NUM_CW*RS_N-1:0] mask = '0;
+    int                     pin = -1;
+    bit                     level_valid = 0;
+    bit                     level = 0;
+    bit                     accepted;
+    int unsigned            run = fail_run.exists(line) ? fail_run[line] : 0;
     copies_seen++;
-    copy.cycle = cycle;
-    if (parity_ok && !lost) begin
+    copy.cycle    = cycle;
+    copy.injected = 0;
+    copy.data     = data;
+    copy.status   = RS_UNCORRECTABLE;
+    if (!lost) begin
+      for (int cw = 0; cw < NUM_CW; cw++) begin
+        int unsigned w = ilo_rs_ref::weight(diff_data, diff_check, cw);
+        if (w > copy.injected) copy.injected = w;
+      end
+      copy.status = ilo_rs_ref::decode(copy.data, check, mask);
+      if (copy.status == RS_CORRECTED) pin = single_pin(mask);
+      if (pin >= 0) begin
+        symbol_t s0 = ilo_rs_ref::get(data, check, 0, pin);
+        symbol_t s1 = ilo_rs_ref::get(data, check, 1, pin);
+        level_valid = (s0 == s1) && (s0 == 8'h00 || s0 == 8'hFF);
+        level       = s0[0];
+      end
+    end
+
+    accepted = !lost && (parity_ok || (dead_mark && pin >= 0 && pin == int'(dead_pin)));
+    if (accepted) begin
       copy.decoded = 1;
       run = 0;
     end else begin
       run++;
-      copy.decoded = !lost && run >= 4;
+      copy.decoded = run >= 4;
       if (run >= 4) begin
         copies_exhausted++;
         run = 0;
@@ -352,15 +384,14 @@ class ilo_scoreboard;
       end
     end
     fail_run[line] = run;
-    if (lost) return;
-    copy.injected = 0;
-    for (int cw = 0; cw < NUM_CW; cw++) begin
-      int unsigned w = ilo_rs_ref::weight(diff_data, diff_check, cw);
-      if (w > copy.injected) copy.injected = w;
-    end
-    copy.data   = data;
-    copy.status = ilo_rs_ref::decode(copy.data, check, mask);
+
     if (copy.decoded) begin
+      if (lost) begin
+        copy.injected = RS_N;
+        dead_observe(-1, 0, 0);
+      end else if (copy.status != RS_CLEAN) begin
+        dead_observe(level_valid ? pin : -1, level, 1);
+      end
       if (copy.status == RS_CORRECTED) copies_corrected++;
       if (copy.status == RS_UNCORRECTABLE) copies_uncorrectable++;
       if (copy.injected >= 3) begin
@@ -370,6 +401,55 @@ class ilo_scoreboard;
     end
     copies[line].push_back(copy);
     if (copies[line].size() > 64) void'(copies[line].pop_front());
+  endfunction
+
+  // The one pin that every corrected symbol sits on, or -1
+  static function int single_pin(logic [NUM_CW*RS_N-1:0] mask);
+    int pin = -1;
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      for (int i = 0; i < RS_N; i++) begin
+        if (!mask[RS_N*cw+i]) continue;
+        if (pin >= 0 && pin != i) return -1;
+        pin = i;
+      end
+    end
+    return pin;
+  endfunction
+
+  // Dead-pin detector as the interface specification gives it: a run of
+  // completed reads corrected on one pin at one level marks that pin
+  function void dead_observe(int pin, bit level, bit arrived);
+    if (dead_mark || dead_threshold == 0) begin
+      dead_run = 0;
+      return;
+    end
+    if (!arrived || pin < 0) begin
+      dead_run = 0;
+      return;
+    end
+    if (dead_run > 0 && pin == int'(dead_run_pin) && level == dead_run_level) dead_run++;
+    else begin
+      dead_run       = 1;
+      dead_run_pin   = pin;
+      dead_run_level = level;
+    end
+    if (dead_run >= dead_threshold) begin
+      dead_mark  = 1;
+      dead_pin   = dead_run_pin;
+      dead_level = dead_run_level;
+      dead_marks++;
+      dead_run   = 0;
+      $display("NOTE %s: model marks pin %0d at level %0d", name, dead_pin, dead_level);
+    end
+  endfunction
+
+  // A DEAD_PIN write: set or clear the mark, store the threshold, restart the run
+  function void dead_write(bit valid, int unsigned pin, bit level, int unsigned threshold);
+    dead_mark      = valid;
+    dead_pin       = valid ? pin : 0;
+    dead_level     = valid ? level : 0;
+    dead_threshold = threshold;
+    dead_run       = 0;
   endfunction
 
   // Once a line has had a decoded copy beyond the code, what the controller

@@ -171,7 +171,9 @@ always @(posedge clk) begin : read_copies
   if (copy_log_on) begin
     for (int p = 0; p < NUM_PC; p++) begin
       ilo_stack_pkg::read_copy_t copy;
-      bit                        more = 1;
+      bit                        more;
+      // Variables of an always block are static, so set it every time
+      more = 1;
       while (more) begin
         more = (p == 0) ? u_stack0.next_read_copy(copy) : u_stack1.next_read_copy(copy);
         if (more)
@@ -235,6 +237,7 @@ task automatic test_cell_errors();
 
     foreach (pats[i]) addr.push_back(base + 64'h40 * (3 * i + 1));
     write_lines(p, addr);
+    wait_cycles(20);
     errlog_clear(p);
     foreach (pats[i]) begin
       stack_cell(p, addr[i], pats[i].err_data, pats[i].err_check);
@@ -331,6 +334,7 @@ task automatic test_ecc_latency();
       all.push_back(dirty[i]);
     end
     write_lines(p, all);
+    wait_cycles(20);
     errlog_clear(p);
     for (int i = 0; i < 8; i++) begin
       line_data_t data = '0;
@@ -381,7 +385,8 @@ task automatic test_link_errors();
   for (int p = 0; p < NUM_PC; p++) begin
     // Steps per read: u<n> uncaught n symbols per codeword, u1c1 cw 1 only,
     // B and M galois patterns uncaught, L lost, c<n> caught
-    string           plans[10] = '{"u1", "u2", "u2c1", "B", "M", "L", "L L L", "c1 c1 c1 c2", "L c1 L c1", "L c1"};
+    string           plans[11] = '{"u1", "u2", "u2c1", "B", "M", "L", "L L L", "c1 c1 c1 c2", "L c1 L c1", "L c1",
+                                   "L L L L"};
     longint unsigned base = 64'h0B00_0000 + 64'h4000 * rng.range(0, 255);
     longint unsigned addr[$];
     ilo_errlog_t     log;
@@ -425,8 +430,13 @@ task automatic test_link_errors();
             corrected = 1;
           end
           "L": begin
+            // Missing data on the fourth try answers SLVERR
             lose_read(p);
             failures++;
+            if (failures == 4) begin
+              sb[p].poison_line(sb[p].line_of(addr[i]));
+              slverr = 1;
+            end
           end
           "c1", "c2": begin
             if (failures < 3) begin
@@ -456,7 +466,7 @@ task automatic test_link_errors();
       if (slverr) expect_log.uncorrectable++;
 
       // A transient pattern: the stack still holds the written line
-      if (slverr || steps[0] == "M") begin
+      if (slverr || steps[0] == "M" || failures > 3) begin
         longint unsigned one[$] = '{addr[i]};
         write_lines(p, one);
       end
@@ -493,6 +503,8 @@ task automatic test_poison_write_order();
       ilo_axi_txn      rd3;
 
       write_lines(p, one);
+      // Write data reaches the stack wl cycles after the WR
+      wait_cycles(20);
       stack_cell(p, addr, pats[bad].err_data, pats[bad].err_check);
       sb[p].poison_line(sb[p].line_of(addr));
 
@@ -561,13 +573,14 @@ task automatic test_cell_retry_order();
 
       for (int i = 0; i <= YOUNGER; i++) lines.push_back(base + 64'h100 * i);
       write_lines(p, lines);
+      wait_cycles(20);
       ilo_rs_ref::put(data, check, 0, rng.range(0, RS_N - 1), symbol_t'(rng.range(1, 255)));
       ilo_rs_ref::put(data, check, 1, rng.range(0, RS_N - 1), symbol_t'(rng.range(1, 255)));
       stack_cell(p, base, data, check);
 
+      // One failure only: a second one would hit a younger read
       from = col_log[p].size();
-      inject_link(p, 1);
-      inject_link(p, 2);
+      inject_link(p, rng.range(1, 2));
       older = line_read(id, base);
       axi[p].push(older);
       while (first_read_after(p, from) < 0) @(posedge clk);
@@ -580,9 +593,9 @@ task automatic test_cell_retry_order();
       for (int unsigned k = from; k < col_log[p].size(); k++) if (col_hits(p, k, base, CMD_RD)) last_older = k;
       for (int i = 0; i < YOUNGER; i++)
         for (int unsigned k = from; k < last_older; k++) if (col_hits(p, k, lines[i+1], CMD_RD)) early++;
-      $display("PC%0d: id %0d, %0d of %0d younger reads read before the last copy of the older one", p, id, early,
-               YOUNGER);
-      require(col_count(p, from, base, CMD_RD) == 3, "older read retried twice");
+      $display("PC%0d: id %0d, older read %0d RD, %0d of %0d younger reads read before its last copy", p, id,
+               col_count(p, from, base, CMD_RD), early, YOUNGER);
+      require(col_count(p, from, base, CMD_RD) == 2, "older read retried once");
       require(early > 0, "younger reads completed at the stack before the older one");
       require(older.slverr_beats == 0 && younger[0].done_cycle > older.done_cycle, "older read answered first");
       for (int i = 1; i < YOUNGER; i++)
@@ -657,6 +670,437 @@ task automatic test_random_errors(bit pin_on_link);
   copy_log(1'b0);
 endtask
 
+// Dead pins
+
+localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_REPLAY = 12'h00C;
+localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_EXHAUSTED = 12'h028;
+localparam logic [APB_ADDR_W-1:0] REG_PC_INT_STATUS = 12'h050;
+localparam logic [APB_ADDR_W-1:0] REG_DEAD_PIN = 12'h058;
+localparam int unsigned PC_INT_DEAD_PIN = 11;
+
+typedef struct {
+  bit          valid;
+  int unsigned pin;
+  bit          level;
+  int unsigned threshold;
+} ilo_dead_pin_reg_t;
+
+function automatic logic [31:0] dead_pin_word(bit valid, int unsigned pin, bit level, int unsigned threshold);
+  return {8'(threshold), 7'd0, valid, 7'd0, level, 2'd0, 6'(pin)};
+endfunction
+
+task automatic dead_pin_read(int unsigned pc, output ilo_dead_pin_reg_t mark);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, REG_DEAD_PIN), value);
+  mark.valid     = value[16];
+  mark.pin       = value[5:0];
+  mark.level     = value[8];
+  mark.threshold = value[31:24];
+endtask
+
+task automatic dead_pin_write(int unsigned pc, bit valid, int unsigned pin, bit level, int unsigned threshold);
+  apb.write_ok(errlog_reg(pc, REG_DEAD_PIN), dead_pin_word(valid, pin, level, threshold));
+  sb[pc].dead_write(valid, pin, level, threshold);
+endtask
+
+function automatic void stick_pin(int unsigned pc, int unsigned pin, bit level);
+  if (pc == 0) u_stack0.stuck_pin(int'(pin), level, -1, 1'b1);
+  else u_stack1.stuck_pin(int'(pin), level, -1, 1'b1);
+endfunction
+
+function automatic void unstick_pin(int unsigned pc, int unsigned pin);
+  if (pc == 0) u_stack0.release_pin(int'(pin));
+  else u_stack1.release_pin(int'(pin));
+endfunction
+
+task automatic wpe_counts(int unsigned pc, output int unsigned replay, output int unsigned exhausted);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, REG_CNT_WPE_REPLAY), value);
+  replay = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_WPE_EXHAUSTED), value);
+  exhausted = value[15:0];
+endtask
+
+task automatic wait_dead_mark(int unsigned pc, int unsigned limit, output ilo_dead_pin_reg_t mark);
+  int unsigned waited = 0;
+  forever begin
+    dead_pin_read(pc, mark);
+    if (mark.valid || waited >= limit) break;
+    wait_cycles(50);
+    waited += 54;
+  end
+endtask
+
+// A line whose data puts `error` on symbol `pin` of codeword 0 when the pin
+// is stuck at `level`, and no error on codeword 1
+function automatic ilo_axi_txn pin_line_write(axi_id_t id, longint unsigned addr, int unsigned pin, bit level,
+                                              symbol_t error);
+  ilo_axi_txn txn = line_write(id, addr);
+  txn.data[0][8*pin+:8]          = {8{level}} ^ error;
+  txn.data[0][8*(RS_K+pin)+:8] = {8{level}};
+  return txn;
+endfunction
+
+// Full-line writes of random data over a region, so that a stuck pin meets
+// both levels
+task automatic fill_region(int unsigned pc, longint unsigned base, int unsigned lines);
+  for (int unsigned l = 0; l < lines; l++) axi[pc].push(line_write(axi_id_t'(l % 16), base + 64 * l));
+  wait_idle();
+endtask
+
+// Streaming reads of 64-line INCR bursts over a region, 16 IDs
+longint unsigned stream_next[NUM_PC];
+
+task automatic stream_start(longint unsigned base, int unsigned lines);
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    axi[p].max_reads = 128;
+    stream_next[p] = 0;
+  end
+  stream_on = 1;
+  fork
+    while (stream_on) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PC; p++) begin
+        while (axi[p].ar_queue.size() < 4) begin
+          axi[p].push(make_burst(1'b0, axi_id_t'(rng.range(0, 15)), base + stream_next[p], 63, 6, BURST_INCR));
+          stream_next[p] = (stream_next[p] + 64 * 64) % (64 * lines);
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic stream_stop();
+  stream_on = 0;
+  wait_idle();
+endtask
+
+// A pin stuck on the link under streaming reads: the hardware marks it, and
+// afterwards it costs no link retry and streaming keeps its utilization
+task automatic test_dead_pin_stream();
+  localparam int unsigned LINES = 2048;
+  longint unsigned   base = 64'h0E00_0000;
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  logic [31:0]       status;
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    pin[p]   = rng.range(0, NUM_PINS - 1);
+    level[p] = rng.chance(50);
+    errlog_clear(p);
+    stick_pin(p, pin[p], level[p]);
+    $display("PC%0d: pin %0d stuck at %0d on the link", p, pin[p], level[p]);
+  end
+  stream_start(base, LINES);
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 5000, mark);
+    $display("PC%0d: DEAD_PIN valid %0d pin %0d level %0d threshold %0d", p, mark.valid, mark.pin, mark.level,
+             mark.threshold);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+    require(sb[p].dead_mark && sb[p].dead_pin == pin[p], "the model marks the same pin");
+    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), status);
+    require(status[PC_INT_DEAD_PIN], "PC_INT_STATUS.DEAD_PIN set by the hardware mark");
+    errlog_read(p, log);
+    require(log.link_retry > 0, "link retries before the mark");
+  end
+  // Reads in flight across the mark may take one more retry, so the counters
+  // start once those have left
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) errlog_clear(p);
+  measure("stream reads with a marked dead pin", 200, 4000, 90.0);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry caused by the marked pin");
+    require(log.corrected > 1000, "reads corrected on the marked pin");
+    require(log.uncorrectable == 0, "nothing uncorrectable");
+  end
+  stream_stop();
+  copy_log(1'b0);
+endtask
+
+// The same pin stuck on the link under 2:1 random reads and writes: after
+// the mark no link retry and no write-parity resend
+task automatic test_dead_pin_mixed();
+  ilo_traffic_t      shape = default_shape();
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  int unsigned       replay;
+  int unsigned       exhausted;
+  shape.read_pct    = 67;
+  shape.full_pct    = 100;
+  shape.partial_pct = 0;
+  shape.hot_pct     = 30;
+  shape.hot_lines   = 256;
+  feed_depth        = 32;
+  wait_init();
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    pin[p]   = rng.range(0, NUM_PINS - 1);
+    level[p] = rng.chance(50);
+    feed_shape[p] = shape;
+    feed_on[p] = 1;
+  end
+  wait_cycles(1500);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    stick_pin(p, pin[p], level[p]);
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 8000, mark);
+    $display("PC%0d: pin %0d stuck at %0d, DEAD_PIN valid %0d pin %0d level %0d", p, pin[p], level[p], mark.valid,
+             mark.pin, mark.level);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+    wpe_counts(p, replay, exhausted);
+    errlog_read(p, log);
+    $display("PC%0d: before the mark %0d write-parity resends, %0d link retries", p, replay, log.link_retry);
+  end
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+  end
+  wait_cycles(3000);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    wpe_counts(p, replay, exhausted);
+    $display("PC%0d: after the mark %0d write-parity resends, %0d exhausted", p, replay, exhausted);
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry caused by the marked pin");
+    require(replay == 0 && exhausted == 0, "no write-parity resend caused by the marked pin");
+    require(log.corrected > 100, "reads corrected on the marked pin");
+    feed_on[p] = 0;
+  end
+  wait_idle();
+  copy_log(1'b0);
+endtask
+
+// A marked dead pin plus new cell errors in the same codeword: one more is
+// corrected, two more (a pattern galois finds uncorrectable) answer SLVERR
+task automatic test_dead_pin_cells();
+  ilo_cell_pattern_t pats[$];
+  int                bad = -1;
+  int unsigned       pin = 0;
+  bit                level;
+  load_cell_patterns(pats);
+  // An uncorrectable weight-3 pattern of codeword 0 with a data symbol for the pin
+  foreach (pats[i]) begin
+    if (bad >= 0 || pats[i].weight[0] != 3 || pats[i].weight[1] != 0 || pats[i].status[0] != 2) continue;
+    for (int k = 0; k < RS_K; k++) begin
+      if (pats[i].err_data[8*k+:8] != 8'h00) begin
+        bad = i;
+        pin = k;
+        break;
+      end
+    end
+  end
+  require(bad >= 0, "a weight-3 pattern with a data symbol");
+  level = rng.chance(50);
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    // Pin error, extra cell errors, parity breaks on the link, expected RRESP
+    symbol_t         pin_error[5] = '{8'h01, 8'h03, 8'h01, 8'h10, 8'h00};
+    int unsigned     extra[5] = '{0, 1, 1, 0, 2};
+    longint unsigned base = 64'h0F00_0000 + 64'h4000 * rng.range(0, 255);
+    ilo_errlog_t     log;
+    ilo_errlog_t     expect_log = '{default: 0};
+
+    pin_error[4] = pats[bad].err_data[8*pin+:8];
+    for (int i = 0; i < 5; i++) begin
+      longint unsigned addr = base + 64'h40 * (5 * i + 3);
+      bit              link_fail;
+      bit              bad_line = extra[i] == 2;
+      int unsigned     from;
+      ilo_axi_txn      rd;
+      ilo_axi_txn      wr = pin_line_write(1, addr, pin, level, pin_error[i]);
+      line_data_t      data = '0;
+      check_t          check = '0;
+      int unsigned     written = commands(p, CMD_WR) + 1;
+      // The pin is stuck only while its line is read, so that the write is clean
+      axi[p].push(wr);
+      wait_idle();
+      wait_written(p, written, 2000);
+      wait_cycles(20);
+      if (extra[i] == 1) begin
+        int unsigned other = (pin + 1 + rng.range(0, RS_N - 2)) % RS_N;
+        ilo_rs_ref::put(data, check, 0, other, symbol_t'(rng.range(1, 255)));
+      end else if (bad_line) begin
+        data  = pats[bad].err_data;
+        check = pats[bad].err_check;
+        data[8*pin+:8] = 8'h00;
+        sb[p].poison_line(sb[p].line_of(addr));
+      end
+      stack_cell(p, addr, data, check);
+      dead_pin_write(p, 1'b1, pin, level, 0);
+      stick_pin(p, pin, level);
+      link_fail = (^pin_error[i][3:0]) || (^pin_error[i][7:4]);
+      from = col_log[p].size();
+      errlog_clear(p);
+      read_alone(p, axi_id_t'(2 + i), addr, rd);
+      unstick_pin(p, pin);
+      errlog_read(p, log);
+      $display("PC%0d: pin %0d error %02h plus %0d cell errors: %0d RD, %s", p, pin, pin_error[i], extra[i],
+               col_count(p, from, addr, CMD_RD), rd.slverr_beats ? "SLVERR" : "OKAY");
+      // A parity failure is accepted only when the pin alone was corrected
+      if (link_fail && extra[i] != 0) begin
+        require(col_count(p, from, addr, CMD_RD) == 4, "parity failure with other corrections retried");
+        require(log.link_retry == 3 && log.link_exhausted == 1, "three retries, then ECC");
+      end else begin
+        require(col_count(p, from, addr, CMD_RD) == 1, "no retry");
+        require(log.link_retry == 0 && log.link_exhausted == 0, "no retry counted");
+      end
+      require(rd.slverr_beats == (bad_line ? 1 : 0), "RRESP as galois decides");
+      require(log.corrected == (bad_line ? 0 : 1) && log.uncorrectable == (bad_line ? 1 : 0), "counted");
+      if (bad_line) begin
+        longint unsigned one[$] = '{addr};
+        write_lines(p, one);
+      end
+    end
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  col_log_on = 0;
+endtask
+
+// Software sets and clears the mark through DEAD_PIN
+task automatic test_dead_pin_sw();
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned       pin = rng.range(0, RS_K - 1);
+    bit                level = rng.chance(50);
+    longint unsigned   addr = 64'h1000_0000 + 64'h40 * rng.range(0, 4095);
+    ilo_dead_pin_reg_t mark;
+    ilo_errlog_t       log;
+    int unsigned       replay;
+    int unsigned       exhausted;
+    logic [31:0]       value;
+    bit                slverr;
+
+    dead_pin_read(p, mark);
+    require(!mark.valid && mark.pin == 0 && mark.level == 0 && mark.threshold == 8, "DEAD_PIN reset value");
+    // No hardware mark in this test
+    dead_pin_write(p, 1'b0, 0, 1'b0, 0);
+
+    for (int phase = 0; phase < 3; phase++) begin
+      bit          marked = phase == 1;
+      int unsigned from;
+      ilo_axi_txn  rd;
+      if (phase == 1) begin
+        dead_pin_write(p, 1'b1, pin, level, 0);
+        dead_pin_read(p, mark);
+        require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 0, "mark set by software");
+        // Lane 2 low: the threshold changes, the mark stays
+        apb.transfer(1'b1, errlog_reg(p, REG_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, 5), 4'b1000, value, slverr);
+        require(!slverr, "threshold-only write accepted");
+        dead_pin_read(p, mark);
+        require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 5,
+                "a write with lane 2 low keeps the mark");
+        dead_pin_write(p, 1'b1, pin, level, 0);
+      end
+      if (phase == 2) begin
+        dead_pin_write(p, 1'b0, pin, level, 0);
+        dead_pin_read(p, mark);
+        require(!mark.valid && mark.pin == 0 && mark.level == 0, "mark cleared by software");
+      end
+
+      // A write whose pin nibble parity breaks on the link
+      errlog_clear(p);
+      apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+      apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+      stick_pin(p, pin, level);
+      from = col_log[p].size();
+      axi[p].push(pin_line_write(1, addr, pin, level, 8'h01));
+      wait_idle();
+      wait_cycles(400);
+      unstick_pin(p, pin);
+      wpe_counts(p, replay, exhausted);
+      $display("PC%0d phase %0d (%s): %0d WR, %0d write-parity resends, %0d exhausted", p, phase,
+               marked ? "marked" : "not marked", col_count(p, from, addr, CMD_WR), replay, exhausted);
+      if (marked) require(col_count(p, from, addr, CMD_WR) == 1 && replay == 0 && exhausted == 0,
+                          "no resend with the mark");
+      else require(col_count(p, from, addr, CMD_WR) == 4 && replay == 3 && exhausted == 1,
+                   "three resends without the mark");
+
+      // A line written clean and read with the pin stuck
+      begin
+        int unsigned written = commands(p, CMD_WR) + 1;
+        axi[p].push(pin_line_write(1, addr + 64'h40, pin, level, 8'h01));
+        wait_idle();
+        wait_written(p, written, 2000);
+        wait_cycles(20);
+      end
+      errlog_clear(p);
+      stick_pin(p, pin, level);
+      from = col_log[p].size();
+      read_alone(p, 3, addr + 64'h40, rd);
+      unstick_pin(p, pin);
+      errlog_read(p, log);
+      $display("PC%0d phase %0d: %0d RD", p, phase, col_count(p, from, addr + 64'h40, CMD_RD));
+      if (marked) require(col_count(p, from, addr + 64'h40, CMD_RD) == 1 && log.link_retry == 0,
+                          "no retry with the mark");
+      else require(col_count(p, from, addr + 64'h40, CMD_RD) == 4 && log.link_retry == 3 && log.link_exhausted == 1,
+                   "three retries without the mark");
+      require(rd.slverr_beats == 0 && log.corrected == 1, "read corrected");
+    end
+    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), value);
+    require(!value[PC_INT_DEAD_PIN], "software marks raise no DEAD_PIN interrupt");
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  col_log_on = 0;
+endtask
+
+// A pin stuck on the link under streaming reads with hardware marking off:
+// every read still completes, after three retries
+task automatic test_dead_pin_nomark();
+  localparam int unsigned LINES = 1024;
+  longint unsigned base = 64'h1100_0000;
+  ilo_errlog_t     log;
+  int unsigned     reads_before[NUM_PC];
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    dead_pin_write(p, 1'b0, 0, 1'b0, 0);
+    errlog_clear(p);
+    stick_pin(p, rng.range(0, NUM_PINS - 1), rng.chance(50));
+  end
+  stream_start(base, LINES);
+  wait_cycles(200);
+  for (int p = 0; p < NUM_PC; p++) begin
+    col_cycles[p]   = 0;
+    reads_before[p] = sb[p].r_beats;
+  end
+  window_cycles = 0;
+  window_on     = 1;
+  wait_cycles(3000);
+  window_on = 0;
+  // Retries fill the bus, so the lines delivered on R tell the real rate
+  for (int p = 0; p < NUM_PC; p++)
+    $display("PC%0d: unmarked dead pin, %0.1f %% of cycles with a column command, %0.1f %% with a line delivered", p,
+             100.0 * real'(col_cycles[p]) / real'(window_cycles),
+             100.0 * real'(sb[p].r_beats - reads_before[p]) / real'(window_cycles));
+  for (int p = 0; p < NUM_PC; p++) require(sb[p].r_beats - reads_before[p] > 300, "streaming reads keep completing");
+  stream_stop();
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    require(log.link_exhausted > 100 && log.link_retry >= 3 * log.link_exhausted, "reads go to ECC after three retries");
+    require(log.uncorrectable == 0, "nothing uncorrectable");
+    require(log.link_retry == sb[p].copies_retried && log.link_exhausted == sb[p].copies_exhausted,
+            "retries match the copies that failed parity");
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  copy_log(1'b0);
+endtask
+
 task automatic run_data_err_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -667,6 +1111,11 @@ task automatic run_data_err_test(string name, output bit found);
     "cell_retry_order":  test_cell_retry_order();
     "random_errors":     test_random_errors(1'b0);
     "random_errors_link": test_random_errors(1'b1);
+    "dead_pin_stream":   test_dead_pin_stream();
+    "dead_pin_mixed":    test_dead_pin_mixed();
+    "dead_pin_cells":    test_dead_pin_cells();
+    "dead_pin_sw":       test_dead_pin_sw();
+    "dead_pin_nomark":   test_dead_pin_nomark();
     default: found = 1'b0;
   endcase
 endtask
