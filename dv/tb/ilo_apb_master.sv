@@ -22,6 +22,10 @@ class ilo_apb_master;
   int unsigned       timeout = 64;
   int unsigned       errors = 0;
 
+  // Wait states of the last transfer and the most seen since cleared
+  int unsigned       last_wait = 0;
+  int unsigned       max_wait = 0;
+
   function new(virtual ilo_apb_if vif);
     this.vif = vif;
   endfunction
@@ -54,6 +58,8 @@ class ilo_apb_master;
       errors++;
       $display("ERROR apb: no PREADY within %0d cycles at 0x%03h", timeout, addr);
     end
+    last_wait = waited - 1;
+    if (last_wait > max_wait) max_wait = last_wait;
     rdata  = vif.cb.rsp.prdata;
     slverr = vif.cb.rsp.pslverr;
     vif.cb.req <= '0;
@@ -78,6 +84,12 @@ class ilo_apb_master;
       errors++;
       $display("ERROR apb: write of 0x%08h to 0x%03h answered PSLVERR", data, addr);
     end
+  endtask
+
+  task automatic write_strb(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                            input logic [3:0] strb, output bit slverr);
+    logic [APB_DATA_W-1:0] unused;
+    transfer(1'b1, addr, data, strb, unused, slverr);
   endtask
 
   task automatic read_ok(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);

@@ -207,8 +207,22 @@ module ilo_tb_top
     else u_stack1.report();
   endfunction
 
-  // PHY control: acknowledge init and training after a few cycles
-  int unsigned phy_delay = 5;
+  // PHY control: acknowledge init and training after a few cycles. The
+  // training may leave a new PHY read delay in both stacks at its acknowledge.
+  int unsigned     phy_delay = 5;
+  bit              train_ack_on = 1;
+  bit              train_ack_stuck = 0;
+  int unsigned     train_delay = 5;
+  int              train_rd_delay = -1;
+  int unsigned     train_requests = 0;
+  int unsigned     train_acks = 0;
+  longint unsigned train_rise = 0;
+  longint unsigned train_fall = 0;
+  int unsigned     train_cmds = 0;
+  int              train_debt = 0;
+  longint unsigned train_rd_gap = 0;
+  longint unsigned last_rd_cycle = 0;
+  bit              train_req_q = 0;
 
   always @(posedge clk) begin : phy_control
     static int unsigned init_wait = 0;
@@ -220,13 +234,55 @@ module ilo_tb_top
       init_wait = 0;
       if (!phy_init_start) phy_init_done <= 1'b0;
     end
-    if (phy_train_req && !phy_train_ack) begin
+    if (train_ack_stuck) begin
+      phy_train_ack <= 1'b1;
+    end else if (phy_train_req === 1'b1 && !phy_train_ack) begin
       train_wait++;
-      if (train_wait >= phy_delay) phy_train_ack <= 1'b1;
+      if (train_ack_on && train_wait >= train_delay) begin
+        phy_train_ack <= 1'b1;
+        train_acks++;
+        if (train_rd_delay >= 0) begin
+          u_stack0.set_phy_rd_delay(train_rd_delay);
+          u_stack1.set_phy_rd_delay(train_rd_delay);
+        end
+      end
     end else begin
       train_wait = 0;
-      if (!phy_train_req) phy_train_ack <= 1'b0;
+      if (phy_train_req !== 1'b1) phy_train_ack <= 1'b0;
     end
+  end
+
+  // Training request edges, the stack's refresh debt at each rise, and any
+  // command sent while the request is high
+  function automatic int stack_debt_max();
+    int worst = -1000;
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int bank = 0; bank < NUM_SID * BANKS_PER_SID; bank++) begin
+        int debt = p == 0 ? u_stack0.ref_debt(bank) : u_stack1.ref_debt(bank);
+        if (debt > worst) worst = debt;
+      end
+    end
+    return worst;
+  endfunction
+
+  always @(posedge clk) begin : train_watch
+    bit req;
+    req = (phy_train_req === 1'b1) && rst_n;
+    if (req && !train_req_q) begin
+      train_requests++;
+      train_rise   = cycle;
+      train_debt   = stack_debt_max();
+      train_rd_gap = cycle - last_rd_cycle;
+    end
+    if (!req && train_req_q) train_fall = cycle;
+    // From the rise up to and including the first cycle after the fall
+    if (req || train_req_q) begin
+      for (int p = 0; p < NUM_PC; p++)
+        for (int s = 0; s < NUM_SLOTS; s++) if (phy_cmd[p][s].valid) train_cmds++;
+    end
+    for (int p = 0; p < NUM_PC; p++)
+      if (phy_cmd[p][SLOT_COL].valid && phy_cmd[p][SLOT_COL].cmd == CMD_RD) last_rd_cycle = cycle;
+    train_req_q = req;
   end
 
   // Checks at the ports
@@ -274,6 +330,7 @@ module ilo_tb_top
       if (|aw_ready || |w_ready || |ar_ready) tb_error("AXI ready high during reset");
       if (|b_valid || |r_valid) tb_error("AXI response valid during reset");
       if (u_apb_if.rsp.pready) tb_error("PREADY high during reset");
+      if (phy_train_req !== 1'b0) tb_error("training request not low during reset");
       for (int p = 0; p < NUM_PC; p++) begin
         for (int s = 0; s < NUM_SLOTS; s++) if (phy_cmd[p][s].valid) tb_error($sformatf("PC%0d command in slot %0d during reset", p, s));
         if (phy_wdata[p].valid) tb_error($sformatf("PC%0d write data during reset", p));
