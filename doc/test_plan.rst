@@ -207,3 +207,104 @@ is not injected yet. Retraining
 (``CMD.RETRAIN``), single mode-register writes and the scrubber are not
 exercised. Every beat of a narrow read is compared over the whole line,
 as the interface specification requires, not only over its own lanes.
+
+Maintenance
+-----------
+
+These tests cover the registers and their header, the locked writes, the
+patrol scrubber, the error log with its interrupts and the PHY training. Each
+runs on both builds except ``lock_wait``, which the specification ties to the
+large build with per-bank refresh.
+
+The register check starts from the C header. ``dv/tb/ilo_regs_dump.c``
+includes ``include/ilo_hbmc_regs.h`` and prints one line per register of the
+build (offset, reset value, access type, writable bits, name). The make file
+compiles it with ``cc`` and writes ``regs.txt`` beside each testbench build,
+and every run gets its path as ``+REGS_FILE``. So a header that disagrees
+with the RTL fails ``reg_header``, and so does a header that does not
+compile.
+
+The PHY responder of the testbench has a few controls for the training
+tests. It can hold back its acknowledge (``train_delay``), never give it
+(``train_ack_on``), keep it high (``train_ack_stuck``), and set a new PHY
+read delay in both stack models at the acknowledge (``train_rd_delay``), as a
+real PHY would after training. It counts commands on the PHY from the rise of
+``phy_train_req_o`` up to and including the first cycle after its fall,
+records the stack's largest refresh debt at each rise, and records how long
+before the rise the last RD was on the PHY.
+
+Scrub tests read the lines that the scrubber touches from the PHY. A monitor
+keeps the row of every bank from its ACT and turns each RD and WR into a line
+address with the address map of the interface specification. With no AXI
+traffic, or with full-line writes only, every RD is a scrub read.
+
+=================== ======================================================= =====================================
+Test                What it checks                                          Required cover
+=================== ======================================================= =====================================
+``reg_header``      every register of the header table: reset value in the  every access type of the table
+                    first cycles after reset, access type (RO writes
+                    refused, RW and RWL bits as the header says, WC, W1C
+                    and W1S behaviour), PSLVERR on every other word of the
+                    map for reads and writes, byte strobes, the CTRL
+                    clamps, RWL refused while enabled, a ``CMD.MRW`` seen
+                    in both stack models
+``lock_wait``       300 locked writes at random times with ``CTRL.ENABLE``  writes held with PREADY low
+                    clear and no AXI transaction open, per-bank refresh,
+                    no software retry: none refused, each performed, wait
+                    at most ``max(ALERT_LAT, WPE_LAT) + 8`` per refresh
+                    issued during it; then 20 writes right after clearing
+                    ``CTRL.ENABLE`` with the scrubber on, at most 256
+``errlog``          every counter from its own event (cell errors, an       each status bit, masked and enabled
+                    uncorrectable line, link errors, an exhausted read, a
+                    write-parity error, an alert, an uncorrectable merge,
+                    two alerts in a row to the fatal state), the first
+                    capture and its symbol bits, re-arming, each status
+                    bit masked, enabled and cleared against ``irq_o`` and
+                    ``INT_STATUS.PC``, and the log cleared by reset
+``scrub_walk``      scrub reads in line order from line 0 at three          reads at each interval
+                    intervals, one per interval, the first one interval
+                    after the start, ``SCRUB_POS``, no write on clean
+                    lines, stop with ``CTRL.ENABLE`` and resume with the
+                    next line
+``scrub_correct``   one and two cell errors per codeword and a check        four write-backs
+                    symbol error written back (store holds the good
+                    codeword, one WR each), an uncorrectable line logged
+                    and not written, the counters, first captures and
+                    interrupts, later reads clean
+``scrub_race``      full-line AXI writes aimed at the lines the scrubber    AXI data within 16 cycles of the
+                    is about to take, every line with a cell error; every   scrub read of its line, write-backs
+                    line reads back as its last AXI write
+``scrub_traffic``   the scrubber keeps at least half its idle rate with     scrubs taken under traffic
+                    the queues full of mixed traffic, and corrects a line
+``scrub_dead_pin``  a pin dead inside the stack plus a cell error on every  write-backs of the lines with both
+                    fourth line and another between its scrub read and      faults
+                    write-back; every line is written back corrected and
+                    reads back right
+``reset_scrub``     a reset with the scrubber and traffic running, accesses accesses from the first cycle
+                    from the first cycle after it, ``SCRUB_CTRL`` and
+                    ``SCRUB_POS`` cleared, no scrub until enabled, the walk
+                    from line 0 fixing every line
+``train_align``     the stack's PHY read delays 0 to 7 in random order      one request per retraining
+                    found by alignment and written to ``PHY_RD_DELAY``,
+                    reads right and no link retry afterwards
+``train_traffic``   a retraining requested as soon as reads drain, traffic  four rounds
+                    queued at once behind it: no RD due at the request, no
+                    command during it, the new delay used, reads right
+                    (design review finding 8)
+``train_reset``     a reset while the request is high and one during the    accesses from the first cycle
+                    alignment: the request falls with ``rst_ni``, accesses
+                    from the first cycle after reset complete, a later
+                    retraining works
+``train_timeout``   no acknowledge: the request stays high for exactly      time-out and its clearing
+                    ``max(REF_POSTPONE - 1, 1) * T_REFI`` cycles, the
+                    time-out status, the delay kept, the next retraining
+                    clears it; an acknowledge stuck high keeps the request
+                    down and ends the retraining after 16,384 cycles
+``train_refresh``   the acknowledge held for most of the refresh budget     four retrainings, both refresh modes
+                    in both refresh modes: no refresh owed at the request
+                    (stack debt at most 1) and no refresh late
+=================== ======================================================= =====================================
+
+The wrap of the scrub walk at the last line of a PC is not reached, because
+even the small build has 2^23 lines. ``scrub_walk`` checks the walk over a
+window at the start.

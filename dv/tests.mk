@@ -28,7 +28,9 @@ TB_ERR     := link_retry link_retry_order merge_link_fail
 # Runs of the recovery, data-error and maintenance groups, build:test:seed
 TB_RECOVERY :=
 TB_DATA_ERR :=
-TB_MAINT    :=
+TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
+                 reset_scrub train_align train_traffic train_reset train_timeout train_refresh,large:$(t):1 small:$(t):1) \
+               large:lock_wait:1 small_x:reset_scrub:14
 
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
@@ -56,13 +58,22 @@ $(TB_BUILD)/%/V$(TB_TOP): $(TB_DEPS)
 	verilator $(TB_VFLAGS) $(TB_G_$*) -Mdir $(@D) -f $(RTL_F) $(TB_SRC) \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
+# Register table from the C header, beside each build, for the reg_header test
+TB_REGS_CC := cc -std=c99 -O1 -Wall -Wextra -Werror -Iinclude
+
+$(TB_BUILD)/%/regs.txt: $(TB_DIR)/ilo_regs_dump.c include/ilo_hbmc_regs.h
+	@mkdir -p $(@D)
+	$(TB_REGS_CC) -o $(@D)/ilo_regs_dump $<
+	$(@D)/ilo_regs_dump $* > $@
+
 # One run: the log must end in PASS with exit status 0; anything else is FAIL
 .SECONDEXPANSION:
-$(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) tb-force
+$(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
+                          $$(dir $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))))regs.txt tb-force
 	@mkdir -p $(@D)
 	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
 	  start=$$(date +%s); \
-	  timeout 900 $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 \
+	  timeout 900 $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
 	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
 	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \
@@ -82,8 +93,9 @@ tb-test: $(TB_RESULTS)
 	  echo "tb-test: $$p passed, $$f failed"; test $$f -eq 0
 
 # Single run: make tb-run TB_B=small TB_T=hazard TB_S=7
-tb-run: $(call tb_bin,$(TB_B))
-	$< +TEST=$(TB_T) +SEED=$(TB_S) +verilator+seed+$(TB_S) +verilator+error+limit+20 $(TB_RUN_$(TB_B)) $(TB_ARGS)
+tb-run: $(call tb_bin,$(TB_B)) $(dir $(call tb_bin,$(TB_B)))regs.txt
+	$< +TEST=$(TB_T) +SEED=$(TB_S) +verilator+seed+$(TB_S) +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
+	  $(TB_RUN_$(TB_B)) $(TB_ARGS)
 
 tb-clean:
 	rm -rf $(TB_BUILD)
