@@ -4,6 +4,37 @@
 
 #include "ilo_hbmc_regs.h"
 
+/* Interrupt bits, with those that only some header versions define */
+#ifdef ILO_INT_SEQ_TIMEOUT
+#define INT_SEQ_TIMEOUT_BIT ILO_INT_SEQ_TIMEOUT
+#else
+#define INT_SEQ_TIMEOUT_BIT 0u
+#endif
+#define INT_BITS                                                                                       \
+  (ILO_INT_INIT_DONE | ILO_INT_MRW_DONE | ILO_INT_TRAIN_DONE | ILO_INT_TRAIN_TIMEOUT | ILO_INT_ALIGN_FAIL | \
+   INT_SEQ_TIMEOUT_BIT)
+
+#ifdef ILO_PC_INT_WPE_EXHAUSTED
+#define PC_INT_WPE_EXHAUSTED_BIT ILO_PC_INT_WPE_EXHAUSTED
+#else
+#define PC_INT_WPE_EXHAUSTED_BIT 0u
+#endif
+#ifdef ILO_PC_INT_DEAD_PIN
+#define PC_INT_DEAD_PIN_BIT ILO_PC_INT_DEAD_PIN
+#else
+#define PC_INT_DEAD_PIN_BIT 0u
+#endif
+#define PC_INT_BITS                                                                                      \
+  (ILO_PC_INT_CORRECTED | ILO_PC_INT_UNCORRECTABLE | ILO_PC_INT_LINK_RETRY | ILO_PC_INT_WPE_REPLAY |       \
+   ILO_PC_INT_ALERT | ILO_PC_INT_LINK_EXHAUSTED | ILO_PC_INT_SCRUB_CORRECTED | ILO_PC_INT_MERGE_UNCORRECTABLE | \
+   ILO_PC_INT_FATAL | ILO_PC_INT_ERROR_UNHANDLED | PC_INT_WPE_EXHAUSTED_BIT | PC_INT_DEAD_PIN_BIT)
+
+#ifdef ILO_PC_DEAD_PIN_RESET
+#define DEAD_PIN_RESET ILO_PC_DEAD_PIN_RESET
+#else
+#define DEAD_PIN_RESET 0x08000000u
+#endif
+
 struct reg {
   const char *name;
   unsigned offset;
@@ -80,10 +111,8 @@ int main(int argc, char **argv) {
          0xFFFFFFFFu},
         {"SCRUB_CTRL", ILO_SCRUB_CTRL, 0, "RW", ILO_SCRUB_CTRL_ENABLE},
         {"SCRUB_RATE", ILO_SCRUB_RATE, ILO_SCRUB_RATE_RESET, "RW", ILO_SCRUB_RATE_INTERVAL_MASK},
-        {"INT_STATUS", ILO_INT_STATUS, 0, "W1C",
-         ILO_INT_INIT_DONE | ILO_INT_MRW_DONE | ILO_INT_TRAIN_DONE | ILO_INT_TRAIN_TIMEOUT | ILO_INT_ALIGN_FAIL},
-        {"INT_ENABLE", ILO_INT_ENABLE, 0, "RW",
-         ILO_INT_INIT_DONE | ILO_INT_MRW_DONE | ILO_INT_TRAIN_DONE | ILO_INT_TRAIN_TIMEOUT | ILO_INT_ALIGN_FAIL},
+        {"INT_STATUS", ILO_INT_STATUS, 0, "W1C", INT_BITS},
+        {"INT_ENABLE", ILO_INT_ENABLE, 0, "RW", INT_BITS},
     };
     for (unsigned i = 0; i < sizeof common / sizeof common[0]; i++) emit(&common[i]);
   }
@@ -109,14 +138,17 @@ int main(int argc, char **argv) {
         {"FIRST_UE_SYM0", ILO_PC_FIRST_UE_SYM0, 0, "RO", 0},
         {"FIRST_UE_SYM1", ILO_PC_FIRST_UE_SYM1, 0, "RO", 0},
         {"FIRST_UE_SYMC", ILO_PC_FIRST_UE_SYMC, 0, "RO", 0},
-        {"PC_INT_STATUS", ILO_PC_INT_STATUS, 0, "W1C",
-         ILO_PC_INT_CORRECTED | ILO_PC_INT_UNCORRECTABLE | ILO_PC_INT_LINK_RETRY | ILO_PC_INT_WPE_REPLAY |
-             ILO_PC_INT_ALERT | ILO_PC_INT_LINK_EXHAUSTED | ILO_PC_INT_SCRUB_CORRECTED |
-             ILO_PC_INT_MERGE_UNCORRECTABLE | ILO_PC_INT_FATAL | ILO_PC_INT_ERROR_UNHANDLED},
-        {"PC_INT_ENABLE", ILO_PC_INT_ENABLE, 0, "RW",
-         ILO_PC_INT_CORRECTED | ILO_PC_INT_UNCORRECTABLE | ILO_PC_INT_LINK_RETRY | ILO_PC_INT_WPE_REPLAY |
-             ILO_PC_INT_ALERT | ILO_PC_INT_LINK_EXHAUSTED | ILO_PC_INT_SCRUB_CORRECTED |
-             ILO_PC_INT_MERGE_UNCORRECTABLE | ILO_PC_INT_FATAL | ILO_PC_INT_ERROR_UNHANDLED},
+        {"PC_INT_STATUS", ILO_PC_INT_STATUS, 0, "W1C", PC_INT_BITS},
+        {"PC_INT_ENABLE", ILO_PC_INT_ENABLE, 0, "RW", PC_INT_BITS},
+#ifdef ILO_PC_CNT_WPE_EXHAUSTED
+        {"CNT_WPE_EXHAUSTED", ILO_PC_CNT_WPE_EXHAUSTED, 0, "WC", 0},
+#endif
+#ifdef ILO_PC_DEAD_PIN
+        {"DEAD_PIN", ILO_PC_DEAD_PIN, DEAD_PIN_RESET, "RWA", 0xFF01013Fu},
+#endif
+#ifdef ILO_PC_FIRST_ALERT
+        {"FIRST_ALERT", ILO_PC_FIRST_ALERT, 0, "WC", 0},
+#endif
     };
     for (unsigned i = 0; i < sizeof block / sizeof block[0]; i++) {
       struct reg r = block[i];

@@ -287,10 +287,13 @@ module ilo_tb_top
 
   // Checks at the ports
   int unsigned tb_errors = 0;
+  int unsigned tb_error_print = 20;
+
+  initial void'($value$plusargs("ERROR_PRINT=%d", tb_error_print));
 
   function automatic void tb_error(string text);
     tb_errors++;
-    if (tb_errors <= 20) $display("ERROR tb @%0d: %s", cycle, text);
+    if (tb_errors <= tb_error_print) $display("ERROR tb @%0d: %s", cycle, text);
   endfunction
 
   // Nothing is accepted while reset is low or before initialization has put

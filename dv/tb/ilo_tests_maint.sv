@@ -61,6 +61,11 @@ task automatic test_reg_header();
   load_reg_table(regs);
   foreach (regs[i]) begin
     apb.read(regs[i].offset, value, slverr);
+    // STATUS shows its reset value once the channels report idle
+    if (regs[i].name == "STATUS") begin
+      for (int n = 0; n < 32 && value !== regs[i].reset && !value[STATUS_INIT_DONE]; n++)
+        apb.read(regs[i].offset, value, slverr);
+    end
     require(!slverr, $sformatf("%s readable", regs[i].name));
     if (value !== regs[i].reset)
       tb_error($sformatf("%s at 0x%03h resets to 0x%08h, header says 0x%08h", regs[i].name, regs[i].offset, value,
@@ -240,7 +245,7 @@ localparam logic [APB_ADDR_W-1:0] REG_PC_INT_STATUS = 12'h050;
 localparam logic [APB_ADDR_W-1:0] REG_PC_INT_ENABLE = 12'h054;
 
 // Counters in register order, and the PC_INT_STATUS bit of each
-localparam int unsigned NUM_COUNTERS = 9;
+localparam int unsigned NUM_COUNTERS = 10;
 localparam int unsigned CNT_CORRECTED = 0;
 localparam int unsigned CNT_UNCORRECTABLE = 1;
 localparam int unsigned CNT_LINK_RETRY = 2;
@@ -250,13 +255,24 @@ localparam int unsigned CNT_LINK_EXHAUSTED = 5;
 localparam int unsigned CNT_SCRUB_CORRECTED = 6;
 localparam int unsigned CNT_MERGE_UNCORRECTABLE = 7;
 localparam int unsigned CNT_FATAL = 8;
+localparam int unsigned CNT_WPE_EXHAUSTED = 9;
 localparam int unsigned PC_INT_ERROR_UNHANDLED = 9;
+localparam int unsigned PC_INT_WPE_EXHAUSTED = 10;
+localparam int unsigned PC_INT_BITS = 12;
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_ALERT = 12'h05C;
 
 typedef int unsigned ilo_counts_t[NUM_COUNTERS];
 
 localparam string COUNTER_NAME[NUM_COUNTERS] = '{
     "CNT_CORRECTED", "CNT_UNCORRECTABLE", "CNT_LINK_RETRY", "CNT_WPE_REPLAY", "CNT_ALERT",
-    "CNT_LINK_EXHAUSTED", "CNT_SCRUB_CORRECTED", "CNT_MERGE_UNCORRECTABLE", "CNT_FATAL"};
+    "CNT_LINK_EXHAUSTED", "CNT_SCRUB_CORRECTED", "CNT_MERGE_UNCORRECTABLE", "CNT_FATAL", "CNT_WPE_EXHAUSTED"};
+localparam logic [APB_ADDR_W-1:0] COUNTER_OFFSET[NUM_COUNTERS] = '{
+    12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h028};
+
+// PC_INT_STATUS bit of each counter
+function automatic logic [PC_INT_BITS-1:0] counter_bit(int unsigned counter);
+  return counter == CNT_WPE_EXHAUSTED ? PC_INT_BITS'(1) << PC_INT_WPE_EXHAUSTED : PC_INT_BITS'(1) << counter;
+endfunction
 
 // Stack access by PC
 function automatic dram_addr_t stack_map(int unsigned pc, longint unsigned line);
@@ -294,17 +310,18 @@ endfunction
 task automatic counters_read(int unsigned pc, output ilo_counts_t counts);
   logic [31:0] value;
   for (int i = 0; i < NUM_COUNTERS; i++) begin
-    apb.read_ok(errlog_reg(pc, APB_ADDR_W'(4 * i)), value);
+    apb.read_ok(errlog_reg(pc, COUNTER_OFFSET[i]), value);
     counts[i] = value[15:0];
     if (value[31:16] != 0) tb_error($sformatf("PC%0d %s has bits above 15 set: 0x%08h", pc, COUNTER_NAME[i], value));
   end
 endtask
 
 task automatic counters_clear(int unsigned pc);
-  for (int i = 0; i < NUM_COUNTERS; i++) apb.write_ok(errlog_reg(pc, APB_ADDR_W'(4 * i)), rng.next32());
+  for (int i = 0; i < NUM_COUNTERS; i++) apb.write_ok(errlog_reg(pc, COUNTER_OFFSET[i]), rng.next32());
   apb.write_ok(errlog_reg(pc, REG_FIRST_CE_ADDR), 32'h0);
   apb.write_ok(errlog_reg(pc, REG_FIRST_UE_ADDR), 32'h0);
-  apb.write_ok(errlog_reg(pc, REG_PC_INT_STATUS), 32'h3FF);
+  apb.write_ok(errlog_reg(pc, REG_FIRST_ALERT), 32'h0);
+  apb.write_ok(errlog_reg(pc, REG_PC_INT_STATUS), 32'hFFF);
 endtask
 
 // Every counter against the expected counts; `either` marks counters that
@@ -329,17 +346,18 @@ task automatic irq_expect(bit level, string what);
 endtask
 
 // One event class: its status bits, irq_o masked, enabled, then cleared
-task automatic interrupt_check(int unsigned pc, logic [9:0] expected, logic [9:0] optional, string step);
+task automatic interrupt_check(int unsigned pc, logic [PC_INT_BITS-1:0] expected, logic [PC_INT_BITS-1:0] optional,
+                               string step);
   logic [31:0] value;
   apb.read_ok(errlog_reg(pc, REG_PC_INT_STATUS), value);
-  if ((value[9:0] & ~optional) != expected || value[31:10] != 0)
+  if ((value[PC_INT_BITS-1:0] & ~optional) != expected || value[31:PC_INT_BITS] != 0)
     tb_error($sformatf("PC%0d after %s: PC_INT_STATUS 0x%03h, expected 0x%03h", pc, step, value, expected));
   requirements++;
   irq_expect(1'b0, {"with every enable clear after ", step});
   apb.read_ok(REG_INT_STATUS, value);
   require(value[16+pc] == 1'b0, "INT_STATUS.PC clear while the enables are clear");
 
-  apb.write_ok(errlog_reg(pc, REG_PC_INT_ENABLE), 32'(~expected & 10'h3FF));
+  apb.write_ok(errlog_reg(pc, REG_PC_INT_ENABLE), 32'(~expected & ~optional));
   irq_expect(1'b0, {"with only other causes enabled after ", step});
   apb.write_ok(errlog_reg(pc, REG_PC_INT_ENABLE), 32'(expected));
   irq_expect(1'b1, {"once enabled after ", step});
@@ -349,7 +367,7 @@ task automatic interrupt_check(int unsigned pc, logic [9:0] expected, logic [9:0
   apb.write_ok(errlog_reg(pc, REG_PC_INT_STATUS), 32'(expected | optional));
   irq_expect(1'b0, {"after the status was cleared after ", step});
   apb.read_ok(errlog_reg(pc, REG_PC_INT_STATUS), value);
-  require(value[9:0] == 0, "PC_INT_STATUS clear after write one to clear");
+  require(value[PC_INT_BITS-1:0] == 0, "PC_INT_STATUS clear after write one to clear");
   apb.write_ok(errlog_reg(pc, REG_PC_INT_ENABLE), 32'h0);
 endtask
 
@@ -415,7 +433,7 @@ task automatic test_errlog();
     require(value == 32'h0, "FIRST_CE_SYM1 empty");
     apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYMC), value);
     require(value == 32'h1 << (8 + ce_check), "FIRST_CE_SYMC names the check symbol of codeword 1");
-    interrupt_check(p, 10'h1 << CNT_CORRECTED, 10'h0, "a corrected read");
+    interrupt_check(p, 12'h1 << CNT_CORRECTED, 12'h0, "a corrected read");
 
     // A second corrected line leaves the capture alone until it is cleared
     stack_cell_error(p, line[1], 1, 7, 8'h5A);
@@ -439,7 +457,7 @@ task automatic test_errlog();
     apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYM1), value);
     require(value == 32'h1 << 7, "FIRST_CE_SYM1 names the data symbol of codeword 1");
     counters_check(p, expect_count, "two more corrected reads");
-    apb.write_ok(errlog_reg(p, REG_PC_INT_STATUS), 32'h3FF);
+    apb.write_ok(errlog_reg(p, REG_PC_INT_STATUS), 32'hFFF);
 
     // Uncorrectable read
     stack_poke(p, line_addr_t'(line[2]), bad[p].data, bad[p].check);
@@ -452,7 +470,9 @@ task automatic test_errlog();
     counters_check(p, expect_count, "an uncorrectable read");
     apb.read_ok(errlog_reg(p, REG_FIRST_UE_ADDR), value);
     require(value[31] && value[24:0] == 25'(line[2]), "FIRST_UE_ADDR holds the uncorrectable line");
-    interrupt_check(p, 10'h1 << CNT_UNCORRECTABLE, 10'h0, "an uncorrectable read");
+    apb.read_ok(errlog_reg(p, REG_FIRST_UE_SYM0), value);
+    require(value == 0, "FIRST_UE_SYM0 reads zero for an uncorrectable line");
+    interrupt_check(p, 12'h1 << CNT_UNCORRECTABLE, 12'h0, "an uncorrectable read");
 
     // One link retry
     inject_link(p, 1);
@@ -460,7 +480,7 @@ task automatic test_errlog();
     wait_idle();
     expect_count[CNT_LINK_RETRY]++;
     counters_check(p, expect_count, "a link retry");
-    interrupt_check(p, 10'h1 << CNT_LINK_RETRY, 10'h0, "a link retry");
+    interrupt_check(p, 12'h1 << CNT_LINK_RETRY, 12'h0, "a link retry");
 
     // Four link failures: three retries, the fourth copy corrected by ECC
     for (int f = 0; f < 4; f++) inject_link(p, 1);
@@ -472,7 +492,7 @@ task automatic test_errlog();
     expect_count[CNT_LINK_EXHAUSTED]++;
     expect_count[CNT_CORRECTED]++;
     counters_check(p, expect_count, "an exhausted link retry");
-    interrupt_check(p, (10'h1 << CNT_LINK_RETRY) | (10'h1 << CNT_LINK_EXHAUSTED) | (10'h1 << CNT_CORRECTED), 10'h0,
+    interrupt_check(p, (12'h1 << CNT_LINK_RETRY) | (12'h1 << CNT_LINK_EXHAUSTED) | (12'h1 << CNT_CORRECTED), 12'h0,
                     "an exhausted link retry");
 
     // Write-parity error on one write, resent once
@@ -483,7 +503,7 @@ task automatic test_errlog();
     require(stack_count(p, "write_parity") == 1, "write-parity error injected");
     expect_count[CNT_WPE_REPLAY]++;
     counters_check(p, expect_count, "a write-parity error");
-    interrupt_check(p, 10'h1 << CNT_WPE_REPLAY, 10'h0, "a write-parity error");
+    interrupt_check(p, 12'h1 << CNT_WPE_REPLAY, 12'h0, "a write-parity error");
     axi[p].push(line_read(5, addr[5]));
     wait_idle();
 
@@ -495,21 +515,46 @@ task automatic test_errlog();
     require(stack_count(p, "cmd_parity") == 1, "command-parity error injected");
     expect_count[CNT_ALERT]++;
     counters_check(p, expect_count, "an alert");
-    interrupt_check(p, 10'h1 << CNT_ALERT, 10'h0, "an alert");
+    begin
+      dram_addr_t where = stack_map(p, line[6]);
+      apb.read_ok(errlog_reg(p, REG_FIRST_ALERT), value);
+      require(value == {1'b1, 1'b0, 2'(SLOT_COL), 2'b0, 2'(where.bank.sid), 2'(where.bank.bg), 2'(where.bank.ba),
+                        4'(where.col), 1'b0, 15'd0},
+              "FIRST_ALERT holds slot, bank and column of the failing read, row zero");
+    end
+    interrupt_check(p, 12'h1 << CNT_ALERT, 12'h0, "an alert");
 
-    // Partial write to the poisoned line: its merge read is uncorrectable,
-    // which CNT_UNCORRECTABLE may count as well
+    // Partial write to the poisoned line: its merge read is uncorrectable
     wr = line_write(7, addr[2]);
     wr.strb[0] = {32'h0, 32'hFFFF_FFFF};
     axi[p].push(wr);
     wait_idle();
     wait_cycles(100);
     expect_count[CNT_MERGE_UNCORRECTABLE]++;
-    counters_check(p, expect_count, "an uncorrectable merge read", 1 << CNT_UNCORRECTABLE);
-    interrupt_check(p, 10'h1 << CNT_MERGE_UNCORRECTABLE, 10'h1 << CNT_UNCORRECTABLE, "an uncorrectable merge read");
+    counters_check(p, expect_count, "an uncorrectable merge read");
+    interrupt_check(p, 12'h1 << CNT_MERGE_UNCORRECTABLE, 12'h0, "an uncorrectable merge read");
+
+    // Four write-parity errors on one write: three resends, the fourth error
+    // counts as exhausted and the write stays as stored, one symbol off
+    for (int f = 0; f < 4; f++) stack_write_parity(p);
+    axi[p].push(line_write(8, addr[7]));
+    wait_idle();
+    wait_cycles(200);
+    expect_count[CNT_WPE_REPLAY] += 3;
+    expect_count[CNT_WPE_EXHAUSTED]++;
+    counters_check(p, expect_count, "an exhausted write-parity resend");
+    interrupt_check(p, (12'h1 << CNT_WPE_REPLAY) | (12'h1 << PC_INT_WPE_EXHAUSTED), 12'h0,
+                    "an exhausted write-parity resend");
+    rd = line_read(9, addr[7]);
+    axi[p].push(rd);
+    wait_idle();
+    require(rd.slverr_beats == 0, "the write stored with a parity error reads back corrected");
+    expect_count[CNT_CORRECTED]++;
+    counters_check(p, expect_count, "reading the exhausted write");
+    apb.write_ok(errlog_reg(p, REG_PC_INT_STATUS), 32'hFFF);
 
     // Counters clear on any write
-    apb.write_ok(errlog_reg(p, 4 * CNT_LINK_RETRY), 32'h0);
+    apb.write_ok(errlog_reg(p, COUNTER_OFFSET[CNT_LINK_RETRY]), 32'h0);
     expect_count[CNT_LINK_RETRY] = 0;
     counters_check(p, expect_count, "a write to CNT_LINK_RETRY");
   end
@@ -536,7 +581,7 @@ task automatic test_errlog();
     expect_count[CNT_ALERT] = 2;
     expect_count[CNT_FATAL] = 1;
     counters_check(p, expect_count, "two alerts in a row");
-    interrupt_check(p, (10'h1 << CNT_ALERT) | (10'h1 << CNT_FATAL), 10'h1 << PC_INT_ERROR_UNHANDLED, "the fatal state");
+    interrupt_check(p, (12'h1 << CNT_ALERT) | (12'h1 << CNT_FATAL), 12'h1 << PC_INT_ERROR_UNHANDLED, "the fatal state");
   end
 
   // Only a reset leaves the fatal state, and it clears the log
@@ -565,6 +610,11 @@ localparam int unsigned STATUS_ALIGN_FAIL = 5;
 localparam int unsigned INT_TRAIN_DONE = 2;
 localparam int unsigned INT_TRAIN_TIMEOUT = 3;
 localparam int unsigned INT_ALIGN_FAIL = 4;
+
+task automatic wait_train_request(int unsigned limit);
+  for (int unsigned n = 0; n < limit && phy_train_req !== 1'b1; n++) @(posedge clk);
+  if (phy_train_req !== 1'b1) tb_error($sformatf("no training request within %0d cycles", limit));
+endtask
 
 // CTRL.ENABLE alone, the other fields kept
 task automatic ctrl_enable(bit on);
@@ -717,10 +767,11 @@ task automatic test_train_reset();
     ctrl_enable(1'b0);
     write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
     if (round == 0) begin
-      while (phy_train_req !== 1'b1) @(posedge clk);
+      wait_train_request(5000);
       wait_cycles(rng.range(20, 300));
     end else begin
-      while (train_acks == acks) @(posedge clk);
+      wait_train_request(5000);
+      for (int n = 0; n < 5000 && train_acks == acks; n++) @(posedge clk);
       wait_cycles(rng.range(1, 12));
     end
     $display("round %0d: reset %0d cycles after the training request rose", round, cycle - train_rise);
@@ -783,11 +834,13 @@ task automatic test_train_timeout();
   apb.write_ok(REG_INT_STATUS, 32'h1F);
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
   write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
-  while (phy_train_req !== 1'b1) @(posedge clk);
+  wait_train_request(5000);
   while (phy_train_req === 1'b1 && cycle - train_rise < 2 * budget) @(posedge clk);
-  $display("training request high for %0d cycles, budget %0d", train_fall - train_rise, budget);
+  $display("training request high for %0d cycles, budget %0d",
+           phy_train_req === 1'b1 ? cycle - train_rise : train_fall - train_rise, budget);
   require(phy_train_req === 1'b0, "training request dropped without an acknowledge");
-  require(train_fall - train_rise == budget, "training request high for exactly the refresh budget");
+  require(phy_train_req === 1'b0 && train_fall - train_rise == budget,
+          "training request high for exactly the refresh budget");
   require(train_cmds == 0, "no command on the PHY while the training request is high");
   wait_cycles(50);
   apb.read_ok(REG_CMD, value);
@@ -811,7 +864,7 @@ task automatic test_train_timeout();
   apb.write_ok(REG_INT_STATUS, 32'h1F);
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
   write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
-  while (phy_train_req !== 1'b1) @(posedge clk);
+  wait_train_request(5000);
   apb.read_ok(REG_STATUS, value);
   require(!value[STATUS_TRAIN_TIMEOUT], "STATUS.TRAIN_TIMEOUT cleared by the next request");
   begin
@@ -1125,7 +1178,7 @@ task automatic test_scrub_correct();
       require(value[31] && value[24:0] == 25'(uncorrectable), "FIRST_UE_ADDR holds the uncorrectable line");
       apb.read_ok(errlog_reg(p, REG_FIRST_UE_SYM0), value);
       require(value == 0, "FIRST_UE_SYM0 reads zero for an uncorrectable line");
-      interrupt_check(p, (10'h1 << CNT_SCRUB_CORRECTED) | (10'h1 << CNT_UNCORRECTABLE), 10'h0, "the scrub");
+      interrupt_check(p, (12'h1 << CNT_SCRUB_CORRECTED) | (12'h1 << CNT_UNCORRECTABLE), 12'h0, "the scrub");
 
       // Reads see the data and no longer need correcting
       foreach (fixed[i]) axi[p].push(line_read(1, 64 * fixed[i]));
@@ -1263,35 +1316,50 @@ task automatic test_scrub_traffic();
   end
 endtask
 
-// A pin dead inside the stack plus a new cell error in another symbol of the
-// line: two bad symbols per codeword at most, so the scrub corrects the line
-// and writes it back, and the data stays right
+// A pin dead on the link, marked through DEAD_PIN, plus a new cell error in
+// another symbol on every fourth line, and one more cell error that comes
+// while the scrub write-back of the line is on its way: the scrub corrects
+// each line and writes it back with the parity of the marked pin, the
+// write-back replaces the late error, and every line reads back right
+localparam logic [APB_ADDR_W-1:0] REG_DEAD_PIN = 12'h058;
+
 task automatic test_scrub_dead_pin();
   localparam int unsigned LINES = 64;
-  int unsigned     pin = rng.range(0, RS_N - 1);
-  bit              level = rng.chance(50);
-  int unsigned     corrected[NUM_PC];
-  bit              late_errors;
+  int unsigned pin = rng.range(0, RS_N - 1);
+  bit          level = rng.chance(50);
+  bit          late_errors;
+  int unsigned late_count = 0;
+  ilo_stack_pkg::line_t expected[NUM_PC][int unsigned];
   wait_init();
   for (int p = 0; p < NUM_PC; p++) begin
     longint unsigned addr[$];
     for (int l = 0; l < LINES; l++) addr.push_back(64 * l);
     write_lines(p, addr);
+    // What the stack holds after a write-back: the line with the pin at its level
+    for (int l = 2; l < LINES; l += 4) begin
+      ilo_stack_pkg::line_t word;
+      void'(stack_peek(p, l, word.data, word.check));
+      for (int cw = 0; cw < NUM_CW; cw++) word = ilo_stack_pkg::with_symbol(word, cw, pin, {8{level}});
+      expected[p][l] = word;
+    end
   end
 
-  // From here the pin holds its level in every stored word; a new cell error
-  // joins it on every fourth line, and another comes during the write-back
-  if (NUM_PC > 1) u_stack1.stuck_pin(pin, level, -1, 1'b0);
-  u_stack0.stuck_pin(pin, level, -1, 1'b0);
+  // The pin fails on the wires from here on, and software marks it
   for (int p = 0; p < NUM_PC; p++) begin
+    logic [31:0] value;
+    if (p == 0) u_stack0.stuck_pin(pin, level, -1, 1'b1);
+    else u_stack1.stuck_pin(pin, level, -1, 1'b1);
+    apb.write_ok(errlog_reg(p, REG_DEAD_PIN), {8'd8, 7'd0, 1'b1, 7'd0, level, 2'd0, 6'(pin)});
+    apb.read_ok(errlog_reg(p, REG_DEAD_PIN), value);
+    require(value == {8'd8, 7'd0, 1'b1, 7'd0, level, 2'd0, 6'(pin)}, "DEAD_PIN shows the mark");
     for (int l = 2; l < LINES; l += 4) begin
       int symbol;
-      do symbol = rng.range(0, RS_N - 1); while (symbol == pin);
+      do symbol = rng.range(0, RS_N - 1); while (symbol == int'(pin));
       stack_cell_error(p, l, rng.range(0, 1), symbol, symbol_t'(rng.range(1, 255)));
     end
     counters_clear(p);
   end
-  $display("pin %0d dead inside the stack at %0d", pin, level);
+  $display("pin %0d dead on the link at %0d and marked", pin, level);
 
   line_log_on = 1;
   for (int p = 0; p < NUM_PC; p++) line_log[p].delete();
@@ -1299,42 +1367,49 @@ task automatic test_scrub_dead_pin();
   late_errors = 1;
   fork
     begin
-      // A new cell error between the scrub read of a line and its write-back
+      // A new cell error once the write-back command is on the PHY, before its data
       while (late_errors) begin
         @(posedge clk);
         for (int p = 0; p < NUM_PC; p++) begin
-          if (line_log[p].size() > 0 && line_log[p][$].cmd == CMD_RD && line_log[p][$].cycle == cycle - 1 &&
+          if (line_log[p].size() > 0 && line_log[p][$].cmd == CMD_WR && line_log[p][$].cycle == cycle - 1 &&
               line_log[p][$].line % 4 == 2) begin
             int symbol;
-            do symbol = rng.range(0, RS_N - 1); while (symbol == pin);
+            do symbol = rng.range(0, RS_N - 1); while (symbol == int'(pin));
             stack_cell_error(p, line_log[p][$].line, rng.range(0, 1), symbol, symbol_t'(rng.range(1, 255)));
+            late_count++;
           end
         end
       end
     end
   join_none
-  scrub_reach(LINES + 4, (LINES + 8) * 64);
+  scrub_reach(LINES + 4, (LINES + 8) * 200);
   late_errors = 0;
   scrub_setup(1'b0, SCRUB_MIN_INTERVAL);
-  wait_cycles(200);
+  wait_cycles(300);
   line_log_on = 0;
 
   for (int p = 0; p < NUM_PC; p++) begin
-    logic [31:0] value;
-    apb.read_ok(errlog_reg(p, REG_CNT_SCRUB_CORRECTED), value);
-    corrected[p] = value;
-    $display("PC%0d: %0d scrub write-backs, %0d WR on the PHY", p, value, commands_in_log(p, CMD_WR));
-    for (int l = 2; l < LINES; l += 4)
-      require(logged(p, CMD_WR, l) == 1, $sformatf("line %0d with a dead pin and a cell error written back", l));
-    apb.read_ok(errlog_reg(p, REG_CNT_UNCORRECTABLE), value);
-    require(value == 0, "no line uncorrectable");
-    // Reads after the write-back see at most the dead pin
+    ilo_counts_t seen;
+    counters_read(p, seen);
+    $display("PC%0d: %0d scrub write-backs, %0d link retries, %0d exhausted, %0d write-parity resends", p,
+             seen[CNT_SCRUB_CORRECTED], seen[CNT_LINK_RETRY], seen[CNT_LINK_EXHAUSTED], seen[CNT_WPE_REPLAY]);
+    for (int l = 2; l < LINES; l += 4) begin
+      ilo_stack_pkg::line_t word;
+      void'(stack_peek(p, l, word.data, word.check));
+      require(logged(p, CMD_WR, l) == 1, $sformatf("line %0d with a dead pin and a cell error written back once", l));
+      require(word == expected[p][l], $sformatf("line %0d stored corrected, the late error replaced", l));
+    end
+    require(seen[CNT_UNCORRECTABLE] == 0, "no line uncorrectable");
+    require(seen[CNT_WPE_REPLAY] == 0, "write-backs carry the parity of the marked pin");
+    require(seen[CNT_LINK_EXHAUSTED] <= LINES / 4, "only lines with a second bad symbol go through link retries");
+    require(seen[CNT_SCRUB_CORRECTED] >= LINES / 4, "scrub corrections");
     for (int l = 0; l < LINES; l++) axi[p].push(line_read(axi_id_t'(l % 8), 64 * l));
   end
+  require(late_count >= LINES / 8, "cell errors while write-backs were on their way");
   wait_idle();
   for (int p = 0; p < NUM_PC; p++) begin
     require(sb[p].cov_slverr == 0, "every line reads back right");
-    require(corrected[p] >= LINES / 4, "scrub corrections");
+    apb.write_ok(errlog_reg(p, REG_DEAD_PIN), 32'h0800_0000);
   end
   u_stack0.clear_faults();
   u_stack1.clear_faults();
