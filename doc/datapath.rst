@@ -238,8 +238,9 @@ only corrected scrubs are written back, and a partial-write merge must never
 be cancelled. The run fails if no write parity was changed by a mark, or if
 no scrub was cancelled or written back. Then ``ilo_dead_pin`` runs alone for
 200,000 cycles against the testbench's own statement of the run rules, with
-random observations, register writes (pins of 36 and more, thresholds 0, 1,
-2 to 12 and 255) and a favourite pin that changes now and then. Its outputs
-are compared in every cycle, and the run fails unless every rule (hardware
-mark, software set, out-of-range set, run restarted on another pin, run
-ended by a mixed pin, register write against a completing run) was hit.
+random observations, register pulses (pins of 36 and more, thresholds 0,
+1, 2 to 12 and 255), thresholds written alone and a favourite pin that
+changes now and then. Its outputs are compared in every cycle, and the run
+fails unless every rule (hardware mark, software set, out-of-range set,
+threshold alone, run restarted on another pin, run ended by a mixed pin,
+register write against a completing run) was hit.

@@ -689,19 +689,21 @@ module ilo_datapath_tb;
       dp_cfg.clear = 1'b0;
       pick = $urandom_range(999);
       if (pick < 12) begin
-        // Register write: set, clear or an out-of-range pin, with a new threshold
+        // Register write: set, clear, an out-of-range pin or a threshold alone
         pick = $urandom_range(9);
         threshold = (pick < 2) ? 8'd0 : (pick < 4) ? 8'd1 : (pick < 9) ?
             byte'($urandom_range(12, 2)) : 8'd255;
         dp_cfg.threshold = threshold;
         dp_cfg.pin   = pin_t'($urandom_range(63));
         dp_cfg.level = 1'($urandom_range(1));
-        case ($urandom_range(3))
+        // A write of THRESHOLD alone sends no pulse
+        case ($urandom_range(4))
           0: dp_cfg.set = 1'b1;
           1: begin
             dp_cfg.set = 1'b1;
             dp_cfg.pin = pin_t'($urandom_range(Pins - 1));
           end
+          2: dp_count["threshold alone"]++;
           default: dp_cfg.clear = 1'b1;
         endcase
       end
@@ -733,7 +735,7 @@ module ilo_datapath_tb;
     dp_obs = '0;
     foreach (dp_count[key]) $display("  dead pin, %s: %0d", key, dp_count[key]);
     foreach (dp_count[key]) if (dp_count[key] == 0) fail({"dead pin: never ", key});
-    if (dp_count.size() != 6) fail("dead pin: a rule was never exercised");
+    if (dp_count.size() != 7) fail("dead pin: a rule was never exercised");
   endtask
 
   task automatic run_set(int unsigned wl, int unsigned rl, int unsigned rd_delay);
