@@ -3,9 +3,9 @@
 // rows in order once they are past both error horizons and confirms their
 // writes. An alert marks the failing command and everything after it owed, and
 // the engine then sends the clearing write, a precharge-all and replays the
-// owed entries oldest first, each behind its own precharge and activate where
-// the bank needs them. A write-parity error marks its write owed, and the write
-// is resent the same way while normal issue goes on.
+// owed entries oldest first and back to back, each behind its own precharge
+// and activate where the bank needs them. A write-parity error marks its write
+// owed, and the write is resent the same way while normal issue goes on.
 `include "ilo_assert.svh"
 
 module ilo_retry
@@ -33,10 +33,17 @@ module ilo_retry
     output logic                          win_empty_o,
     output logic                          busy_o,
     output logic                          fatal_o,
-    output err_event_t                    err_event_o,
-    // Missing read data: was this read dropped by the stack
+    output cmd_event_t                    cmd_event_o,
+    // Line of the write of a write-parity event, from the hazard table
+    output wr_tag_t                       wpe_entry_o,
+    input  line_addr_t                    wpe_line_i,
+    // Missing read data: was this read dropped by the stack, answered next cycle
     input  rd_tag_t                       owed_query_i,
     output logic                          owed_hit_o,
+    // Channel legality, to open the next replay's bank while one waits
+    input  logic           [NumBanks-1:0] act_legal_i,
+    input  logic           [NumBanks-1:0] rd_legal_i,
+    input  logic           [NumBanks-1:0] wr_legal_i,
     // Recovery commands to the issue stage and hooks to the refresh manager
     output logic                          rty_valid_o,
     output phy_cmd_t                      rty_cmd_o,
@@ -255,40 +262,75 @@ module ilo_retry
   assign ref_back = (ref_owed != '0);
   assign ref_ptr  = first_from(ref_owed, '0);
 
-  // Oldest owed read, write or mode-register write, registered for the replay
-  logic [WIN_DEPTH-1:0] replay_owed;
-  logic                 replay_any;
-  ptr_t                 replay_ptr;
+  // The two oldest owed reads, writes or mode-register writes. The current
+  // pick is registered, and the second search masks it out, so that a grant
+  // of the current pick only selects the second result for the next cycle.
+  logic       [WIN_DEPTH-1:0] replay_owed;
+  logic       [WIN_DEPTH-1:0] second_owed;
+  logic                       replay_any;
+  logic                       second_any;
+  ptr_t                       replay_ptr;
+  ptr_t                       second_ptr;
+
+  logic                       cur_valid_q;
+  logic                       cur_col_q;
+  ptr_t                       cur_ptr_q;
+  phy_cmd_t                   cur_cmd_q;
+  row_t                       cur_row_q;
+  col_issue_t                 cur_tag_q;
+  logic                       next_valid_q;
+  bank_addr_t                 next_bank_q;
+  row_t                       next_row_q;
+  logic                       gnt_replay;
+  logic                       mark_pending_q;
 
   assign replay_owed = row_valid_q & ((col_valid_q & col_owed_q) |
                                       (mnt_valid_q & mnt_owed_q & mnt_is_mrw));
   assign replay_any = (replay_owed != '0);
   assign replay_ptr = first_from(replay_owed, head_q);
 
-  logic       cur_valid_q;
-  logic       cur_col_q;
-  ptr_t       cur_ptr_q;
-  phy_cmd_t   cur_cmd_q;
-  row_t       cur_row_q;
-  col_issue_t cur_tag_q;
+  always_comb begin
+    second_owed = replay_owed;
+    if (cur_valid_q) second_owed[cur_ptr_q] = 1'b0;
+  end
+
+  assign second_any = (second_owed != '0);
+  assign second_ptr = first_from(second_owed, head_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_col_q   <= 1'b0;
-      cur_ptr_q   <= '0;
+      cur_valid_q  <= 1'b0;
+      cur_col_q    <= 1'b0;
+      cur_ptr_q    <= '0;
+      next_valid_q <= 1'b0;
+    end else if (gnt_replay) begin
+      cur_valid_q  <= second_any;
+      cur_col_q    <= col_valid_q[second_ptr] && col_owed_q[second_ptr];
+      cur_ptr_q    <= second_ptr;
+      next_valid_q <= 1'b0;
     end else begin
       cur_valid_q <= replay_any;
-      cur_col_q   <= col_valid_q[replay_ptr] && col_owed_q[replay_ptr];
-      cur_ptr_q   <= replay_ptr;
+      cur_col_q <= col_valid_q[replay_ptr] && col_owed_q[replay_ptr];
+      cur_ptr_q <= replay_ptr;
+      next_valid_q <= cur_valid_q && second_any && (replay_ptr == cur_ptr_q) &&
+                      col_valid_q[second_ptr] && col_owed_q[second_ptr];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ? rows_q[replay_ptr].col_cmd :
-                                                                       rows_q[replay_ptr].mnt_cmd;
-    cur_row_q <= rows_q[replay_ptr].col_row;
-    cur_tag_q <= rows_q[replay_ptr].col_tag;
+    if (gnt_replay) begin
+      cur_cmd_q <= (col_valid_q[second_ptr] && col_owed_q[second_ptr]) ?
+          rows_q[second_ptr].col_cmd : rows_q[second_ptr].mnt_cmd;
+      cur_row_q <= rows_q[second_ptr].col_row;
+      cur_tag_q <= rows_q[second_ptr].col_tag;
+    end else begin
+      cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ?
+          rows_q[replay_ptr].col_cmd : rows_q[replay_ptr].mnt_cmd;
+      cur_row_q <= rows_q[replay_ptr].col_row;
+      cur_tag_q <= rows_q[replay_ptr].col_tag;
+    end
+    next_bank_q <= rows_q[second_ptr].col_cmd.bank;
+    next_row_q  <= rows_q[second_ptr].col_row;
   end
 
   // Recovery sequence
@@ -297,7 +339,6 @@ module ilo_retry
   logic [3:0] alerts_q;
   horizon_t quiet_q;
   logic [REFI_W-1:0] halt_wait_q;
-  logic issued_q;
   logic fatal_now;
 
   assign fatal_now = alert_q.valid && !fatal_q && (alert_fatal_i != '0) &&
@@ -311,15 +352,25 @@ module ilo_retry
   logic      req_valid;
   logic      req_is_replay;
   phy_cmd_t  req_cmd;
-  logic      gnt_replay;
+  bank_idx_t next_bank;
+  logic      cur_col_legal;
+  logic      look_ahead;
 
   assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
   assign cur_open = bank_open_i[cur_bank];
   assign cur_hit = cur_open && (bank_row_i[cur_bank] == cur_row_q);
+  assign next_bank = next_bank_q[BankIdxW-1:0];
+  assign cur_col_legal = (cur_cmd_q.cmd == CMD_WR) ? wr_legal_i[cur_bank] : rd_legal_i[cur_bank];
 
-  // Owed entries go out in recovery, and write-parity resends in normal issue
+  // While the current column command waits for its timing, the bank of the
+  // next one is opened, if it is closed and another bank
+  assign look_ahead = cur_col_q && cur_hit && !cur_col_legal && next_valid_q &&
+                      (next_bank != cur_bank) && !bank_open_i[next_bank] && act_legal_i[next_bank];
+
+  // Owed entries go out in recovery, and write-parity resends in normal issue.
+  // A write-parity mark taken in the cycle before may be older than the pick.
   assign req_replay = ((state_q == RTY_REPLAY) || ((state_q == RTY_IDLE) && !fatal_q)) &&
-                      cur_valid_q && !issued_q;
+                      cur_valid_q && !mark_pending_q;
 
   always_comb begin
     req_valid     = 1'b0;
@@ -341,6 +392,8 @@ module ilo_retry
         req_valid = req_replay;
         if (!req_replay) begin
           req_cmd = '0;
+        end else if (look_ahead) begin
+          req_cmd = make_cmd(CMD_ACT, next_bank_q, next_row_q);
         end else if (cur_col_q) begin
           if (cur_hit) begin
             req_cmd       = cur_cmd_q;
@@ -374,7 +427,7 @@ module ilo_retry
       RTY_IDLE:   ;
       RTY_CLEAR:  if (rty_gnt_i) state_d = RTY_PREA;
       RTY_PREA:   if (rty_gnt_i) state_d = fatal_q ? RTY_HALT : RTY_REPLAY;
-      RTY_REPLAY: if (!replay_any && !issued_q && !cur_valid_q) state_d = RTY_IDLE;
+      RTY_REPLAY: if (!replay_any && !cur_valid_q) state_d = RTY_IDLE;
       RTY_HALT:   if (halt_wait_q == '0) state_d = RTY_CLEAR;
       default:    state_d = RTY_IDLE;
     endcase
@@ -383,15 +436,15 @@ module ilo_retry
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= RTY_IDLE;
-      alerts_q    <= '0;
-      quiet_q     <= '0;
-      halt_wait_q <= '0;
-      issued_q    <= 1'b0;
-      fatal_q     <= 1'b0;
+      state_q        <= RTY_IDLE;
+      alerts_q       <= '0;
+      quiet_q        <= '0;
+      halt_wait_q    <= '0;
+      fatal_q        <= 1'b0;
+      mark_pending_q <= 1'b0;
     end else begin
-      state_q  <= state_d;
-      issued_q <= gnt_replay;
+      state_q        <= state_d;
+      mark_pending_q <= (wpe_mark != '0);
       if (fatal_now) fatal_q <= 1'b1;
 
       // Consecutive alerts, forgotten one horizon into normal issue
@@ -524,14 +577,20 @@ module ilo_retry
                           (rows_q[i].col_tag.rd.entry == owed_query_i);
   end
 
-  assign owed_hit_o = (query_hit != '0);
+  logic owed_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) owed_hit_q <= 1'b0;
+    else owed_hit_q <= (query_hit != '0);
+  end
+
+  assign owed_hit_o = owed_hit_q;
 
   // Confirmation of the write in the retiring row, refreshes given back
   wr_confirm_t                confirm_q;
   phy_cmd_t                   back_q;
   logic        [NumBanks-1:0] cancel_q;
   logic                       refab_cancel_q;
-  err_event_t                 event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,7 +598,6 @@ module ilo_retry
       back_q         <= '0;
       cancel_q       <= '0;
       refab_cancel_q <= 1'b0;
-      event_q        <= '0;
     end else begin
       confirm_q.valid <= retire && head_write && !fatal_q;
       confirm_q.entry <= head_entry;
@@ -553,21 +611,110 @@ module ilo_retry
         if (rows_q[ref_ptr].mnt_cmd.cmd == CMD_REFAB) refab_cancel_q <= 1'b1;
         else cancel_q[rows_q[ref_ptr].mnt_cmd.bank[BankIdxW-1:0]] <= 1'b1;
       end
-
-      event_q                <= '0;
-      event_q.alert          <= alert_q.valid;
-      event_q.fatal          <= fatal_now;
-      event_q.wpe_replay     <= (wpe_mark != '0);
-      event_q.link_exhausted <= (wpe_spent != '0);
     end
   end
+
+  // Events, three cycles after their return on the pins. The alert reads the
+  // slot history in the cycle the alert arrives, the write-parity error looks
+  // up its write's line one cycle after the mark.
+  typedef dram_addr_t [NUM_SLOTS-1:0] slot_addrs_t;
+  typedef logic [$clog2(NUM_SLOTS)-1:0] slot_idx_t;
+
+  localparam int unsigned HistDepth = 32;
+  localparam int unsigned HistW = $clog2(HistDepth);
+  localparam int unsigned HistWordW = $bits(slot_addrs_t);
+
+  slot_addrs_t                 on_phy;
+  slot_addrs_t                 hist_addrs;
+  logic        [HistWordW-1:0] hist_word;
+
+  always_comb begin
+    on_phy = '0;
+    if (slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE)) begin
+      on_phy[SLOT_PRE].bank = slots_i[SLOT_PRE].bank;
+    end
+    if (slots_i[SLOT_ACT].valid) begin
+      on_phy[SLOT_ACT].bank = slots_i[SLOT_ACT].bank;
+      on_phy[SLOT_ACT].row  = slots_i[SLOT_ACT].row;
+    end
+    if (slots_i[SLOT_COL].valid) begin
+      on_phy[SLOT_COL].bank = slots_i[SLOT_COL].bank;
+      on_phy[SLOT_COL].row  = bank_row_i[slots_i[SLOT_COL].bank[BankIdxW-1:0]];
+      on_phy[SLOT_COL].col  = slots_i[SLOT_COL].col;
+    end
+    if (slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_REFPB)) begin
+      on_phy[SLOT_MNT].bank = slots_i[SLOT_MNT].bank;
+    end
+  end
+
+  ilo_ram_1r1w #(
+      .DEPTH(HistDepth),
+      .WIDTH(HistWordW)
+  ) u_history (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (1'b1),
+      .wr_addr_i(now_q[HistW-1:0]),
+      .wr_data_i(HistWordW'(on_phy)),
+      .rd_en_i  (phy_alert_i.valid),
+      .rd_addr_i(now_q[HistW-1:0] - HistW'(timing_i.alert_lat)),
+      .rd_data_o(hist_word)
+  );
+
+  assign hist_addrs = slot_addrs_t'(hist_word);
+
+  logic       alert_seen_q;
+  slot_idx_t  alert_slot_q;
+  dram_addr_t alert_addr_q;
+  logic       fatal_seen_q;
+  logic       wpe_replay_q;
+  logic       wpe_spent_q;
+  wr_tag_t    wpe_entry_q;
+  cmd_event_t event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_seen_q <= 1'b0;
+      alert_slot_q <= '0;
+      alert_addr_q <= '0;
+      fatal_seen_q <= 1'b0;
+      wpe_replay_q <= 1'b0;
+      wpe_spent_q  <= 1'b0;
+      wpe_entry_q  <= '0;
+      event_q      <= '0;
+    end else begin
+      alert_seen_q <= alert_q.valid;
+      alert_slot_q <= alert_q.slot;
+      alert_addr_q <= alert_q.valid ? hist_addrs[alert_q.slot] : '0;
+      fatal_seen_q <= fatal_now;
+      wpe_replay_q <= (wpe_mark != '0);
+      wpe_spent_q  <= (wpe_spent != '0);
+      wpe_entry_q  <= '0;
+      for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+        if (wpe_mark[i] || wpe_spent[i]) wpe_entry_q <= rows_q[i].col_tag.wr;
+      end
+
+      event_q               <= '0;
+      event_q.alert         <= alert_seen_q;
+      event_q.fatal         <= fatal_seen_q;
+      event_q.wpe_replay    <= wpe_replay_q;
+      event_q.wpe_exhausted <= wpe_spent_q;
+      if (alert_seen_q) begin
+        event_q.alert_addr <= alert_addr_q;
+        event_q.alert_slot <= alert_slot_q;
+      end
+      if (wpe_replay_q || wpe_spent_q) event_q.line <= wpe_line_i;
+    end
+  end
+
+  assign wpe_entry_o      = wpe_entry_q;
 
   assign wr_confirm_o     = confirm_q;
   assign win_room_o       = (count_q < count_t'(WIN_DEPTH - Reserve));
   assign win_empty_o      = (count_q == '0);
   assign busy_o           = alert_q.valid || (state_q != RTY_IDLE);
   assign fatal_o          = fatal_q;
-  assign err_event_o      = event_q;
+  assign cmd_event_o      = event_q;
   assign owed_back_o      = back_q;
   assign ref_cancel_o     = cancel_q;
   assign refab_cancel_o   = refab_cancel_q;
@@ -602,6 +749,8 @@ module ilo_retry
   `ILO_ASSERT(replay_mnt_matches,
               rep_mnt_q |-> slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_MRW))
   `ILO_ASSERT(rty_gnt_requested, rty_gnt_i |-> rty_valid_o)
+  `ILO_ASSERT_ONEHOT0(wpe_one_row, wpe_mark | wpe_spent)
+  `ILO_ASSERT(look_ahead_other_bank, look_ahead |-> next_bank != cur_bank)
   `ILO_ASSERT(rty_no_replay_when_fatal, fatal_q |-> !gnt_replay)
   `ILO_ASSERT(refresh_blocked, $past(recovery_block_o) |-> !(slots_i[SLOT_MNT].valid && is_refresh(
                                slots_i[SLOT_MNT])))
@@ -611,5 +760,7 @@ module ilo_retry
   `ILO_COVER(cover_restart_in_replay, alert_q.valid && (state_q == RTY_REPLAY))
   `ILO_COVER(cover_alert_on_clear, alert_q.valid && (state_q == RTY_PREA))
   `ILO_COVER(cover_wpe_spent, wpe_spent != '0)
+  `ILO_COVER(cover_back_to_back, gnt_replay && $past(gnt_replay))
+  `ILO_COVER(cover_look_ahead, look_ahead && rty_gnt_i)
 
 endmodule

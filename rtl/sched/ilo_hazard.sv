@@ -36,7 +36,9 @@ module ilo_hazard
 
     // Line of a read entry, for the error log
     input  rd_tag_t    rd_lookup_i,
-    output line_addr_t rd_lookup_line_o
+    output line_addr_t rd_lookup_line_o,
+    input  wr_tag_t    wr_lookup_i,
+    output line_addr_t wr_lookup_line_o
 );
 
   // Predecessor of an entry. Read tags are the wider, so they hold write tags too
@@ -163,6 +165,10 @@ module ilo_hazard
   localparam int unsigned RdIdxW = $clog2(RD_QUEUE);
 
   assign rd_lookup_line_o = (32'(rd_lookup_i) < RD_QUEUE) ? rd_line_q[rd_lookup_i[RdIdxW-1:0]] : '0;
+
+  localparam int unsigned WrIdxW = $clog2(WR_QUEUE);
+
+  assign wr_lookup_line_o = (32'(wr_lookup_i) < WR_QUEUE) ? wr_line_q[wr_lookup_i[WrIdxW-1:0]] : '0;
 
   // A write that an AXI read waits on raises the drain priority
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -70,6 +70,9 @@ module ilo_sched
 
     // Line of the read in rd_done, for the error log
     output line_addr_t rd_done_line_o,
+    // Line of a write entry, for the error log
+    input  wr_tag_t    wr_lookup_i,
+    output line_addr_t wr_lookup_line_o,
 
     // Status
     output logic [7:0] rd_pending_o,
@@ -210,7 +213,9 @@ module ilo_sched
       .wr_blocked_o    (wr_blocked),
       .wr_waited_o     (wr_waited),
       .rd_lookup_i     (rd_done_i.entry),
-      .rd_lookup_line_o(rd_done_line_o)
+      .rd_lookup_line_o(rd_done_line_o),
+      .wr_lookup_i     (wr_lookup_i),
+      .wr_lookup_line_o(wr_lookup_line_o)
   );
 
   // Shared stage-one terms per bank

@@ -61,6 +61,8 @@ module ilo_channel
     output chan_status_t   status_o,
     output logic           error_unhandled_o,
     output err_event_t     err_event_o,
+    output rd_event_t      rd_event_o,
+    output cmd_event_t     cmd_event_o,
     output logic           ref_owed_o,
     output logic           rd_data_valid_o
 );
@@ -176,10 +178,16 @@ module ilo_channel
   logic [NumBanks-1:0] ref_cancel;
   logic                refab_cancel;
   logic                rty_fatal;
-  err_event_t          rty_event;
-  err_event_t          rd_event;
+  cmd_event_t          cmd_event;
+  rd_event_t           rd_event;
   rd_tag_t             owed_query;
   logic                owed_hit;
+  wr_tag_t             wpe_entry;
+  line_addr_t          wpe_line;
+
+  // Dead-pin mark and what each decoded read shows of it
+  dead_pin_t           dead_pin;
+  pin_obs_t            pin_obs;
 
   // Scheduler status
   line_addr_t rd_done_line;
@@ -309,6 +317,8 @@ module ilo_channel
       .wr_confirm_i     (wr_confirm),
       .wr_pick_hold_i   (wr_pick_hold),
       .rd_done_line_o   (rd_done_line),
+      .wr_lookup_i      (wpe_entry),
+      .wr_lookup_line_o (wpe_line),
       .rd_pending_o     (rd_pending),
       .wr_pending_o     (wr_pending),
       .idle_o           (sched_idle)
@@ -467,17 +477,20 @@ module ilo_channel
   );
 
   ilo_rd_return u_rd_return (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .col_issue_i (col_issue),
-      .timing_i    (timing_i),
-      .phy_rdata_i (phy_rdata_i),
-      .owed_query_o(owed_query),
-      .owed_hit_i  (owed_hit),
-      .rob_wr_o    (rob_wr),
-      .merge_data_o(merge_data),
-      .rd_done_o   (rd_done),
-      .err_event_o (rd_event)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .col_issue_i   (col_issue),
+      .timing_i      (timing_i),
+      .phy_rdata_i   (phy_rdata_i),
+      .dead_pin_i    (dead_pin),
+      .owed_query_o  (owed_query),
+      .owed_hit_i    (owed_hit),
+      .rob_wr_o      (rob_wr),
+      .merge_data_o  (merge_data),
+      .rd_done_o     (rd_done),
+      .rd_done_line_i(rd_done_line),
+      .rd_event_o    (rd_event),
+      .pin_obs_o     (pin_obs)
   );
 
   ilo_retry #(
@@ -498,9 +511,14 @@ module ilo_channel
       .win_empty_o      (win_empty),
       .busy_o           (rty_busy),
       .fatal_o          (rty_fatal),
-      .err_event_o      (rty_event),
+      .cmd_event_o      (cmd_event),
+      .wpe_entry_o      (wpe_entry),
+      .wpe_line_i       (wpe_line),
       .owed_query_i     (owed_query),
       .owed_hit_o       (owed_hit),
+      .act_legal_i      (act_legal),
+      .rd_legal_i       (rd_legal),
+      .wr_legal_i       (wr_legal),
       .rty_valid_o      (rty_valid),
       .rty_cmd_o        (rty_cmd),
       .rty_col_o        (rty_col),
@@ -514,13 +532,37 @@ module ilo_channel
   assign phy_cmd_o = slots;
   assign error_unhandled_o = rty_fatal;
 
-  // The engine raises only flags that the read path never raises, except an
-  // exhausted write-parity resend, which shares the exhausted-retry count.
-  // The read data path knows the entry, the scheduler its line.
+  assign rd_event_o  = rd_event;
+  assign cmd_event_o = cmd_event;
+
+  // Combined events for the register block, which counts an exhausted
+  // write-parity resend with the exhausted link retries
   always_comb begin
-    err_event_o = rd_event | rty_event;
-    err_event_o.line = rd_done_line;
+    err_event_o                     = '0;
+    err_event_o.corrected           = rd_event.corrected;
+    err_event_o.uncorrectable       = rd_event.uncorrectable;
+    err_event_o.link_retry          = rd_event.link_retry;
+    err_event_o.link_exhausted      = rd_event.link_exhausted || cmd_event.wpe_exhausted;
+    err_event_o.wpe_replay          = cmd_event.wpe_replay;
+    err_event_o.alert               = cmd_event.alert;
+    err_event_o.scrub_corrected     = rd_event.scrub_corrected;
+    err_event_o.merge_uncorrectable = rd_event.merge_uncorrectable;
+    err_event_o.fatal               = cmd_event.fatal;
+    err_event_o.symbols             = rd_event.symbols;
+    err_event_o.line                = (rd_event.corrected || rd_event.uncorrectable ||
+                                       rd_event.link_retry || rd_event.link_exhausted ||
+                                       rd_event.scrub_corrected ||
+                                       rd_event.merge_uncorrectable) ? rd_event.line :
+                                                                       cmd_event.line;
   end
+
+  // The dead-pin mark is not built yet: no pin is marked, and the pin
+  // observations have no reader
+  assign dead_pin = '0;
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pin_obs;
+  assign unused_pin_obs = ^pin_obs;
+  // verilator lint_on UNUSEDSIGNAL
   assign rd_data_valid_o = phy_rdata_i.valid;
 
   // Quiesced: no new work, nothing queued and nothing in the window

@@ -72,6 +72,11 @@ module ilo_hbmc
   chan_status_t [NUM_PC-1:0] chan_status;
   logic         [NUM_PC-1:0] error_unhandled;
   err_event_t   [NUM_PC-1:0] err_event;
+  // Split events for the error log, not read yet
+  // verilator lint_off UNUSEDSIGNAL
+  rd_event_t    [NUM_PC-1:0] rd_event;
+  cmd_event_t   [NUM_PC-1:0] cmd_event;
+  // verilator lint_on UNUSEDSIGNAL
   line_addr_t   [NUM_PC-1:0] scrub_line;
   logic         [NUM_PC-1:0] ref_owed;
   logic         [NUM_PC-1:0] rd_data_valid;
@@ -220,6 +225,8 @@ module ilo_hbmc
         .status_o         (chan_status[pc]),
         .error_unhandled_o(error_unhandled[pc]),
         .err_event_o      (err_event[pc]),
+        .rd_event_o       (rd_event[pc]),
+        .cmd_event_o      (cmd_event[pc]),
         .ref_owed_o       (ref_owed[pc]),
         .rd_data_valid_o  (rd_data_valid[pc])
     );

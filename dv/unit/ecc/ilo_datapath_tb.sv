@@ -17,7 +17,9 @@ module ilo_datapath_tb;
     INJ_ONE_SYMBOL,
     INJ_TWO_SYMBOLS,
     INJ_PARITY,
-    INJ_MISSING
+    INJ_MISSING,
+    INJ_DEAD_PIN,
+    INJ_DEAD_PIN_CELL
   } inject_e;
 
   // Own GF(2^8) and code checks, independent of the RTL
@@ -80,7 +82,17 @@ module ilo_datapath_tb;
   phy_data_t phy_rdata;
   rob_wr_t rob_wr;
   rd_done_t rd_done;
-  err_event_t err_event;
+  rd_event_t rd_event;
+  pin_obs_t pin_obs;
+  dead_pin_t dead_pin;
+  line_addr_t rd_done_line;
+
+  // Lines of read entries, a fixed function so that events can be checked
+  function automatic line_addr_t line_of(rd_tag_t entry);
+    return line_addr_t'({8'hC3, entry});
+  endfunction
+
+  assign rd_done_line = line_of(rd_done.entry);
 
   ilo_wr_data u_wr (
       .clk_i         (clk),
@@ -100,17 +112,20 @@ module ilo_datapath_tb;
   );
 
   ilo_rd_return u_rd (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .col_issue_i (col_issue),
-      .timing_i    (timing),
-      .phy_rdata_i (phy_rdata),
-      .rob_wr_o    (rob_wr),
-      .merge_data_o(merge_data),
-      .rd_done_o   (rd_done),
-      .err_event_o (err_event),
-      .owed_query_o(),
-      .owed_hit_i  (1'b0)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .col_issue_i   (col_issue),
+      .timing_i      (timing),
+      .phy_rdata_i   (phy_rdata),
+      .dead_pin_i    (dead_pin),
+      .rob_wr_o      (rob_wr),
+      .merge_data_o  (merge_data),
+      .rd_done_o     (rd_done),
+      .rd_done_line_i(rd_done_line),
+      .rd_event_o    (rd_event),
+      .pin_obs_o     (pin_obs),
+      .owed_query_o  (),
+      .owed_hit_i    (1'b0)
   );
 
   initial clk = 1'b0;
@@ -118,6 +133,17 @@ module ilo_datapath_tb;
 
   int unsigned errors;
   int unsigned cycle;
+
+  // Dead pin of the link for the dead-pin reads, and whether it is marked
+  int unsigned stuck_pin;
+  bit          stuck_level;
+
+  // Cycles that results wait for the alert horizon
+  function automatic int unsigned hold_cycles();
+    int unsigned due;
+    due = 32'(timing.rl) + 32'(timing.phy_rd_delay);
+    return (32'(timing.alert_lat) + 1 > due) ? 32'(timing.alert_lat) + 1 - due : 0;
+  endfunction
   int unsigned held_writes;
   int unsigned replays_in_hold;
   int unsigned fast_results;
@@ -188,8 +214,27 @@ module ilo_datapath_tb;
     rob_wr_t     rob;
     bit          merge_seen;
     merge_data_t merge;
-    err_event_t  event_bits;
+    rd_event_t   event_bits;
+    pin_obs_t    obs;
   } rd_result_t;
+
+  // What the stack sent for each read: parity mismatch and the symbols that
+  // differ from the stored codeword, per codeword and pin
+  typedef struct {
+    bit                  missing;
+    bit                  par_bad;
+    bit [NUM_PINS-1:0]   err_pins;
+    int unsigned         errs[NUM_CW];
+    bit                  pin_low[NUM_PINS];
+    bit                  pin_high[NUM_PINS];
+  } sent_t;
+
+  sent_t       sent[int unsigned];
+  rd_result_t  stash_res;
+  int unsigned stash_rid;
+  bit          stash_valid;
+  int unsigned dead_accepts;
+  int unsigned dead_retries;
 
   rd_result_t  rd_results   [int unsigned];
   merge_done_t merge_results[int unsigned];
@@ -252,13 +297,50 @@ module ilo_datapath_tb;
           end
           default: ;
         endcase
+        if (issue_q.inject == INJ_DEAD_PIN_CELL) begin
+          first = $urandom_range(63);
+          flip  = 8'($urandom_range(255, 1));
+          word.data[8*first+:8] ^= flip;
+        end
         // Cell errors keep good parity, link errors do not
         word.par = tb_parity(word.data, word.check);
         if (issue_q.inject == INJ_PARITY) begin
           first = $urandom_range(3);
           word.par[first] ^= 1'b1;
         end
+        // A stuck pin shows one level on all 16 beats
+        if (issue_q.inject inside {INJ_DEAD_PIN, INJ_DEAD_PIN_CELL}) begin
+          symbol_t level;
+          level = stuck_level ? 8'hFF : 8'h00;
+          for (int unsigned c = 0; c < NUM_CW; c++) begin
+            if (stuck_pin < RS_K) word.data[8*(RS_K*c+stuck_pin)+:8] = level;
+            else word.check[8*(RS_CHECK*c+stuck_pin-RS_K)+:8] = level;
+          end
+        end
         if (issue_q.inject == INJ_MISSING) word = '0;
+        begin
+          sent_t info;
+          info.missing = (issue_q.inject == INJ_MISSING);
+          info.par_bad = !info.missing && (word.par != tb_parity(word.data, word.check));
+          info.err_pins = '0;
+          for (int unsigned c = 0; c < NUM_CW; c++) begin
+            info.errs[c] = 0;
+            for (int unsigned i = 0; i < RS_N; i++) begin
+              if (!info.missing && tb_symbol(word.data, word.check, c, i) !=
+                  tb_symbol(cell_data[line], cell_check[line], c, i)) begin
+                info.errs[c]++;
+                info.err_pins[i] = 1'b1;
+              end
+            end
+          end
+          for (int unsigned i = 0; i < RS_N; i++) begin
+            info.pin_low[i]  = (tb_symbol(word.data, word.check, 0, i) == 8'h00) &&
+                               (tb_symbol(word.data, word.check, 1, i) == 8'h00);
+            info.pin_high[i] = (tb_symbol(word.data, word.check, 0, i) == 8'hFF) &&
+                               (tb_symbol(word.data, word.check, 1, i) == 8'hFF);
+          end
+          sent[32'(col_issue.rd.entry)] = info;
+        end
         rdata_due[cycle+32'(timing.rl)+32'(timing.phy_rd_delay)] = word;
       end
 
@@ -295,6 +377,16 @@ module ilo_datapath_tb;
         phy_rdata = '0;
       end
 
+      // Events and pin observations follow their result by one cycle
+      if (stash_valid) begin
+        stash_res.event_bits = rd_event;
+        stash_res.obs = pin_obs;
+        rd_results[stash_rid] = stash_res;
+        stash_valid = 1'b0;
+      end else if (rd_event != '0 || pin_obs != '0) begin
+        fail("read event or pin observation without a result");
+      end
+
       // Outputs of the read path
       if (rd_done.valid) begin
         if (!pending_read.exists(32'(rd_done.entry)))
@@ -303,12 +395,11 @@ module ilo_datapath_tb;
         res.merge_seen = 1'b0;
         // Clean lines take capture, syndrome and select, corrected ones 4 more
         latency = cycle - read_cycle[32'(rd_done.entry)] - 32'(timing.rl) -
-            32'(timing.phy_rd_delay);
+            32'(timing.phy_rd_delay) - hold_cycles();
         if (latency == 3) fast_results++;
         else if (latency == 7) slow_results++;
         else fail($sformatf("read result %0d cycles after its data", latency));
         res.status = rd_done.status;
-        res.event_bits = err_event;
         if (rob_wr.valid) begin
           res.rob_seen = 1'b1;
           res.rob = rob_wr;
@@ -317,7 +408,9 @@ module ilo_datapath_tb;
           res.merge_seen = 1'b1;
           res.merge = merge_data;
         end
-        rd_results[32'(rd_done.entry)] = res;
+        stash_res = res;
+        stash_rid = 32'(rd_done.entry);
+        stash_valid = 1'b1;
         pending_read.delete(32'(rd_done.entry));
       end else if (rob_wr.valid || merge_data.valid) begin
         fail("read data without rd_done");
@@ -399,8 +492,12 @@ module ilo_datapath_tb;
       rd_cmd_tag_t tag;
       bit last = (attempt == 3);
       int unsigned pick = $urandom_range(99);
-      inject = (pick < 50) ? INJ_NONE : (pick < 65) ? INJ_ONE_SYMBOL : (pick < 75) ?
-          INJ_TWO_SYMBOLS : (pick < 90) ? INJ_PARITY : INJ_MISSING;
+      sent_t info;
+      bit one_pin_errs;
+      bit accept;
+      inject = (pick < 44) ? INJ_NONE : (pick < 56) ? INJ_ONE_SYMBOL : (pick < 66) ?
+          INJ_TWO_SYMBOLS : (pick < 78) ? INJ_PARITY : (pick < 86) ? INJ_MISSING :
+          (pick < 95) ? INJ_DEAD_PIN : INJ_DEAD_PIN_CELL;
       // Two more errors on a poisoned line may miscorrect, a limit of the code
       if (ref_poison[line] && inject == INJ_TWO_SYMBOLS) inject = INJ_ONE_SYMBOL;
       tag = '{
@@ -416,11 +513,42 @@ module ilo_datapath_tb;
       while (!(rd_results.exists(rid))) @(posedge clk);
       res = rd_results[rid];
       rd_results.delete(rid);
+      info = sent[rid];
+      sent.delete(rid);
 
-      if ((inject == INJ_PARITY || inject == INJ_MISSING) && !last) want = RD_LINK_FAIL;
-      else if (inject == INJ_MISSING || ref_poison[line]) want = RD_POISON;
-      else if (inject == INJ_ONE_SYMBOL || inject == INJ_TWO_SYMBOLS) want = RD_CORRECTED;
+      // A parity failure is taken without a retry while a pin is marked and
+      // every symbol error of the read sits on that pin
+      one_pin_errs = (info.err_pins != '0) && ((info.err_pins & (info.err_pins - 1)) == '0);
+      accept = dead_pin.valid && info.par_bad && !ref_poison[line] &&
+               one_pin_errs && info.err_pins[dead_pin.pin];
+      if (info.missing && !last) want = RD_LINK_FAIL;
+      else if (info.par_bad && !last && !accept) want = RD_LINK_FAIL;
+      else if (info.missing || ref_poison[line]) want = RD_POISON;
+      else if (info.err_pins != '0) want = RD_CORRECTED;
       else want = RD_CLEAN;
+      if (accept && !last) dead_accepts++;
+      if (inject inside {INJ_DEAD_PIN, INJ_DEAD_PIN_CELL} && want == RD_LINK_FAIL) dead_retries++;
+
+      // Pin observation of every read whose data came
+      if (res.obs.valid != !info.missing) fail("pin observation valid wrong");
+      if (!info.missing) begin
+        bit single;
+        int unsigned pin;
+        single = one_pin_errs && !ref_poison[line];
+        pin = 0;
+        for (int unsigned i = 0; i < NUM_PINS; i++) if (info.err_pins[i]) pin = i;
+        if (res.obs.single_pin != single) fail($sformatf("single_pin %0d, expected %0d (pins %h)",
+                                                         res.obs.single_pin, single, info.err_pins));
+        else if (single && (32'(res.obs.pin) != pin ||
+                            res.obs.level_valid != (info.pin_low[pin] || info.pin_high[pin]) ||
+                            (res.obs.level_valid && res.obs.level != info.pin_high[pin])))
+          fail($sformatf("pin observation %p, expected pin %0d low %0d high %0d", res.obs, pin,
+                         info.pin_low[pin], info.pin_high[pin]));
+        else if (!single && (res.obs.pin != '0 || res.obs.level_valid || res.obs.level))
+          fail("pin fields set without a single pin");
+      end
+      if (res.event_bits != '0 && res.event_bits.line != line_of(rd_tag_t'(rid)))
+        fail("read event carries the wrong line");
 
       if (res.status != want) begin
         fail($sformatf(
@@ -438,11 +566,10 @@ module ilo_datapath_tb;
         if (!res.event_bits.link_retry) fail("link retry not logged");
         continue;
       end
+      if (res.event_bits.link_retry) fail("link retry logged for a read that was taken");
       if (want == RD_CORRECTED && res.event_bits.symbols == '0) fail("no symbol mask");
-      if (last && (inject == INJ_PARITY || inject == INJ_MISSING) &&
-          !res.event_bits.link_exhausted) begin
-        fail("exhausted retry not logged");
-      end
+      if (res.event_bits.link_exhausted != (last && (info.par_bad || info.missing) && !accept))
+        fail("exhausted retry logged wrongly");
       if (dest == DEST_AXI) begin
         if (!res.rob_seen || res.merge_seen) fail("AXI read not delivered to the reorder buffer");
         else if (res.rob.slot != rob_tag_t'(rid)) fail("wrong reorder slot");
@@ -530,11 +657,16 @@ module ilo_datapath_tb;
     end
   endtask
 
-  task automatic run_set(int unsigned wl, int unsigned rl, int unsigned rd_delay);
+  task automatic run_set(int unsigned wl, int unsigned rl, int unsigned rd_delay,
+                         int unsigned alert_lat, bit mark);
     timing = '0;
     timing.wl = lat_t'(wl);
     timing.rl = lat_t'(rl);
     timing.phy_rd_delay = 3'(rd_delay);
+    timing.alert_lat = lat_t'(alert_lat);
+    stuck_pin = $urandom_range(NUM_PINS - 1);
+    stuck_level = 1'($urandom_range(1));
+    dead_pin = '{valid: mark, pin: pin_t'(stuck_pin), level: stuck_level};
     repeat (4) @(posedge clk);
     ops_done = 0;
     for (int unsigned w = 0; w < NumWorkers; w++) begin
@@ -547,7 +679,8 @@ module ilo_datapath_tb;
     if (col_reqs.size() != 0 || wdata_due.num() != 0 || rdata_due.num() != 0) begin
       fail("requests left over");
     end
-    $display("timing WL %0d RL %0d delay %0d: %0d operations", wl, rl, rd_delay, ops_done);
+    $display("timing WL %0d RL %0d delay %0d alert %0d, dead pin %0d marked %0d: %0d operations",
+             wl, rl, rd_delay, alert_lat, stuck_pin, mark, ops_done);
   endtask
 
   initial begin
@@ -587,16 +720,22 @@ module ilo_datapath_tb;
     fill_data = '0;
     fill_strb = '0;
     phy_rdata = '0;
+    dead_pin = '0;
+    stash_valid = 1'b0;
+    dead_accepts = 0;
+    dead_retries = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    run_set(3, 8, 0);
-    run_set(2, 2, 0);
-    run_set(31, 31, 7);
-    run_set(20, 5, 3);
-    run_set(9, 14, 1);
+    run_set(3, 8, 0, 6, 1);
+    run_set(2, 2, 0, 0, 0);
+    run_set(31, 31, 7, 31, 1);
+    run_set(20, 5, 3, 2, 0);
+    run_set(9, 14, 1, 1, 1);
+    run_set(3, 2, 0, 20, 1);
+    run_set(4, 3, 1, 31, 0);
 
     foreach (op_count[key]) $display("  %s: %0d", key, op_count[key]);
     $display("  writes held for a merge: %0d, replayed writes during a hold: %0d", held_writes,
@@ -605,6 +744,9 @@ module ilo_datapath_tb;
     $display("  read results 3 cycles after the data: %0d, 7 cycles: %0d", fast_results,
              slow_results);
     if (fast_results == 0 || slow_results == 0) fail("fast or correction path not used");
+    $display("  dead-pin reads taken without a retry: %0d, retried: %0d", dead_accepts,
+             dead_retries);
+    if (dead_accepts == 0 || dead_retries == 0) fail("dead-pin acceptance not exercised both ways");
     if (errors != 0) begin
       $display("FAIL: data paths, %0d errors", errors);
       $fatal(1, "data path testbench failed");
