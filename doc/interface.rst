@@ -62,6 +62,13 @@ Port                    Dir   Type             Purpose
 ``irq_o``               out   logic            OR of enabled interrupt status bits
 ======================= ===== ================ ===================================
 
+The APB port answers every access in its first access cycle, except a
+locked register write while ``CTRL.ENABLE`` is clear, which may be held
+with ``pready`` low for at most 256 cycles (Registers, Locked registers).
+``irq_o`` is a registered level. The patrol scrubbers and error logs have
+no ports of their own. They are seen through the PHY commands they cause
+and through the registers.
+
 AXI4 ports
 ~~~~~~~~~~
 
@@ -154,6 +161,81 @@ Beat group ``g`` is beats ``4g`` to ``4g+3``. It holds symbol bits
 ``4(g mod 2)`` to ``4(g mod 2)+3`` of all 36 symbols of codeword ``g div 2``,
 and ``par[g]`` is the even parity of those 144 bits. The controller sends
 parity with write data and checks it on read data.
+
+Dead pin. A pin stuck at 0 or 1 on the link fails beat-group parity on about
+15 transfers in 16. Each PC therefore holds one dead-pin mark, a pin number
+(0 to 35) and its stuck level, which software reads and writes in
+``DEAD_PIN`` of the PC's error-log block and which the hardware can set by
+itself. While the mark is set, two things change:
+
+- Every write data word (AXI writes, merge and scrub write-backs, poison
+  writes and write-parity resends alike) carries in ``par[g]`` the parity of
+  beat group ``g`` as the stack receives it, with the four bits of the marked
+  pin in that group replaced by the stuck level. ``data`` and ``check`` are
+  unchanged, because ECC covers the pin. Four bits of one level have even
+  parity, so ``par[g]`` is in fact the parity of the 140 bits of the other 35
+  pins, whatever the level. For example with pin 3 marked, ``par[0]`` leaves
+  out bits 3:0 of byte 3.
+- A read whose parity fails but whose only corrections are on the marked pin
+  completes without a link retry, as a corrected read (see Error recovery,
+  Read link, for the exact rule).
+
+Without a mark, write parity covers the data as sent and every parity
+failure is retried.
+
+The hardware marks a pin after a run of reads corrected on that pin alone.
+Every read try whose data arrived counts, including tries that fail link
+parity and are read again, and AXI, merge and scrub reads alike. A try is
+one of three kinds:
+
+============ ======================================= ========================
+Kind         Decoder result of the try               Effect on the run
+============ ======================================= ========================
+pin read     at least one symbol corrected, every    adds one if ``p`` and
+             corrected symbol is symbol ``p`` of     the level match the run,
+             its codeword, and the 16 bits that pin  otherwise starts a new
+             ``p`` carried (symbol ``p`` of both     run of one on ``p`` and
+             codewords as received) are all 0 or     that level
+             all 1, which gives the level
+mixed pin    corrections on one pin only, but its    ends the run (length 0)
+             16 received bits are not all equal
+other        nothing corrected, corrections on two   none
+             or more pins, or an uncorrectable
+             codeword
+============ ======================================= ========================
+
+Clean tries cannot end a run because a stuck pin shows no error wherever the
+stored bits already equal its level (a stuck-at-0 pin reading a zero line,
+for instance). Corrections on two or more pins and uncorrectable lines leave
+it alone too, so a new cell error beside a dead pin does not hold the mark
+back. When the run reaches ``DEAD_PIN.THRESHOLD`` pin reads, the mark is set
+to that pin and level, ``PC_INT_STATUS.DEAD_PIN`` is set and the run goes
+back to zero. For example, with the reset threshold of 8 and no mark, pin 17
+stuck at 1 and random data, two AXI reads that each take four tries mark pin
+17 at level 1. While a mark is set, or while ``THRESHOLD`` is 0, no run is
+counted, so the hardware never replaces a mark.
+
+Software controls the mark through ``DEAD_PIN``:
+
+- A write with ``VALID`` set and ``PIN`` from 0 to 35 sets the mark to
+  ``PIN`` and ``LEVEL``. It raises no interrupt.
+- A write with ``VALID`` clear clears the mark. A write with ``VALID`` set and
+  ``PIN`` of 36 or more is taken the same way, as a clear, without
+  ``pslverr``.
+- Every write stores ``THRESHOLD`` and restarts the run from zero. A write
+  with some ``pstrb`` lanes low writes the current value of those lanes, so
+  a write of ``THRESHOLD`` alone keeps the mark.
+- A read returns the mark, whether software or hardware set it, with ``PIN``
+  and ``LEVEL`` zero while ``VALID`` is clear, and ``THRESHOLD``.
+- If the run completes in the cycle of a write, the write decides and no
+  interrupt is raised.
+
+Reset clears the mark and sets ``THRESHOLD`` to 8. A mark set by the
+hardware applies to read results from the cycle after the read result that
+completed the run, and to write data on the PHY from the third cycle after
+it. Writes and reads in flight across any change of the mark may see either
+the old or the new mark, so a test allows one write-parity resend or one link
+retry for each of them.
 
 Reed-Solomon code
 ~~~~~~~~~~~~~~~~~
@@ -309,6 +391,9 @@ outstanding                               performed after it and later reads
 partial write to an uncorrectable line    the line stays poisoned, B is OKAY,
                                           later reads return SLVERR until a
                                           full-line write
+scrub read of a line                      a corrected line is written back
+                                          corrected; a clean or uncorrectable
+                                          line gets no write command
 reads of one ID                           R in AR order
 reads of different IDs                    free, beats may interleave
 writes of any IDs                         B in AW order
@@ -481,6 +566,13 @@ an alert and its clearing write, a precharge-all, ``REF_POSTPONE + 1``
 all-bank refreshes, because the stack's refresh debt is unknown, and the 16
 mode-register writes of the mode-register table. ``STATUS.INIT_DONE`` is then
 set and the AXI ports open.
+
+Every register returns to its reset value. The error-log counters, first
+captures and interrupt status are cleared, a dead-pin mark is dropped and
+the patrol scrubbers start again at line 0 with their timers cleared. A
+scrub in flight is dropped like any other transaction, so its line keeps
+what the stack holds. An APB access whose access phase is cut by the reset
+is not performed, even if it was a locked write held with ``pready`` low.
 
 Registers
 ---------

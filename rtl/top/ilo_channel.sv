@@ -64,7 +64,12 @@ module ilo_channel
     output rd_event_t      rd_event_o,
     output cmd_event_t     cmd_event_o,
     output logic           ref_owed_o,
-    output logic           rd_data_valid_o
+    output logic           rd_data_valid_o,
+
+    // Dead-pin mark
+    input  dead_pin_cfg_t  dead_pin_cfg_i,
+    output dead_pin_t      dead_pin_o,
+    output logic           dead_pin_mark_o
 );
 
   // Front end
@@ -154,7 +159,11 @@ module ilo_channel
   pre_pick_t      pre_pick;
   logic           pre_gnt;
   phy_cmd_slots_t slots;
+  // The data paths start from the registered col_issue, so the same-cycle
+  // grant is not used in the channel
+  /* verilator lint_off UNUSEDSIGNAL */
   col_issue_t     col_now;
+  /* verilator lint_on UNUSEDSIGNAL */
   col_issue_t     col_issue;
   logic           hold;
 
@@ -164,6 +173,7 @@ module ilo_channel
   merge_done_t merge_done;
   wr_confirm_t wr_confirm;
   logic        wr_pick_hold;
+  pin_obs_t    pin_obs;
 
   // Command window and recovery
   logic                rty_valid;
@@ -184,10 +194,6 @@ module ilo_channel
   logic                owed_hit;
   wr_tag_t             wpe_entry;
   line_addr_t          wpe_line;
-
-  // Dead-pin mark and what each decoded read shows of it
-  dead_pin_t           dead_pin;
-  pin_obs_t            pin_obs;
 
   // Scheduler status
   line_addr_t rd_done_line;
@@ -467,10 +473,10 @@ module ilo_channel
       .fill_entry_i  (fill_entry),
       .fill_data_i   (fill_data),
       .fill_strb_i   (fill_strb),
-      .col_now_i     (col_now),
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .merge_data_i  (merge_data),
+      .dead_pin_i    (dead_pin_o),
       .phy_wdata_o   (phy_wdata_o),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -482,7 +488,7 @@ module ilo_channel
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .phy_rdata_i   (phy_rdata_i),
-      .dead_pin_i    (dead_pin),
+      .dead_pin_i    (dead_pin_o),
       .owed_query_o  (owed_query),
       .owed_hit_i    (owed_hit),
       .rob_wr_o      (rob_wr),
@@ -491,6 +497,15 @@ module ilo_channel
       .rd_done_line_i(rd_done_line),
       .rd_event_o    (rd_event),
       .pin_obs_o     (pin_obs)
+  );
+
+  ilo_dead_pin u_dead_pin (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (dead_pin_cfg_i),
+      .obs_i       (pin_obs),
+      .dead_pin_o  (dead_pin_o),
+      .mark_event_o(dead_pin_mark_o)
   );
 
   ilo_retry #(
@@ -556,13 +571,6 @@ module ilo_channel
                                                                        cmd_event.line;
   end
 
-  // The dead-pin mark is not built yet: no pin is marked, and the pin
-  // observations have no reader
-  assign dead_pin = '0;
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_pin_obs;
-  assign unused_pin_obs = ^pin_obs;
-  // verilator lint_on UNUSEDSIGNAL
   assign rd_data_valid_o = phy_rdata_i.valid;
 
   // Quiesced: no new work, nothing queued and nothing in the window
