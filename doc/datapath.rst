@@ -106,46 +106,74 @@ Read data path
 Ports
 ~~~~~
 
-================== ====== ====================================================
-Port               Dir    Meaning
-================== ====== ====================================================
-``col_issue_i``    in     reads on the PHY now, with their tags
-``timing_i``       in     ``rl`` and ``phy_rd_delay`` are used
-``phy_rdata_i``    in     read data, check bits and beat-group parity
-``rob_wr_o``       out    decoded line of a ``DEST_AXI`` read
-``merge_data_o``   out    decoded line of a ``DEST_MERGE`` or ``DEST_SCRUB``
-                          read
-``rd_done_o``      out    result of every read, for the scheduler
-``err_event_o``    out    error log events, aligned with ``rd_done_o``
-================== ====== ====================================================
+=================== ====== ====================================================
+Port                Dir    Meaning
+=================== ====== ====================================================
+``col_issue_i``     in     reads on the PHY now, with their tags
+``timing_i``        in     ``rl``, ``phy_rd_delay`` and ``alert_lat`` are used
+``phy_rdata_i``     in     read data, check bits and beat-group parity
+``dead_pin_i``      in     dead-pin mark of the PC
+``owed_query_o``,   out,   was this missing read dropped by the stack, asked one
+``owed_hit_i``      in     cycle before its decision, answered registered
+``rob_wr_o``        out    decoded line of a ``DEST_AXI`` read
+``merge_data_o``    out    decoded line of a ``DEST_MERGE`` or ``DEST_SCRUB``
+                           read
+``rd_done_o``       out    result of every read, for the scheduler
+``rd_done_line_i``  in     line of the read in ``rd_done_o``, from the scheduler
+``rd_event_o``      out    error log events, one cycle after ``rd_done_o``
+``pin_obs_o``       out    what the read showed of a dead pin, one cycle after
+                           ``rd_done_o``
+=================== ====== ====================================================
 
-Every output is combinational from the decoder's output register through a
-few gates.
+``rob_wr_o``, ``merge_data_o`` and ``rd_done_o`` are combinational from the
+decoder's output register through a few gates. ``rd_event_o`` and
+``pin_obs_o`` are registered.
 
 Tag line and capture
 ~~~~~~~~~~~~~~~~~~~~
 
-The data of a read on the PHY in cycle C arrives in cycle C + RL +
-PHY_RD_DELAY (D below). The tag of the read enters a 39-stage delay line at
-stage D at the end of C and moves one stage per cycle, so it reaches stage 0
-in C+D+1, the cycle in which the data sits in the capture register. A read
-tag is never matched by order. If the tag is at stage 0 and no data was
-captured, the beat is missing.
+The data of a read on the PHY in cycle C arrives in cycle C + D, with D = RL
++ PHY_RD_DELAY. Whether a missing beat was dropped by the stack is known only
+once the read's alert could have arrived and been registered, so each read
+is decided at C + P, with P = max(D + 1, ALERT_LAT + 2). The tag of the read
+enters a 39-stage delay line at stage P - 1 at the end of C and moves one
+stage per cycle, so it reaches stage 0 in C + P. A read tag is never matched
+by order.
 
-==================== ======================================================
-Cycle                Read on the PHY in C, D = RL + PHY_RD_DELAY
-==================== ======================================================
-C+D                  data on ``phy_rdata_i``
-C+D+1                capture register, tag at stage 0, parity check and
-                     syndromes
-C+D+2                zero check, fast path select
-C+D+3                ``rob_wr_o``, ``merge_data_o``, ``rd_done_o`` (clean
-                     line), or C+D+7 through the correction pipeline
-==================== ======================================================
+When P is D + 1 (ALERT_LAT at most D - 1, as in the test timing set), the
+data is captured in a register and meets its tag in C + D + 1. Otherwise the
+data must wait H = P - D - 1 cycles more. Every arriving word (zero when no
+beat came) is then written into a hold RAM of 32 words of 580 bits, one
+address per cycle, and read back H cycles later, and the RAM's read register
+takes the place of the capture register. A 32-bit flop vector keeps the
+valid bit of each address, so nothing depends on RAM contents after reset.
+
+======================== ===================================================
+Cycle                    Read on the PHY in C
+======================== ===================================================
+C + D                    data on ``phy_rdata_i``, written to the hold RAM
+                         when H > 0
+C + P - 1                tag at stage 1, ``owed_query_o`` asks the retry
+                         engine
+C + P                    data and tag meet: parity check, syndromes,
+                         dropped-read decision
+C + P + 1                zero check, fast path select
+C + P + 2                ``rob_wr_o``, ``merge_data_o``, ``rd_done_o`` (clean
+                         line), or C + P + 6 through the correction pipeline
+C + P + 3                ``rd_event_o``, ``pin_obs_o`` (clean line)
+======================== ===================================================
 
 So the read path adds three cycles to an idle read (capture, parity and
-syndrome, fast path select), and a corrected line four more. Missing data is
-zeroed at capture, so it reaches the decoder as a clean line.
+syndrome, fast path select) plus H, and a corrected line four more.
+
+A missing beat is a dropped read when the registered answer of the retry
+engine (``owed_hit_i``) is high, or when the same read entry was issued
+again while the old tag was still in the line. The engine only reissues
+reads that the stack dropped, and a link retry is only issued after the
+result of the earlier try, so the second case is a replay that came before
+the decision (possible when P is large). A dropped read leaves no result.
+Any other missing beat is a link failure. Missing data is zeroed at capture,
+so it reaches the decoder as a clean line.
 
 Outcome
 ~~~~~~~
@@ -155,23 +183,26 @@ received beat groups. Every line goes through the decoder, including lines
 with a link failure, so that ``rd_done_o`` carries at most one result per
 cycle in order.
 
-================================================= ================== ==========
-Case                                              ``rd_done``        Data out
-================================================= ================== ==========
-parity mismatch or missing beat, not the last try ``RD_LINK_FAIL``   none
-missing beat on the last try                      ``RD_POISON``      poison
-either codeword uncorrectable                     ``RD_POISON``      poison
-either codeword corrected                         ``RD_CORRECTED``   corrected
-both codewords clean                              ``RD_CLEAN``       as read
-================================================= ================== ==========
+================================================== ================== ==========
+Case                                               ``rd_done``        Data out
+================================================== ================== ==========
+missing beat, not the last try                     ``RD_LINK_FAIL``   none
+parity mismatch, not the last try, not accepted    ``RD_LINK_FAIL``   none
+missing beat on the last try                       ``RD_POISON``      poison
+either codeword uncorrectable                      ``RD_POISON``      poison
+either codeword corrected                          ``RD_CORRECTED``   corrected
+both codewords clean                               ``RD_CLEAN``       as read
+================================================== ================== ==========
 
-On the last try the parity is not checked, so a line with only a parity
-error passes as ECC decides. Data out is ``rob_wr_o`` for ``DEST_AXI`` and
-``merge_data_o`` otherwise, with ``scrub`` set for ``DEST_SCRUB`` and
-``corrected`` set for a corrected line.
+A parity mismatch is accepted, and the line is handled as ECC decides, when
+``dead_pin_i.valid`` is set, neither codeword is uncorrectable, at least one
+symbol was corrected and every corrected symbol is symbol ``dead_pin_i.pin``
+of its codeword. On the last try parity is not checked at all. Data out is
+``rob_wr_o`` for ``DEST_AXI`` and ``merge_data_o`` otherwise, with ``scrub``
+set for ``DEST_SCRUB`` and ``corrected`` set for a corrected line.
 
 ============================ ==============================================
-``err_event_o`` field        Set for
+``rd_event_o`` field         Set for
 ============================ ==============================================
 ``corrected``                a corrected ``DEST_AXI`` or ``DEST_MERGE`` line
 ``scrub_corrected``          a corrected ``DEST_SCRUB`` line
@@ -181,12 +212,17 @@ error passes as ECC decides. Data out is ``rob_wr_o`` for ``DEST_AXI`` and
 ``link_exhausted``           a last try with a parity mismatch or a missing
                              beat
 ``symbols``                  the corrected symbols of a corrected line
-``line``                     zero, see below
+``line``                     ``rd_done_line_i`` of the result, when any flag
+                             is set
 ============================ ==============================================
 
-The read tag carries no line address, so ``err_event_o.line`` is zero here.
-The event is aligned with ``rd_done_o``, and the channel fills the line in
-from the read entry that ``rd_done_o.entry`` names.
+``pin_obs_o`` is valid for every result whose data came. ``single_pin`` is
+set when the line was corrected, nothing is uncorrectable and the corrected
+symbols of both codewords all have one index, which is ``pin``. For the pin
+levels, the received symbols of every pin are compared with 0x00 and 0xFF in
+both codewords in the capture cycle, and the 72 flags travel with the line
+through the decoder. ``level_valid`` and ``level`` are then those flags of
+``pin``.
 
 Conditions on the neighbours
 ----------------------------
@@ -194,8 +230,10 @@ Conditions on the neighbours
 - ``col_issue_i`` must carry only reads that have a queue entry. Alignment
   reads of the PHY sequencer must not appear on it, or their data would be
   reported as a read result.
-- RL, PHY_RD_DELAY and WL may change only while no read or write is in
-  flight, which the register lock guarantees.
+- A read entry may be issued again only as the replay of a read that the
+  stack dropped, or after the result of its previous try.
+- RL, PHY_RD_DELAY, ALERT_LAT and WL may change only while no read or write
+  is in flight, which the register lock guarantees.
 - WL must be at least 2. With WL = 2 the buffer read address comes
   combinationally from ``col_now_i``, a long path from the picker. The test
   timing set uses WL = 3.
@@ -206,11 +244,22 @@ Verification
 ``make -C dv/unit/ecc run-data`` runs ``ilo_datapath_tb``: both paths in a
 loop through a small stack model with a reference copy of every line. Eight
 concurrent workers issue full writes, partial writes, scrubs and reads on 12
-lines, with cell errors (one or two symbols), link parity errors and missing
-beats on reads, link retries up to the last try, and 10 % of writes ignoring
-the hold as a replay would. It checks every status, data word, merge result,
-poison flag and event bit, that every read result comes 3 or 7 cycles after
-its data, and the write data on the PHY (timing, parity, and codeword
-property with its own GF arithmetic), for the timing sets
-(WL, RL, PHY_RD_DELAY) = (3, 8, 0), (2, 2, 0), (31, 31, 7), (20, 5, 3) and
-(9, 14, 1), 296 operations each.
+lines, with cell errors (one or two symbols), link parity errors, missing
+beats and a stuck pin (alone or with a cell error) on reads, link retries up
+to the last try, and 10 % of writes ignoring the hold as a replay would. It
+checks every status, data word, merge result, poison flag, read event with
+its line and pin observation, that every read result comes 3 or 7 cycles
+after its data plus the hold for the alert horizon, and the write data on
+the PHY (timing, parity, and codeword property with its own GF arithmetic),
+for the timing sets (WL, RL, PHY_RD_DELAY, ALERT_LAT) = (3, 8, 0, 6),
+(2, 2, 0, 0), (31, 31, 7, 31), (20, 5, 3, 2), (9, 14, 1, 1), (3, 2, 0, 20)
+and (4, 3, 1, 31), 296 operations each, with the read side's dead-pin mark
+set in four of them. The expected statuses come from the testbench's own
+comparison of what was sent with the stored codeword, not from the decoder.
+
+The issue-stage testbench (``dv/unit/issue``) also carries the read data
+path, behind a stack that returns data for every executed read and loses
+some on the link. It checks that every executed read gets one result at its
+decision point plus two, a link failure exactly when its data was lost, and
+no result for a dropped read, including with ``alert_lat`` 20 against
+``rl`` 3.

@@ -542,8 +542,8 @@ Flag              Caused by      Address fields
 Fields of a flag that is low are zero.
 
 For the dead-pin mark the read data path also reports ``pin_obs``
-(``pin_obs_t``) in the cycle of every read result whose data arrived,
-including link failures. ``single_pin`` is set when the read was corrected
+(``pin_obs_t``) one cycle after every read result whose data arrived,
+including link failures, in the cycle of its ``rd_event_o``. ``single_pin`` is set when the read was corrected
 and every corrected symbol of both codewords is on one pin, and ``pin`` is
 then that pin. ``level_valid`` is set with ``single_pin`` when all 16 beats
 of that pin were received with one bit value (symbol ``pin`` of both

@@ -74,7 +74,10 @@ Replays go back to back. When the current part is granted, the second pick
 takes its place in the same cycle, so the next replay is requested in the
 very next cycle. The second encoder searches the owed vector with the
 current part masked out, which needs only registered inputs, so the grant
-only selects between two registered results. While the current column part
+only selects between the two search results at the input of the pick
+registers. In the cycle after a write-parity mark the engine requests
+nothing, because the newly owed write may be older than the registered
+pick. While the current column part
 waits for its bank's timing (its column command is not yet legal), the
 engine opens the bank of the second part if that bank is closed and differs
 from the current one, so the activate overlaps the wait. The engine takes
@@ -85,8 +88,10 @@ Dropped refreshes leave the window one per cycle. Each goes back to the
 refresh manager on ``owed_back`` with its timer cleared in the same cycle
 (``ref_cancel`` for a per-bank refresh, ``refab_cancel`` for an all-bank
 refresh), so a refresh that the stack never ran cannot hold the recovery
-back (design review finding 10). ``recovery_block`` is high from the alert
-until the precharge-all is granted. The refresh manager also holds back its
+back (design review finding 10). ``recovery_block`` is high from the cycle
+in which the alert is on ``phy_alert_i`` until the precharge-all is granted.
+It takes the alert straight from the pin, because a refresh granted in the
+alert cycle would reach the PHY after the alert. The refresh manager also holds back its
 registered requests while it is high. A refresh after the precharge-all waits
 tRP like any other command.
 
@@ -187,37 +192,59 @@ Tests
 -----
 
 The unit testbench of the issue stage (``dv/unit/issue``) models the stack
-side. It fails commands on request or at random, drops everything after a
-fault until a good clearing write, raises alerts and write-parity errors at
-their latencies, and checks every executed command against the stack rules.
-It counts the executions of every read and write by tag, and checks that
-every read ran exactly once, that every write ran once plus once per
-write-parity failure (at most four times) before its confirmation, that
-confirmations come in issue order, and that ``owed_hit`` is high exactly for
-the reads the stack dropped.
+side and carries the read data path as well. It fails commands on request or
+at random, drops everything after a fault until a good clearing write, raises
+alerts and write-parity errors at their latencies, returns read data for
+every executed read at ``rl`` plus the PHY read delay, loses some of it on
+the link, and checks every executed command against the stack rules. It
+counts the executions of every read and write by tag, and checks that every
+read ran exactly once plus once per lost copy, that every write ran once
+plus once per write-parity failure (at most four times) before its
+confirmation, and that confirmations come in issue order. Every executed
+read must get exactly one result from the read data path, in order, at its
+decision point plus two cycles, a link failure exactly when its data was
+lost (the testbench then reads it again) and a clean result otherwise, and a
+dropped read none. Every ``cmd_event_o`` flag is checked against the
+stack's own record of the alert (slot and address of the failing command)
+or the write-parity error (the write's line), three cycles after the return.
 
-================= ===========================================================
-Test              Stimulus
-================= ===========================================================
-``alert``         a write with bad parity in mid-traffic, twice
-``alert_clear``   the clearing write of the recovery fails too
-``alert_replay``  the first replayed column command fails
-``alert_edge``    ``alert_lat`` 31 (horizon 33), the failing command is a
-                  refresh in slot 3 beside an executed column command
-``alert_ref``     in write mode, either a refresh fails or the column
-                  command right after an executed refresh fails
-``wpe``           six writes that fail write parity 1, 3 or 4 times
-``fatal``         a fault and two failing clearing writes with a limit of 3
-``recover``       random command faults (0.2 %) and write-parity failures
-                  (2 %) for most of the run
-================= ===========================================================
+================== ==========================================================
+Test               Stimulus
+================== ==========================================================
+``alert``          a write with bad parity in mid-traffic, twice
+``alert_clear``    the clearing write of the recovery fails too
+``alert_replay``   the first replayed column command fails
+``alert_edge``     ``alert_lat`` 31 (horizon 33), the failing command is a
+                   refresh in slot 3 beside an executed column command
+``alert_ref``      in write mode, either a refresh fails or the column
+                   command right after an executed refresh fails
+``alert_late``     ``alert_lat`` 20 against ``rl`` 3 and a PHY read delay of
+                   2: a read loses its data on the link, the next read fails
+                   command parity, twice
+``wpe``            six writes that fail write parity 1, 3 or 4 times
+``fatal``          a fault and two failing clearing writes with a limit of 3
+``recover``        random command faults (0.2 %), write-parity failures
+                   (2 %) and lost read data (1 %) for most of the run
+``recover_late``   ``recover`` with the timing of ``alert_late``
+``replay_full``    ``alert_lat`` 31 and busy banks, so that about 32 column
+                   commands are owed at once
+``alert_refresh``  design review finding 10: the recovery restarts while the
+                   stack runs a per-bank refresh of the bank of the oldest
+                   owed command (sent from the sequencer port during the
+                   replay), and the first replay must still come within 64
+                   cycles
+================== ==========================================================
 
 The directed alert tests require the first replayed read or write within 64
-cycles of the alert. The worst we measure is 27 cycles with the test timing
-set: the clearing write is on the PHY 3 cycles after the alert, the
-precharge-all waits for tRAS of the last activate before the freeze, and the
-first replay then needs tRP and tRCD. A replay to a bank that the stack is
-really refreshing waits for tRFCpb on top, which no controller can shorten.
+cycles of the alert, and every alert test prints the worst time and the
+longest replay burst as ``PERF`` lines. With the test timing set the first
+replay comes 27 cycles after the alert (``make unit-issue``, ``alert``): the
+clearing write is on the PHY 3 cycles after the alert, the precharge-all
+waits for tRAS of the last activate before the freeze, and the first replay
+then needs tRP and tRCD. In ``replay_full`` 33 owed column commands replay in
+121 cycles. Replays to open rows go back to back, but nearly every owed
+command there needs its own activate after the precharge-all, and the
+engine sends one command per cycle.
 
 Known limits
 ------------
@@ -228,3 +255,7 @@ Known limits
 - The reserve of 12 rows covers 12 restarts while an owed row holds the
   window. With ``CTRL.ALERT_FATAL`` above 12 a longer chain of failing
   clearing writes waits for rows.
+- The engine has one request per cycle at the issue stage, so a replay that
+  needs an activate costs two cycles of the retry source, and the look-ahead
+  opens only the bank of the second owed command. A window of owed commands
+  to closed banks therefore replays at well under the column rate.

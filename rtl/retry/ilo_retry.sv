@@ -720,7 +720,8 @@ module ilo_retry
   assign refab_cancel_o   = refab_cancel_q;
 
   // No refresh from the alert until the recovery precharge-all is on the PHY
-  assign recovery_block_o = alert_q.valid || (state_q == RTY_CLEAR) || (state_q == RTY_PREA);
+  assign recovery_block_o = phy_alert_i.valid || alert_q.valid || (state_q == RTY_CLEAR) ||
+                            (state_q == RTY_PREA);
 
   // Window bookkeeping
   `ILO_ASSERT(win_no_overflow, insert |-> (count_q < count_t'(WIN_DEPTH)) || retire)
