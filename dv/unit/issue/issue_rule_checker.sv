@@ -1,7 +1,8 @@
 // Stack side of the unit testbench: the stack rules on the slot registers,
 // kept apart from the design's own timers, plus the stack's error behaviour
 // (command parity faults, dropping until the clearing write, alerts and
-// write-parity errors) and a count of how often each read and write executed
+// write-parity errors), read data returned at the read latency with link
+// losses on request, and a count of how often each read and write executed
 module issue_rule_checker
   import ilo_pkg::*;
 #(
@@ -13,7 +14,8 @@ module issue_rule_checker
     input  timing_cfg_t    timing_i,
     input  int unsigned    postpone_i,
     output phy_alert_t     alert_o,
-    output logic           wpe_o
+    output logic           wpe_o,
+    output phy_data_t      rdata_o
 );
 
   localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
@@ -76,6 +78,34 @@ module issue_rule_checker
   bit          rd_dropped_at     [longint];
   real         wpe_rate = 0.0;
   int unsigned wpe_injected = 0;
+
+  // Read data on the link: every executed read returns the all-zero
+  // codeword, unless its data is lost on the way
+  typedef struct {
+    rd_tag_t entry;
+    bit      lost;
+    longint  at;
+  } rd_result_t;
+
+  rd_result_t  rd_results        [$];
+  bit          rdata_due         [longint];
+  int unsigned lose_reads = 0;
+  real         lose_rate = 0.0;
+  int unsigned reads_lost = 0;
+  int unsigned rd_lost           [rd_tag_t];
+
+  // Error events the retry engine must report, in order of their returns
+  typedef struct {
+    longint     due;
+    bit         alert;
+    int         slot;
+    dram_addr_t addr;
+    wr_tag_t    entry;
+    bit         exhausted;
+  } cmd_expect_t;
+
+  cmd_expect_t cmd_expect        [$];
+  row_t        open_row          [ NumBanks];
 
   // Refresh debt, counted from the first refresh seen
   longint      first_refresh;
@@ -170,9 +200,26 @@ module issue_rule_checker
     if (fault) begin
       // In the error state only a bad clearing write raises a new alert
       if (!in_error || is_clear(cmd)) begin
+        cmd_expect_t ev;
         alert_due[t+longint'(timing_i.alert_lat)] = slot;
         alerts++;
         last_alert_cmd = t;
+        ev = '{due: t + longint'(timing_i.alert_lat) + 3, alert: 1, slot: slot, addr: '0,
+               entry: '0, exhausted: 0};
+        case (cmd.cmd)
+          CMD_PRE, CMD_REFPB: ev.addr.bank = cmd.bank;
+          CMD_ACT: begin
+            ev.addr.bank = cmd.bank;
+            ev.addr.row  = cmd.row;
+          end
+          CMD_RD, CMD_WR: begin
+            ev.addr.bank = cmd.bank;
+            ev.addr.row  = open_row[bank_of(cmd.bank)];
+            ev.addr.col  = cmd.col;
+          end
+          default: ;
+        endcase
+        cmd_expect.push_back(ev);
       end
       in_error = 1;
     end
@@ -189,8 +236,20 @@ module issue_rule_checker
 
     // Executed reads and writes, and write-parity errors on writes
     if (cmd.cmd == CMD_RD && col_issue_i.valid) begin
+      bit lost;
       rd_dropped_at[t] = 0;
       rd_exec[col_issue_i.rd.entry]++;
+      lost = (lose_reads != 0) ||
+             (lose_rate > 0.0 && $urandom_range(999999) < int'(lose_rate * 1e6));
+      if (lose_reads != 0) lose_reads--;
+      if (lost) begin
+        reads_lost++;
+        if (!rd_lost.exists(col_issue_i.rd.entry)) rd_lost[col_issue_i.rd.entry] = 0;
+        rd_lost[col_issue_i.rd.entry]++;
+      end else begin
+        rdata_due[t+longint'(timing_i.rl)+longint'(timing_i.phy_rd_delay)] = 1;
+      end
+      rd_results.push_back('{entry: col_issue_i.rd.entry, lost: lost, at: t});
     end
     if (cmd.cmd == CMD_WR && col_issue_i.valid) begin
       wr_tag_t tag;
@@ -207,6 +266,8 @@ module issue_rule_checker
       if (fail) begin
         wr_fails[tag]++;
         wpe_due[t+longint'(timing_i.wpe_lat)] = 1;
+        cmd_expect.push_back('{due: t + longint'(timing_i.wpe_lat) + 3, alert: 0, slot: 0,
+                               addr: '0, entry: tag, exhausted: wr_fails[tag] > 3});
         wpe_injected++;
         wr_last_ok.delete(tag);
       end else begin
@@ -263,6 +324,7 @@ module issue_rule_checker
             need(t - last_refpb[i] >= timing_i.t_rrefd, "tRREFD", slot, cmd, last_refpb[i]);
         end
         open[b] = 1;
+        open_row[b] = cmd.row;
         last_act[b] = t;
         last_act_group[g] = t;
         last_act_sid[s] = t;
@@ -369,12 +431,18 @@ module issue_rule_checker
     end
     wpe_o <= wpe_due.exists(cycle + 1);
     if (wpe_due.exists(cycle + 1)) wpe_due.delete(cycle + 1);
+    rdata_o <= '0;
+    if (rdata_due.exists(cycle + 1)) begin
+      rdata_o.valid <= 1'b1;
+      rdata_due.delete(cycle + 1);
+    end
     cycle++;
   end
 
   initial begin
     alert_o = '0;
     wpe_o   = 1'b0;
+    rdata_o = '0;
   end
 
 endmodule

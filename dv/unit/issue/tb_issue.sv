@@ -1,4 +1,5 @@
-// Unit testbench of the bank state, timing, issue, refresh and window units
+// Unit testbench of the bank state, timing, issue, refresh, window and read
+// return units
 module tb_issue
   import ilo_pkg::*;
 #(
@@ -52,9 +53,19 @@ module tb_issue
   phy_cmd_t   rty_cmd;
   col_issue_t rty_col;
   logic win_room, win_empty, rty_busy, rty_fatal, recovery_block;
-  err_event_t rty_event;
+  cmd_event_t rty_event;
   rd_tag_t     owed_query;
   logic        owed_hit;
+  wr_tag_t     wpe_entry;
+  line_addr_t  wpe_line;
+  phy_data_t   phy_rdata;
+  rob_wr_t     rob_wr;
+  merge_data_t merge_data;
+  rd_done_t    rd_done;
+  line_addr_t  rd_done_line;
+  rd_event_t   rd_event;
+  pin_obs_t    pin_obs;
+  dead_pin_t   dead_pin;
   logic [3:0]  alert_fatal;
   wr_confirm_t wr_confirm;
   phy_alert_t  phy_alert;
@@ -220,9 +231,14 @@ module tb_issue
       .win_empty_o      (win_empty),
       .busy_o           (rty_busy),
       .fatal_o          (rty_fatal),
-      .err_event_o      (rty_event),
+      .cmd_event_o      (rty_event),
+      .wpe_entry_o      (wpe_entry),
+      .wpe_line_i       (wpe_line),
       .owed_query_i     (owed_query),
       .owed_hit_o       (owed_hit),
+      .act_legal_i      (act_legal),
+      .rd_legal_i       (rd_legal),
+      .wr_legal_i       (wr_legal),
       .rty_valid_o      (rty_valid),
       .rty_cmd_o        (rty_cmd),
       .rty_col_o        (rty_col),
@@ -233,6 +249,36 @@ module tb_issue
       .refab_cancel_o   (refab_cancel)
   );
 
+  ilo_rd_return u_rd_return (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .col_issue_i   (col_issue),
+      .timing_i      (timing),
+      .phy_rdata_i   (phy_rdata),
+      .dead_pin_i    (dead_pin),
+      .owed_query_o  (owed_query),
+      .owed_hit_i    (owed_hit),
+      .rob_wr_o      (rob_wr),
+      .merge_data_o  (merge_data),
+      .rd_done_o     (rd_done),
+      .rd_done_line_i(rd_done_line),
+      .rd_event_o    (rd_event),
+      .pin_obs_o     (pin_obs)
+  );
+
+  // Lines are a fixed function of the entry, so that events can be checked
+  function automatic line_addr_t rd_line_of(rd_tag_t entry);
+    return line_addr_t'({8'h5A, entry});
+  endfunction
+
+  function automatic line_addr_t wr_line_of(wr_tag_t entry);
+    return line_addr_t'({8'hA5, entry});
+  endfunction
+
+  assign wpe_line     = wr_line_of(wpe_entry);
+  assign rd_done_line = rd_line_of(rd_done.entry);
+  assign dead_pin     = '0;
+
   issue_rule_checker #(
       .NUM_SID(NUM_SID)
   ) u_checker (
@@ -242,7 +288,8 @@ module tb_issue
       .timing_i   (timing),
       .postpone_i (postpone),
       .alert_o    (phy_alert),
-      .wpe_o      (phy_wpe)
+      .wpe_o      (phy_wpe),
+      .rdata_o    (phy_rdata)
   );
 
   assign hold = seq_busy || rty_busy;
@@ -251,6 +298,15 @@ module tb_issue
   // catch-up, then a few mode-register writes
   phy_cmd_t init_list[$];
   int unsigned settle_left = 0;
+
+  function automatic phy_cmd_t make_pre(int bank);
+    phy_cmd_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.cmd = CMD_PRE;
+    c.bank = bank_addr_t'(bank);
+    return c;
+  endfunction
 
   function automatic phy_cmd_t mk(cmd_e cmd, mr_addr_t mr_addr = '0, mr_data_t mr_data = '0);
     phy_cmd_t c;
@@ -362,9 +418,12 @@ module tb_issue
   int col_bank, act_bank, pre_bank;
   logic [NumBanks-1:0] col_cand;
 
-  // Reads carry a running entry number, so that every read is known by its tag
+  // Reads carry a running entry number, so that every read is known by its
+  // tag. A read that fails on the link is read again first, with its entry.
   rd_tag_t rd_tag_q;
   bit      draining = 0;
+  rd_tag_t rd_retry_q[$];
+  int unsigned link_failures = 0;
 
   always_comb begin
     col_cand = (elig_rd_q & rd_ok_now) | (elig_wr_q & wr_ok_now);
@@ -379,7 +438,7 @@ module tb_issue
       col_pick.bank  = bank_addr(col_bank);
       col_pick.row   = bank_row[col_bank];
       col_pick.col   = col_t'(pick_start_q);
-      col_pick.rd.entry = rd_tag_q;
+      col_pick.rd.entry = (rd_retry_q.size() != 0) ? rd_retry_q[0] : rd_tag_q;
       col_pick.wr    = wr_tag_q;
       col_pick.valid = !elig_wr_q[col_bank] || !wr_busy[wr_tag_q];
     end
@@ -459,7 +518,6 @@ module tb_issue
   longint      last_replay = -1000;
   longint      last_error = -1000;
   int unsigned reads_checked = 0;
-  int unsigned dropped_reads_seen = 0;
   int unsigned wpe_events = 0;
   int unsigned exhausted_events = 0;
   int unsigned alert_events = 0;
@@ -470,6 +528,10 @@ module tb_issue
     $display("ERROR: cycle %0d: %s", cycle, msg);
   endtask
 
+  function automatic int unsigned lost_of(rd_tag_t entry);
+    return u_checker.rd_lost.exists(entry) ? u_checker.rd_lost[entry] : 0;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -477,6 +539,10 @@ module tb_issue
       writes.delete();
       wr_sent.delete();
       u_checker.rd_exec.delete();
+      u_checker.rd_lost.delete();
+      u_checker.rd_results.delete();
+      u_checker.cmd_expect.delete();
+      rd_retry_q.delete();
       for (int i = 0; i < WBUF_DEPTH; i++) wr_busy[i] = 0;
       wr_tag_q <= '0;
       rd_tag_q <= '0;
@@ -494,15 +560,19 @@ module tb_issue
         wr_tag_q <= wr_tag_q + 1'b1;
       end
 
-      // A new read takes its entry over from a read that must have executed once
-      if (col_gnt && !col_pick.write) begin
+      // A new read takes its entry over from a read that must have executed
+      // once plus once per link loss
+      if (col_gnt && !col_pick.write && rd_retry_q.size() != 0) begin
+        void'(rd_retry_q.pop_front());
+      end else if (col_gnt && !col_pick.write) begin
         if (u_checker.rd_exec.exists(col_pick.rd.entry)) begin
-          if (u_checker.rd_exec[col_pick.rd.entry] != 1)
-            tb_fail($sformatf("read entry %0d executed %0d times", col_pick.rd.entry,
-                              u_checker.rd_exec[col_pick.rd.entry]));
+          if (u_checker.rd_exec[col_pick.rd.entry] != 1 + lost_of(col_pick.rd.entry))
+            tb_fail($sformatf("read entry %0d executed %0d times, lost %0d", col_pick.rd.entry,
+                              u_checker.rd_exec[col_pick.rd.entry], lost_of(col_pick.rd.entry)));
           reads_checked++;
         end
         u_checker.rd_exec[col_pick.rd.entry] = 0;
+        u_checker.rd_lost.delete(col_pick.rd.entry);
         rd_tag_q <= rd_tag_q + 1'b1;
       end
 
@@ -552,9 +622,11 @@ module tb_issue
 
       if (rty_fatal && fatal_cycle < 0) fatal_cycle = cycle;
       if (rty_event.wpe_replay) wpe_events++;
-      if (rty_event.link_exhausted) exhausted_events++;
+      if (rty_event.wpe_exhausted) exhausted_events++;
       if (rty_event.alert) alert_events++;
       if (rty_event.fatal) fatal_events++;
+      check_cmd_events();
+      check_read_results();
 
       // The design's own owed count stays within the limit while nothing
       // holds refresh back, and one more across a recovery
@@ -572,31 +644,100 @@ module tb_issue
     end
   end
 
-  // The read data path asks about each read RL + 1 cycles after it went out,
-  // and the engine must call it dropped exactly when the stack dropped it
-  rd_tag_t rd_at   [64];
-  bit      rd_at_ok[64];
-  int      query_back;
-
-  always_comb begin
-    query_back = int'(timing.rl) + 1;
-    owed_query = rd_at[(cycle - longint'(query_back)) % 64];
-  end
-
-  always @(posedge clk) begin
-    longint asked;
-    asked = cycle - longint'(query_back);
-    if (rst_n && asked >= 0 && rd_at_ok[asked%64] && timing.rl >= timing.alert_lat) begin
-      bit was_dropped;
-      was_dropped = u_checker.rd_dropped_at.exists(asked) && u_checker.rd_dropped_at[asked];
-      if (was_dropped) dropped_reads_seen++;
-      if (owed_hit != was_dropped)
-        tb_fail($sformatf("read of cycle %0d: owed_hit %0d but the stack %s it", asked, owed_hit,
-                          was_dropped ? "dropped" : "executed"));
+  // Events of the retry engine: each return on the pins gives its flag three
+  // cycles later, with the failing command's address or the write's line
+  task automatic check_cmd_events();
+    bit want_alert, want_wpe, want_spent;
+    dram_addr_t want_addr;
+    int want_slot;
+    wr_tag_t want_entry;
+    want_alert = 0;
+    want_wpe = 0;
+    want_spent = 0;
+    want_addr = '0;
+    want_slot = 0;
+    want_entry = '0;
+    while (u_checker.cmd_expect.size() != 0 && u_checker.cmd_expect[0].due <= cycle) begin
+      if (u_checker.cmd_expect[0].due < cycle) begin
+        tb_fail($sformatf("event due at cycle %0d never came", u_checker.cmd_expect[0].due));
+      end else if (u_checker.cmd_expect[0].alert) begin
+        want_alert = 1;
+        want_addr  = u_checker.cmd_expect[0].addr;
+        want_slot  = u_checker.cmd_expect[0].slot;
+      end else if (fatal_cycle < 0) begin
+        want_entry = u_checker.cmd_expect[0].entry;
+        if (u_checker.cmd_expect[0].exhausted) want_spent = 1;
+        else want_wpe = 1;
+      end
+      void'(u_checker.cmd_expect.pop_front());
     end
-    rd_at_ok[cycle%64] = rst_n && col_issue.valid && !col_issue.write;
-    rd_at[cycle%64]    = col_issue.rd.entry;
-  end
+    if (rty_event.alert != want_alert || rty_event.wpe_replay != want_wpe ||
+        rty_event.wpe_exhausted != want_spent)
+      tb_fail($sformatf("events alert %0d wpe %0d exhausted %0d, expected %0d %0d %0d",
+                        rty_event.alert, rty_event.wpe_replay, rty_event.wpe_exhausted,
+                        want_alert, want_wpe, want_spent));
+    if (want_alert && (rty_event.alert_addr != want_addr || int'(rty_event.alert_slot) != want_slot))
+      tb_fail($sformatf("alert names slot %0d address %h, expected slot %0d address %h",
+                        rty_event.alert_slot, rty_event.alert_addr, want_slot, want_addr));
+    if (!want_alert && (rty_event.alert_addr != '0 || rty_event.alert_slot != '0))
+      tb_fail("alert fields set without an alert");
+    if ((want_wpe || want_spent) && rty_event.line != wr_line_of(want_entry))
+      tb_fail($sformatf("write-parity event names line %h, expected %h", rty_event.line,
+                        wr_line_of(want_entry)));
+    if (!(want_wpe || want_spent) && rty_event.line != '0)
+      tb_fail("line set without a write-parity event");
+  endtask
+
+  // Results of the read data path: one per read that the stack executed, in
+  // order, at the decision point plus two, and a link failure exactly for a
+  // lost read, which is then read again. A read event follows one cycle
+  // later with the read's line.
+  rd_done_t rd_done_q;
+
+  task automatic check_read_results();
+    int unsigned decision;
+    decision = int'(timing.rl) + int'(timing.phy_rd_delay) + 1;
+    if (int'(timing.alert_lat) + 2 > decision) decision = int'(timing.alert_lat) + 2;
+    if (rd_done.valid) begin
+      if (u_checker.rd_results.size() == 0) begin
+        tb_fail($sformatf("read result for entry %0d without an executed read", rd_done.entry));
+      end else begin
+        rd_status_e status;
+        rd_tag_t want_entry;
+        longint want_at;
+        want_entry = u_checker.rd_results[0].entry;
+        want_at = u_checker.rd_results[0].at;
+        status = u_checker.rd_results[0].lost ? RD_LINK_FAIL : RD_CLEAN;
+        void'(u_checker.rd_results.pop_front());
+        if (rd_done.entry != want_entry || rd_done.status != status)
+          tb_fail($sformatf("read result entry %0d %s, expected entry %0d %s (read of cycle %0d)",
+                            rd_done.entry, rd_done.status.name(), want_entry, status.name(),
+                            want_at));
+        else if (cycle - want_at != longint'(decision) + 2)
+          tb_fail($sformatf("read of cycle %0d has its result after %0d cycles, expected %0d",
+                            want_at, cycle - want_at, decision + 2));
+        if (rd_done.status == RD_LINK_FAIL) begin
+          link_failures++;
+          rd_retry_q.push_back(rd_done.entry);
+        end
+        if (rob_wr.valid != (rd_done.status == RD_CLEAN) || (rob_wr.valid && rob_wr.poison))
+          tb_fail("reorder-buffer write does not match the result");
+      end
+    end
+    if (u_checker.rd_results.size() != 0 &&
+        cycle - u_checker.rd_results[0].at > longint'(decision) + 2)
+      tb_fail($sformatf("read of cycle %0d has no result", u_checker.rd_results[0].at));
+
+    if (rd_done_q.valid) begin
+      if (rd_event.link_retry != (rd_done_q.status == RD_LINK_FAIL) || rd_event.corrected ||
+          rd_event.uncorrectable || rd_event.link_exhausted ||
+          rd_event.line != (rd_event.link_retry ? rd_line_of(rd_done_q.entry) : '0))
+        tb_fail($sformatf("read event %p for result %p", rd_event, rd_done_q));
+    end else if (rd_event != '0) begin
+      tb_fail("read event without a result");
+    end
+    rd_done_q <= rd_done;
+  endtask
 
   // A second issue stage takes random requests from every source against
   // random legality, and its grants are checked against the grant rules
@@ -958,6 +1099,21 @@ module tb_issue
       act_rate = 60;
     end
 
+    // The alert comes long after the read data, so missing reads wait for it
+    if (test_name inside {"alert_late", "recover_late"}) begin
+      timing.alert_lat = 20;
+      timing.rl = 3;
+      timing.phy_rd_delay = 2;
+    end
+
+    // A long alert latency and busy banks fill the window with column commands
+    if (test_name == "replay_full") begin
+      timing.alert_lat = 31;
+      timing.wpe_lat = 4;
+      act_rate = 90;
+      pre_rate = 0;
+    end
+
     sched_cfg = '0;
     sched_cfg.enable = 1'b1;
     sched_cfg.ref_enable = 1'b1;
@@ -996,7 +1152,8 @@ module tb_issue
         rst_n <= 1'b1;
         repeat (run_cycles / 2) @(posedge clk);
       end
-      "alert", "alert_clear", "alert_replay", "alert_edge", "alert_ref": begin
+      "alert", "alert_clear", "alert_replay", "alert_edge", "alert_ref", "alert_late",
+          "replay_full": begin
         repeat (run_cycles / 4) @(posedge clk);
         run_alert(test_name, 3);
         repeat (run_cycles / 4) @(posedge clk);
@@ -1011,15 +1168,23 @@ module tb_issue
         end
         repeat (run_cycles / 4) @(posedge clk);
       end
-      "recover": begin
-        // Random parity faults and write-parity errors all through the run
+      "recover", "recover_late": begin
+        // Random parity faults, write-parity errors and lost read data all
+        // through the run
         repeat (run_cycles / 10) @(posedge clk);
         u_checker.fault_rate = 0.002;
         u_checker.wpe_rate = 0.02;
+        u_checker.lose_rate = 0.01;
         repeat (run_cycles * 8 / 10) @(posedge clk);
         u_checker.fault_rate = 0.0;
         u_checker.wpe_rate = 0.0;
+        u_checker.lose_rate = 0.0;
         repeat (run_cycles / 10) @(posedge clk);
+      end
+      "alert_refresh": begin
+        repeat (run_cycles / 10) @(posedge clk);
+        run_alert_refresh();
+        repeat (run_cycles / 4) @(posedge clk);
       end
       "fatal": begin
         repeat (run_cycles / 4) @(posedge clk);
@@ -1054,6 +1219,37 @@ module tb_issue
     end
   end
 
+  // Replay bursts: the replayed column commands of one recovery, from the
+  // first to the last, and the most column commands owed at once
+  longint      burst_first = -1;
+  longint      burst_last = 0;
+  int unsigned burst_count = 0;
+  int unsigned burst_owed = 0;
+  int unsigned best_burst_count = 0;
+  longint      best_burst_span = 0;
+  int unsigned best_burst_owed = 0;
+
+  always @(posedge clk) begin
+    int unsigned owed_now;
+    owed_now = $countones(u_retry.col_owed_q & u_retry.col_valid_q & u_retry.row_valid_q);
+    if (owed_now > burst_owed) burst_owed = owed_now;
+    if (u_retry.rep_col_q && u_retry.state_q == 3'd3) begin
+      if (burst_first < 0) burst_first = cycle;
+      burst_last = cycle;
+      burst_count++;
+    end
+    if (!rty_busy) begin
+      if (burst_first >= 0 && burst_count > best_burst_count) begin
+        best_burst_count = burst_count;
+        best_burst_span  = burst_last - burst_first + 1;
+        best_burst_owed  = burst_owed;
+      end
+      burst_first = -1;
+      burst_count = 0;
+      burst_owed  = 0;
+    end
+  end
+
   task automatic wait_column(cmd_e cmd);
     do @(posedge clk); while (!(slots[SLOT_COL].valid && slots[SLOT_COL].cmd == cmd && !rty_busy));
   endtask
@@ -1071,6 +1267,17 @@ module tb_issue
         while (!(slots[SLOT_COL].valid && !rty_busy && ref_valid && !ref_urgent &&
                  ref_cmd.cmd == CMD_REFPB));
         u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: int'(CMD_REFPB)});
+      end
+      "alert_late": begin
+        // A read loses its data on the link, and the next read fails command
+        // parity, so the lost read is decided after an alert that does not
+        // cover it, and the failing read after the alert that does
+        int unsigned lost_before;
+        wait_column(CMD_RD);
+        lost_before = u_checker.reads_lost;
+        u_checker.lose_reads = 1;
+        do @(posedge clk); while (u_checker.reads_lost == lost_before);
+        u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: int'(CMD_RD)});
       end
       "alert_ref": begin
         // Either the refresh itself fails, or the column command after it
@@ -1104,6 +1311,98 @@ module tb_issue
     if (u_checker.in_error) tb_fail("the stack is still in its error state");
     $display("  %s: %0d alerts, recovered %0d cycles after the fault", kind,
              u_checker.alerts - alerts_before, cycle - t0);
+  endtask
+
+  // Design review finding 10: the stack is running a per-bank refresh of the
+  // bank of the oldest owed command when an alert comes. A first alert makes
+  // column commands owed. During its replay the sequencer port sends a
+  // per-bank refresh to the closed bank of a younger owed command, and once
+  // that command is the oldest owed one, a precharge of a closed bank fails
+  // command parity, so the recovery restarts with the refresh still running.
+  int unsigned refresh_case_replay = 0;
+  longint      refresh_case_gap = 0;
+
+  function automatic int owed_closed_bank(int other);
+    for (int i = 0; i < u_retry.WIN_DEPTH; i++) begin
+      int b;
+      b = int'(u_retry.rows_q[i].col_cmd.bank) % NumBanks;
+      if (u_retry.row_valid_q[i] && u_retry.col_valid_q[i] && u_retry.col_owed_q[i] &&
+          b != other && !u_checker.open[b] && !bank_open[b])
+        return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic phy_cmd_t make_refpb(int bank);
+    phy_cmd_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.cmd = CMD_REFPB;
+    c.bank = bank_addr_t'(bank);
+    return c;
+  endfunction
+
+  task automatic run_alert_refresh();
+    bit reached;
+    reached = 0;
+    for (int attempt = 0; attempt < 40 && !reached; attempt++) begin
+      int target, victim;
+      longint ref_at, limit;
+      int unsigned alerts_before;
+      alerts_before = u_checker.alerts;
+      wait_column(CMD_WR);
+      u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
+      limit = cycle + 200;
+      do @(posedge clk); while (u_checker.alerts == alerts_before && cycle < limit);
+      limit = cycle + 200;
+      do @(posedge clk); while (!(u_retry.state_q == 3'd3 && u_retry.cur_valid_q) && cycle < limit);
+      repeat (3) @(posedge clk);
+      target = owed_closed_bank(int'(u_retry.cur_cmd_q.bank) % NumBanks);
+      if (target >= 0) begin
+        init_list.push_back(make_refpb(target));
+        limit = cycle + 40;
+        do @(posedge clk);
+        while (!(slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB &&
+                 int'(slots[SLOT_MNT].bank) % NumBanks == target) && cycle < limit);
+        ref_at = cycle;
+        if (cycle >= limit) begin
+          init_list.delete();
+        end else begin
+          // Wait until the refreshed bank's command is the oldest owed one
+          limit = ref_at + longint'(timing.t_rfc_pb) - 24;
+          do @(posedge clk);
+          while (!(u_retry.cur_valid_q && u_retry.cur_col_q && !seq_busy &&
+                   int'(u_retry.cur_cmd_q.bank) % NumBanks == target) && cycle < limit);
+          if (cycle < limit) begin
+            victim = (target + 1) % NumBanks;
+            while (u_checker.open[victim] || bank_open[victim] || victim == target)
+              victim = (victim + 1) % NumBanks;
+            init_list.push_back(make_pre(victim));
+            u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_PRE, cmd: int'(CMD_PRE)});
+            alerts_before = u_checker.alerts;
+            limit = cycle + 40;
+            do @(posedge clk); while (u_checker.alerts == alerts_before && cycle < limit);
+            if (u_checker.alerts != alerts_before) begin
+              longint alert_cycle;
+              alert_cycle = cycle;
+              refresh_case_gap = cycle - ref_at;
+              limit = cycle + 400;
+              do @(posedge clk); while (!u_retry.rep_col_q && cycle < limit);
+              refresh_case_replay = int'(cycle - alert_cycle);
+              $display("  refresh case: refresh of bank %0d %0d cycles before the alert", target,
+                       refresh_case_gap);
+              reached = 1;
+            end else begin
+              init_list.delete();
+            end
+          end
+        end
+      end
+      limit = cycle + 2000;
+      do @(posedge clk); while (rty_busy && cycle < limit);
+      repeat (50) @(posedge clk);
+    end
+    if (!reached) tb_fail("the refresh case was never reached");
   endtask
 
   // A write that fails write parity a given number of times
@@ -1173,17 +1472,35 @@ module tb_issue
              u_checker.alerts, u_checker.dropped[CMD_RD], u_checker.dropped[CMD_WR],
              u_checker.dropped[CMD_REFPB], u_checker.dropped[CMD_REFAB], u_checker.dropped[CMD_MRW],
              u_checker.wpe_injected);
-    $display("  reads checked %0d, dropped reads seen by the query %0d, replays %0d",
-             reads_checked, dropped_reads_seen, replay_at.size());
+    $display("  reads checked %0d, reads dropped by the stack %0d, replays %0d",
+             reads_checked, u_checker.dropped[CMD_RD], replay_at.size());
     $display("  events: alert %0d wpe_replay %0d exhausted %0d fatal %0d", alert_events, wpe_events,
              exhausted_events, fatal_events);
-    if (u_checker.alerts != 0)
+    $display("  read results checked, link failures retried %0d, reads lost %0d", link_failures,
+             u_checker.reads_lost);
+    if (u_checker.alerts != 0 && replay_at.size() != 0) begin
       $display("  alert to first replayed column command: worst %0d cycles", worst_replay);
+      $display("PERF alert_to_first_replay %0d cycles (test %s, alert_lat %0d)", worst_replay,
+               test_name, timing.alert_lat);
+    end
+    if (best_burst_count != 0)
+      $display("PERF replay_burst %0d column commands in %0d cycles, %0d owed at most (test %s)",
+               best_burst_count, best_burst_span, best_burst_owed, test_name);
+    if (test_name == "alert_refresh") begin
+      $display("PERF alert_to_first_replay_refreshing_bank %0d cycles (refresh %0d cycles before the alert)",
+               refresh_case_replay, refresh_case_gap);
+      if (refresh_case_replay > 64)
+        tb_fail($sformatf("first replay %0d cycles after the alert, more than 64", refresh_case_replay));
+    end
+    if (test_name inside {"alert_late", "recover_late"} && link_failures == 0)
+      tb_fail("no read was lost on the link");
+    if (test_name == "alert_late" && u_checker.dropped[CMD_RD] == 0)
+      tb_fail("no read was dropped");
 
     // Recovery figures
     if (alert_events != u_checker.alerts) tb_fail("alert events do not match the alerts raised");
     if (fatal_events != (fatal_cycle >= 0 ? 1 : 0)) tb_fail("fatal event count");
-    if (test_name inside {"alert", "alert_clear", "alert_replay", "alert_edge"} &&
+    if (test_name inside {"alert", "alert_clear", "alert_replay", "alert_edge", "alert_late"} &&
         worst_replay > 64)
       tb_fail($sformatf("first replay %0d cycles after the alert, more than 64", worst_replay));
     if (test_name == "wpe" && wpe_fails > 3 && exhausted_events == 0)
