@@ -707,17 +707,17 @@ module ilo_retry
     end
   end
 
-  assign wpe_entry_o      = wpe_entry_q;
+  assign wpe_entry_o = wpe_entry_q;
 
-  assign wr_confirm_o     = confirm_q;
-  assign win_room_o       = (count_q < count_t'(WIN_DEPTH - Reserve));
-  assign win_empty_o      = (count_q == '0);
-  assign busy_o           = alert_q.valid || (state_q != RTY_IDLE);
-  assign fatal_o          = fatal_q;
-  assign cmd_event_o      = event_q;
-  assign owed_back_o      = back_q;
-  assign ref_cancel_o     = cancel_q;
-  assign refab_cancel_o   = refab_cancel_q;
+  assign wr_confirm_o = confirm_q;
+  assign win_room_o = (count_q < count_t'(WIN_DEPTH - Reserve));
+  assign win_empty_o = (count_q == '0);
+  assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
+  assign fatal_o = fatal_q;
+  assign cmd_event_o = event_q;
+  assign owed_back_o = back_q;
+  assign ref_cancel_o = cancel_q;
+  assign refab_cancel_o = refab_cancel_q;
 
   // No refresh from the alert until the recovery precharge-all is on the PHY
   assign recovery_block_o = phy_alert_i.valid || alert_q.valid || (state_q == RTY_CLEAR) ||
