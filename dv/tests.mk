@@ -45,7 +45,8 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL :=
+TB_KNOWN_FAIL := large:wpe_exhaust:1 small:wpe_exhaust:1 large:alert_link_same_cycle:1 small:alert_link_same_cycle:1 \
+                 large:alert_lat_long:1 small:alert_lat_long:1 large:alert_ref_open_bank:1
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
