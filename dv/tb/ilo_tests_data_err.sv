@@ -1,8 +1,1121 @@
 // Top-level tests: link, stuck-pin and cell errors, dead pins and random error runs
 
+localparam logic [APB_ADDR_W-1:0] REG_FIRST_UE_SYM0 = 12'h044;
+
+// Stored-symbol error patterns decoded by galois (dv/ecc/gen_cell_patterns.py)
+typedef struct {
+  int unsigned     weight[NUM_CW];
+  int unsigned     status[NUM_CW];
+  line_data_t      err_data;
+  check_t          err_check;
+  line_data_t      delta_data;
+  check_t          delta_check;
+  sym_mask_t       mask;
+} ilo_cell_pattern_t;
+
+function automatic void load_cell_patterns(ref ilo_cell_pattern_t list[$]);
+  string             path;
+  int                fd;
+  string             text;
+  ilo_cell_pattern_t pattern;
+  if (!$value$plusargs("CELL_PATTERNS=%s", path)) path = "dv/tests/cases/cell_patterns.txt";
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    tb_error($sformatf("cannot open %s", path));
+    return;
+  end
+  while ($fgets(text, fd) != 0) begin
+    if (text.len() < 2 || text.substr(0, 1) != "E ") continue;
+    if ($sscanf(text, "E %d %d %h %h %d %d %h %h %h", pattern.weight[0], pattern.weight[1], pattern.err_data,
+                pattern.err_check, pattern.status[0], pattern.status[1], pattern.delta_data,
+                pattern.delta_check, pattern.mask) != 9)
+      continue;
+    list.push_back(pattern);
+  end
+  $fclose(fd);
+  if (list.size() < 20) tb_error($sformatf("only %0d cell patterns in %s", list.size(), path));
+endfunction
+
+function automatic bit pattern_bad(ilo_cell_pattern_t pattern);
+  return pattern.status[0] == 2 || pattern.status[1] == 2;
+endfunction
+
+function automatic bit pattern_fixed(ilo_cell_pattern_t pattern);
+  return !pattern_bad(pattern) && (pattern.status[0] == 1 || pattern.status[1] == 1);
+endfunction
+
+function automatic int unsigned pattern_symbols(ilo_cell_pattern_t pattern);
+  return pattern.weight[0] + pattern.weight[1];
+endfunction
+
+// The reference decoder against the galois vectors: status, data and check
+// symbols of every vector, so that the random runs can lean on it
+task automatic rs_ref_selfcheck();
+  string       path = "dv/tests/cases/rs_vectors.txt";
+  int          fd;
+  string       text;
+  int unsigned kind[NUM_CW];
+  int unsigned status[NUM_CW];
+  line_data_t  data;
+  check_t      check;
+  line_data_t  data_exp;
+  check_t      check_exp;
+  sym_mask_t   mask_exp;
+  int unsigned lines = 0;
+  int unsigned wrong = 0;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    tb_error($sformatf("cannot open %s", path));
+    return;
+  end
+  while ($fgets(text, fd) != 0) begin
+    sym_mask_t mask;
+    if (text.len() < 2 || text.substr(0, 1) != "V ") continue;
+    if ($sscanf(text, "V %d %d %h %h %d %d %h %h %h", kind[0], kind[1], data, check, status[0], status[1], data_exp,
+                check_exp, mask_exp) != 9)
+      continue;
+    lines++;
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      logic [RS_N-1:0] cw_mask;
+      ilo_rs_status_e  got = ilo_rs_ref::decode_cw(data, check, cw, cw_mask);
+      if (int'(got) != int'(status[cw]) || (got == RS_CORRECTED && cw_mask != mask_exp[RS_N*cw+:RS_N])) wrong++;
+    end
+    if (data != data_exp || check != check_exp) wrong++;
+    if (lines <= 64) begin
+      line_data_t again_data = data_exp;
+      check_t     again_check = '0;
+      ilo_rs_ref::encode(again_data, again_check);
+      if (status[0] != 2 && status[1] != 2 && again_check != check_exp) wrong++;
+    end
+  end
+  $fclose(fd);
+  $display("reference decoder: %0d galois vectors, %0d mismatches", lines, wrong);
+  require(lines > 9000 && wrong == 0, "reference decoder agrees with galois");
+endtask
+
+function automatic void split_words(string text, ref string words[$]);
+  int start = 0;
+  words.delete();
+  for (int k = 0; k <= text.len(); k++) begin
+    if (k == text.len() || text.getc(k) == " ") begin
+      if (k > start) words.push_back(text.substr(start, k - 1));
+      start = k + 1;
+    end
+  end
+endfunction
+
+// Stack backdoor
+function automatic void stack_cell(int unsigned pc, longint unsigned addr, line_data_t data, check_t check);
+  dram_addr_t where = stack_addr(pc, addr);
+  for (int cw = 0; cw < NUM_CW; cw++) begin
+    for (int i = 0; i < RS_N; i++) begin
+      symbol_t value = ilo_rs_ref::get(data, check, cw, i);
+      if (value == 8'h00) continue;
+      if (pc == 0) u_stack0.cell_error(where, cw, i, value);
+      else u_stack1.cell_error(where, cw, i, value);
+    end
+  end
+endfunction
+
+function automatic int unsigned stack_injected(int unsigned pc, string kind);
+  return pc == 0 ? u_stack0.injected(kind) : u_stack1.injected(kind);
+endfunction
+
+function automatic void link_uncaught(int unsigned pc, int symbols, int codeword);
+  if (pc == 0) u_stack0.link_error(symbols, codeword, 1'b0);
+  else u_stack1.link_error(symbols, codeword, 1'b0);
+endfunction
+
+function automatic void link_mask(int unsigned pc, line_data_t data, check_t check, bit caught);
+  if (pc == 0) u_stack0.link_error_mask(data, check, caught);
+  else u_stack1.link_error_mask(data, check, caught);
+endfunction
+
+function automatic void lose_read(int unsigned pc);
+  if (pc == 0) u_stack0.read_loss();
+  else u_stack1.read_loss();
+endfunction
+
+// What the model holds for a line once every write to it has settled
+function automatic line_data_t model_data(int unsigned pc, longint unsigned addr);
+  longint unsigned line = sb[pc].line_of(addr);
+  ilo_line_state_t state = sb[pc].model.newest(line, sb[pc].model.rec(line).total());
+  return state.data;
+endfunction
+
+// The line as the code makes of it, told to the model before it is read
+function automatic void expect_pattern(int unsigned pc, longint unsigned addr, ilo_cell_pattern_t pattern);
+  longint unsigned line = sb[pc].line_of(addr);
+  if (pattern_bad(pattern)) sb[pc].poison_line(line);
+  else if (pattern.delta_data != '0) sb[pc].alter_line(line, model_data(pc, addr) ^ pattern.delta_data, 1'b0);
+endfunction
+
+// Stack read copies to the scoreboards
+bit copy_log_on = 0;
+
+function automatic longint unsigned key_line(int unsigned key);
+  dram_addr_t  where = key[$bits(dram_addr_t)-1:0];
+  int unsigned sid_w = $clog2(NUM_SID);
+  return (longint'(where.row) << (8 + sid_w)) | (longint'(where.bank.sid) << 8) | (longint'(where.bank.ba) << 6) |
+         (longint'(where.col) << 2) | longint'(where.bank.bg);
+endfunction
+
+function automatic void copy_log(bit on);
+  copy_log_on = on;
+  u_stack0.set_read_log(on);
+  u_stack1.set_read_log(on);
+  for (int p = 0; p < NUM_PC; p++) sb[p].check_copies = on;
+endfunction
+
+always @(posedge clk) begin : read_copies
+  if (copy_log_on) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      ilo_stack_pkg::read_copy_t copy;
+      bit                        more;
+      // Variables of an always block are static, so set it every time
+      more = 1;
+      while (more) begin
+        more = (p == 0) ? u_stack0.next_read_copy(copy) : u_stack1.next_read_copy(copy);
+        if (more)
+          sb[p].add_copy(key_line(copy.key), longint'(copy.cycle), copy.sent.data, copy.sent.check,
+                         copy.written.data, copy.written.check,
+                         layout_parity(copy.sent.data, copy.sent.check) == copy.par, copy.lost);
+      end
+    end
+  end
+end
+
+function automatic sym_mask_t sym_regs_mask(logic [31:0] sym0, logic [31:0] sym1, logic [31:0] symc);
+  sym_mask_t mask = '0;
+  mask[RS_K-1:0] = sym0;
+  mask[RS_N+RS_K-1:RS_N] = sym1;
+  mask[RS_N-1:RS_K] = symc[3:0];
+  mask[2*RS_N-1:RS_N+RS_K] = symc[11:8];
+  return mask;
+endfunction
+
+task automatic first_ce(int unsigned pc, output logic [31:0] addr, output sym_mask_t mask);
+  logic [31:0] sym0;
+  logic [31:0] sym1;
+  logic [31:0] symc;
+  apb.read_ok(errlog_reg(pc, REG_FIRST_CE_ADDR), addr);
+  apb.read_ok(errlog_reg(pc, REG_FIRST_CE_SYM0), sym0);
+  apb.read_ok(errlog_reg(pc, REG_FIRST_CE_SYM1), sym1);
+  apb.read_ok(errlog_reg(pc, REG_FIRST_CE_SYMC), symc);
+  mask = sym_regs_mask(sym0, sym1, symc);
+endtask
+
+task automatic read_alone(int unsigned pc, axi_id_t id, longint unsigned addr, output ilo_axi_txn rd);
+  rd = line_read(id, addr);
+  axi[pc].push(rd);
+  wait_done(rd, 4000, "single read");
+  wait_cycles(20);
+endtask
+
+// Cell errors of one to four symbols in one or both codewords. Every
+// pattern's outcome comes from galois: corrected, miscorrected to another
+// codeword, or uncorrectable and answered with SLVERR.
+task automatic test_cell_errors();
+  ilo_cell_pattern_t pats[$];
+  load_cell_patterns(pats);
+  rs_ref_selfcheck();
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = 64'h0900_0000 + 64'h4000 * rng.range(0, 255);
+    longint unsigned addr[$];
+    int unsigned     symbols = 0;
+    int unsigned     cell_before = stack_injected(p, "cell");
+    int unsigned     fixed_lines = 0;
+    int unsigned     bad_lines = 0;
+    int unsigned     mixed_lines = 0;
+    int unsigned     capture[$];
+    int unsigned     first_bad = 0;
+    ilo_errlog_t     log;
+    logic [31:0]     value;
+    sym_mask_t       mask;
+    ilo_axi_txn      rd;
+
+    foreach (pats[i]) addr.push_back(base + 64'h40 * (3 * i + 1));
+    write_lines(p, addr);
+    wait_cycles(20);
+    errlog_clear(p);
+    foreach (pats[i]) begin
+      stack_cell(p, addr[i], pats[i].err_data, pats[i].err_check);
+      expect_pattern(p, addr[i], pats[i]);
+      symbols += pattern_symbols(pats[i]);
+      if (pattern_fixed(pats[i])) fixed_lines++;
+      if (pattern_bad(pats[i])) begin
+        bad_lines++;
+        if (pats[i].status[0] == 1 || pats[i].status[1] == 1) mixed_lines++;
+        if (first_bad == 0) first_bad = i;
+      end
+    end
+    require(stack_injected(p, "cell") - cell_before == symbols, "every cell error applied");
+
+    // First corrected line and its symbols: check symbols only, two in each
+    // codeword, then a miscorrection
+    capture = '{pats.size() - 1, 5, 16};
+    foreach (capture[k]) begin
+      int unsigned i = capture[k];
+      require(pattern_fixed(pats[i]), "capture pattern is corrected");
+      read_alone(p, axi_id_t'(k), addr[i], rd);
+      first_ce(p, value, mask);
+      $display("PC%0d: FIRST_CE_ADDR 0x%08h symbols %018h, expected line 0x%0h symbols %018h", p, value, mask,
+               sb[p].line_of(addr[i]), pats[i].mask);
+      require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[i])), "FIRST_CE_ADDR holds the corrected line");
+      require(mask == pats[i].mask, "FIRST_CE_SYM* name the symbols galois corrects");
+      apb.write_ok(errlog_reg(p, REG_FIRST_CE_ADDR), 32'h0);
+      apb.read_ok(errlog_reg(p, REG_FIRST_CE_ADDR), value);
+      require(value == 32'h0, "FIRST_CE_ADDR cleared by a write");
+    end
+    read_alone(p, 4, addr[first_bad], rd);
+    require(rd.slverr_beats == 1, "uncorrectable cell pattern answers SLVERR");
+    apb.read_ok(errlog_reg(p, REG_FIRST_UE_ADDR), value);
+    require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[first_bad])), "FIRST_UE_ADDR holds the line");
+    errlog_read(p, log);
+    require(log.corrected == capture.size() && log.uncorrectable == 1, "single reads counted");
+
+    // Every line twice, many at once on random IDs, and narrow reads
+    errlog_clear(p);
+    axi[p].set_shape(10, 20);
+    for (int round = 0; round < 2; round++) begin
+      foreach (pats[i]) axi[p].push(line_read(axi_id_t'(rng.range(8, 23)), addr[i]));
+      wait_idle();
+    end
+    axi[p].push(make_burst(1'b0, 30, addr[5], 7, 3, BURST_INCR));
+    axi[p].push(make_burst(1'b0, 31, addr[first_bad] + 16, 3, 2, BURST_WRAP));
+    wait_idle();
+    errlog_read(p, log);
+    $display("PC%0d: %0d corrected, %0d uncorrectable (%0d mixed) lines per pass", p, fixed_lines, bad_lines,
+             mixed_lines);
+    require(log.uncorrectable == 2 * bad_lines + 1, "CNT_UNCORRECTABLE counts every uncorrectable read");
+    require(log.corrected >= 2 * fixed_lines + 1 && log.corrected <= 2 * (fixed_lines + mixed_lines) + 1,
+            "CNT_CORRECTED counts every corrected read");
+    require(log.link_retry == 0 && log.link_exhausted == 0, "cell errors cause no link retry");
+
+    // Partial writes: a corrected line is merged and written whole, an
+    // uncorrectable one stays poisoned until a full-line write
+    begin
+      ilo_axi_txn wr = make_burst(1'b1, 40, addr[5] + 8, 0, 3, BURST_INCR);
+      axi[p].push(wr);
+      wr = make_burst(1'b1, 41, addr[first_bad] + 8, 0, 3, BURST_INCR);
+      axi[p].push(wr);
+      wait_idle();
+      read_alone(p, 42, addr[5], rd);
+      require(rd.slverr_beats == 0, "merged line reads OKAY");
+      read_alone(p, 43, addr[first_bad], rd);
+      require(rd.slverr_beats == 1, "partial write leaves the uncorrectable line poisoned");
+      axi[p].push(line_write(44, addr[first_bad]));
+      wait_idle();
+      read_alone(p, 45, addr[first_bad], rd);
+      require(rd.slverr_beats == 0, "full-line write clears the cell pattern");
+    end
+    require(sb[p].cov_slverr >= 2 * bad_lines + 2, "SLVERR visits");
+  end
+endtask
+
+// Corrected read latency against a clean one, both idle, AR to first R beat
+task automatic test_ecc_latency();
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned clean[8];
+    longint unsigned dirty[8];
+    longint unsigned all[$];
+    int unsigned     clean_lat[$];
+    int unsigned     dirty_lat[$];
+    ilo_errlog_t     log;
+    real             clean_median;
+    real             dirty_median;
+    axi[p].set_shape(0, 0);
+    for (int i = 0; i < 8; i++) begin
+      clean[i] = 64'h0A00_0000 + 64'h10_0000 * i + 64'h40 * rng.range(0, 4095);
+      dirty[i] = clean[i] + 64'h8_0000;
+      all.push_back(clean[i]);
+      all.push_back(dirty[i]);
+    end
+    write_lines(p, all);
+    wait_cycles(20);
+    errlog_clear(p);
+    for (int i = 0; i < 8; i++) begin
+      line_data_t data = '0;
+      check_t     check = '0;
+      // Two symbols in each codeword for half of them, one for the rest
+      for (int cw = 0; cw < NUM_CW; cw++) begin
+        int unsigned first = rng.range(0, RS_N - 1);
+        ilo_rs_ref::put(data, check, cw, first, symbol_t'(rng.range(1, 255)));
+        if (i % 2 == 0) ilo_rs_ref::put(data, check, cw, (first + 1 + rng.range(0, RS_N - 2)) % RS_N,
+                                        symbol_t'(rng.range(1, 255)));
+      end
+      stack_cell(p, dirty[i], data, check);
+    end
+    for (int i = 0; i < 8; i++) begin
+      ilo_axi_txn rd;
+      wait_cycles(200);
+      read_alone(p, axi_id_t'(i), clean[i], rd);
+      clean_lat.push_back(int'(rd.first_resp_cycle - rd.addr_cycle));
+      wait_cycles(200);
+      read_alone(p, axi_id_t'(8 + i), dirty[i], rd);
+      dirty_lat.push_back(int'(rd.first_resp_cycle - rd.addr_cycle));
+      $display("PC%0d: clean read %0d cycles, corrected read %0d cycles", p, clean_lat[$], dirty_lat[$]);
+    end
+    errlog_read(p, log);
+    require(log.corrected == 8, "every corrected read counted");
+    clean_lat.sort();
+    dirty_lat.sort();
+    clean_median = real'(clean_lat[3] + clean_lat[4]) / 2.0;
+    dirty_median = real'(dirty_lat[3] + dirty_lat[4]) / 2.0;
+    $display("PC%0d: median clean %0.1f, median corrected %0.1f cycles", p, clean_median, dirty_median);
+    perf("corrected read extra latency (median of 8)", p, dirty_median - clean_median, "cycles", "<=", 6.0);
+  end
+endtask
+
+// Link errors: uncaught symbol flips go to ECC at once, lost read data is a
+// link failure, and a fourth failing copy goes to ECC
+task automatic test_link_errors();
+  ilo_cell_pattern_t pats[$];
+  int                bad = -1;
+  int                mis = -1;
+  load_cell_patterns(pats);
+  foreach (pats[i]) begin
+    if (bad < 0 && pats[i].weight[0] == 3 && pats[i].status[0] == 2) bad = i;
+    if (mis < 0 && pats[i].weight[0] >= 3 && pats[i].status[0] == 1) mis = i;
+  end
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    // Steps per read: u<n> uncaught n symbols per codeword, u1c1 cw 1 only,
+    // B and M galois patterns uncaught, L lost, c<n> caught
+    string           plans[11] = '{"u1", "u2", "u2c1", "B", "M", "L", "L L L", "c1 c1 c1 c2", "L c1 L c1", "L c1",
+                                   "L L L L"};
+    longint unsigned base = 64'h0B00_0000 + 64'h4000 * rng.range(0, 255);
+    longint unsigned addr[$];
+    ilo_errlog_t     log;
+    ilo_errlog_t     expect_log = '{default: 0};
+
+    foreach (plans[i]) addr.push_back(base + 64'h40 * (5 * i + 2));
+    write_lines(p, addr);
+    errlog_clear(p);
+    foreach (plans[i]) begin
+      string       steps[$];
+      string       word = "";
+      int unsigned failures = 0;
+      int unsigned rd_before = commands(p, CMD_RD);
+      int unsigned from = col_log[p].size();
+      bit          slverr = 0;
+      bit          corrected = 0;
+      ilo_axi_txn  rd;
+      split_words(plans[i], steps);
+      foreach (steps[k]) begin
+        case (steps[k])
+          "u1": begin
+            link_uncaught(p, 1, -1);
+            corrected = 1;
+          end
+          "u2": begin
+            link_uncaught(p, 2, -1);
+            corrected = 1;
+          end
+          "u2c1": begin
+            link_uncaught(p, 2, 1);
+            corrected = 1;
+          end
+          "B": begin
+            link_mask(p, pats[bad].err_data, pats[bad].err_check, 1'b0);
+            sb[p].poison_line(sb[p].line_of(addr[i]));
+            slverr = 1;
+          end
+          "M": begin
+            link_mask(p, pats[mis].err_data, pats[mis].err_check, 1'b0);
+            sb[p].alter_line(sb[p].line_of(addr[i]), model_data(p, addr[i]) ^ pats[mis].delta_data, 1'b0);
+            corrected = 1;
+          end
+          "L": begin
+            // Missing data on the fourth try answers SLVERR
+            lose_read(p);
+            failures++;
+            if (failures == 4) begin
+              sb[p].poison_line(sb[p].line_of(addr[i]));
+              slverr = 1;
+            end
+          end
+          "c1", "c2": begin
+            if (failures < 3) begin
+              inject_link(p, steps[k] == "c1" ? 1 : 2);
+              failures++;
+            end else begin
+              // The fourth failing copy: caught, and ECC decides
+              if (p == 0) u_stack0.link_error(steps[k] == "c1" ? 1 : 2, -1, 1'b1);
+              else u_stack1.link_error(steps[k] == "c1" ? 1 : 2, -1, 1'b1);
+              failures++;
+              corrected = 1;
+            end
+          end
+          default: tb_error($sformatf("bad plan step %s", steps[k]));
+        endcase
+      end
+
+      read_alone(p, axi_id_t'(2 + i), addr[i], rd);
+      $display("PC%0d: read 0x%08h plan \"%s\": %0d RD, %s", p, addr[i], plans[i], col_count(p, from, addr[i], CMD_RD),
+               rd.slverr_beats != 0 ? "SLVERR" : "OKAY");
+      require(col_count(p, from, addr[i], CMD_RD) == (failures > 3 ? 4 : failures + 1), "one RD per link failure");
+      require(commands(p, CMD_RD) - rd_before == (failures > 3 ? 4 : failures + 1), "no other RD");
+      require(rd.slverr_beats == (slverr ? 1 : 0), "RRESP as the code decides");
+      expect_log.link_retry += failures > 3 ? 3 : failures;
+      if (failures > 3) expect_log.link_exhausted++;
+      if (corrected) expect_log.corrected++;
+      if (slverr) expect_log.uncorrectable++;
+
+      // A transient pattern: the stack still holds the written line
+      if (slverr || steps[0] == "M" || failures > 3) begin
+        longint unsigned one[$] = '{addr[i]};
+        write_lines(p, one);
+      end
+    end
+    errlog_read(p, log);
+    require(log.link_retry == expect_log.link_retry, "CNT_LINK_RETRY counts lost and caught copies");
+    require(log.link_exhausted == expect_log.link_exhausted, "CNT_LINK_EXHAUSTED counts fourth failures");
+    require(log.corrected == expect_log.corrected, "CNT_CORRECTED counts the corrected link errors");
+    require(log.uncorrectable == expect_log.uncorrectable, "CNT_UNCORRECTABLE counts the uncorrectable one");
+  end
+  col_log_on = 0;
+endtask
+
+// A write to a line whose read is outstanding and will be poisoned: the
+// read answers SLVERR, the write is performed after it, later reads see it
+task automatic test_poison_write_order();
+  ilo_cell_pattern_t pats[$];
+  int                bad = -1;
+  load_cell_patterns(pats);
+  foreach (pats[i]) if (bad < 0 && pattern_bad(pats[i]) && pats[i].weight[0] + pats[i].weight[1] >= 6) bad = i;
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned addr = 64'h0C00_0000 + 64'h40 * rng.range(0, 65535);
+      longint unsigned one[$] = '{addr};
+      bit              full = round != 1;
+      int unsigned     from;
+      int unsigned     rd_at[$];
+      int unsigned     wr_at[$];
+      ilo_axi_txn      rd1;
+      ilo_axi_txn      wr;
+      ilo_axi_txn      rd2;
+      ilo_axi_txn      rd3;
+
+      write_lines(p, one);
+      // Write data reaches the stack wl cycles after the WR
+      wait_cycles(20);
+      stack_cell(p, addr, pats[bad].err_data, pats[bad].err_check);
+      sb[p].poison_line(sb[p].line_of(addr));
+
+      // The read is retried three times on the link, so that the write
+      // arrives while it is still outstanding
+      from = col_log[p].size();
+      for (int k = 0; k < 3; k++) inject_link(p, rng.range(1, 3));
+      rd1 = line_read(axi_id_t'(10 + round), addr);
+      axi[p].push(rd1);
+      while (col_count(p, from, addr, CMD_RD) == 0) @(posedge clk);
+      wr = full ? line_write(axi_id_t'(20 + round), addr)
+                : make_burst(1'b1, axi_id_t'(20 + round), addr + 16, 1, 3, BURST_INCR);
+      axi[p].push(wr);
+      // One read races the write, one comes after its B
+      rd3 = line_read(axi_id_t'(40 + round), addr);
+      axi[p].push(rd3);
+      wait_done(wr, 4000, "write behind a poisoned read");
+      rd2 = line_read(axi_id_t'(30 + round), addr);
+      axi[p].push(rd2);
+      wait_idle();
+      wait_cycles(20);
+
+      for (int unsigned k = from; k < col_log[p].size(); k++) begin
+        if (col_hits(p, k, addr, CMD_RD)) rd_at.push_back(k);
+        if (col_hits(p, k, addr, CMD_WR)) wr_at.push_back(k);
+      end
+      $display("PC%0d: %s write behind a poisoned read: read %s after %0d RD, write at log %0d, later read %s", p,
+               full ? "full" : "partial", rd1.slverr_beats ? "SLVERR" : "OKAY", rd_at.size(),
+               wr_at.size() > 0 ? wr_at[0] : -1, rd2.slverr_beats ? "SLVERR" : "OKAY");
+      require(rd1.slverr_beats == 1, "the outstanding read answers SLVERR");
+      require(wr_at.size() == 1, "the write is performed once");
+      require(rd_at.size() >= 4 && wr_at.size() == 1 && wr_at[0] > rd_at[3], "the write after the read's four RD");
+      require(rd2.slverr_beats == (full ? 0 : 1), "a later read sees the new data or the kept poison");
+      if (!full) begin
+        axi[p].push(line_write(50, addr));
+        wait_idle();
+        rd2 = line_read(51, addr);
+        axi[p].push(rd2);
+        wait_idle();
+        require(rd2.slverr_beats == 0, "a full-line write clears the poison");
+      end
+    end
+  end
+  col_log_on = 0;
+endtask
+
+// A corrected read of one ID retried on the link while younger reads of the
+// same ID have completed: R stays in AR order
+task automatic test_cell_retry_order();
+  localparam int unsigned YOUNGER = 6;
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 10);
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned base = 64'h0D00_0000 + 64'h1_0000 * rng.range(0, 255) + 64'h40 * rng.range(0, 3);
+      axi_id_t         id = axi_id_t'(rng.range(0, 63));
+      longint unsigned lines[$];
+      ilo_axi_txn      older;
+      ilo_axi_txn      younger[YOUNGER];
+      int unsigned     from;
+      int unsigned     last_older = 0;
+      int unsigned     early = 0;
+      line_data_t      data = '0;
+      check_t          check = '0;
+
+      for (int i = 0; i <= YOUNGER; i++) lines.push_back(base + 64'h100 * i);
+      write_lines(p, lines);
+      wait_cycles(20);
+      ilo_rs_ref::put(data, check, 0, rng.range(0, RS_N - 1), symbol_t'(rng.range(1, 255)));
+      ilo_rs_ref::put(data, check, 1, rng.range(0, RS_N - 1), symbol_t'(rng.range(1, 255)));
+      stack_cell(p, base, data, check);
+
+      // One failure only: a second one would hit a younger read
+      from = col_log[p].size();
+      inject_link(p, rng.range(1, 2));
+      older = line_read(id, base);
+      axi[p].push(older);
+      while (first_read_after(p, from) < 0) @(posedge clk);
+      for (int i = 0; i < YOUNGER; i++) begin
+        younger[i] = line_read(id, lines[i+1]);
+        axi[p].push(younger[i]);
+      end
+      wait_idle();
+
+      for (int unsigned k = from; k < col_log[p].size(); k++) if (col_hits(p, k, base, CMD_RD)) last_older = k;
+      for (int i = 0; i < YOUNGER; i++)
+        for (int unsigned k = from; k < last_older; k++) if (col_hits(p, k, lines[i+1], CMD_RD)) early++;
+      $display("PC%0d: id %0d, older read %0d RD, %0d of %0d younger reads read before its last copy", p, id,
+               col_count(p, from, base, CMD_RD), early, YOUNGER);
+      require(col_count(p, from, base, CMD_RD) == 2, "older read retried once");
+      require(early > 0, "younger reads completed at the stack before the older one");
+      require(older.slverr_beats == 0 && younger[0].done_cycle > older.done_cycle, "older read answered first");
+      for (int i = 1; i < YOUNGER; i++)
+        require(younger[i].done_cycle > younger[i-1].done_cycle, "younger reads answered in AR order");
+    end
+  end
+  col_log_on = 0;
+endtask
+
+// Random traffic with link errors, lost reads, cell errors and one stuck pin
+// at low rates. Outcomes beyond the code are judged from the copies the
+// stack sent, with the reference decoder.
+task automatic test_random_errors(bit pin_on_link);
+  ilo_errlog_t log[NUM_PC];
+  rs_ref_selfcheck();
+  wait_init();
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) errlog_clear(p);
+  for (int p = 0; p < NUM_PC; p++) begin
+    ilo_traffic_t shape = default_shape();
+    shape.read_pct    = rng.range(50, 75);
+    shape.hot_pct     = rng.range(20, 60);
+    shape.hot_lines   = rng.range(8, 64);
+    shape.hot_stride  = rng.range(1, 9);
+    shape.full_pct    = rng.range(30, 70);
+    shape.partial_pct = rng.range(0, 40);
+    axi[p].set_shape(rng.range(0, 30), rng.range(0, 40));
+    feed_shape[p] = shape;
+    feed_on[p]    = 1;
+  end
+  for (int phase = 0; phase < 8; phase++) begin
+    bit  caught = phase % 2 == 0;
+    real link_rate = caught ? 0.03 : 0.01;
+    for (int p = 0; p < NUM_PC; p++) begin
+      if (p == 0) begin
+        u_stack0.set_link_error_rate(link_rate, rng.range(1, 2), -1, caught);
+        u_stack0.set_read_loss_rate(0.004);
+        u_stack0.set_cell_error_rate(0.01, 1, -1);
+        if (phase == 2) u_stack0.set_stuck_pin_rate(0.01, pin_on_link);
+      end else begin
+        u_stack1.set_link_error_rate(link_rate, rng.range(1, 2), -1, caught);
+        u_stack1.set_read_loss_rate(0.004);
+        u_stack1.set_cell_error_rate(0.01, 1, -1);
+        if (phase == 2) u_stack1.set_stuck_pin_rate(0.01, pin_on_link);
+      end
+    end
+    wait_cycles(NUM_PC == 1 ? 2500 : 1500);
+  end
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  wait_cycles(100);
+  u_stack0.clear_faults();
+  u_stack1.clear_faults();
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log[p]);
+    $display("PC%0d: stack injected link %0d, lost %0d, cell %0d, stuck pin %0d", p, stack_injected(p, "link"),
+             stack_injected(p, "read_loss"), stack_injected(p, "cell"), stack_injected(p, "stuck_pin"));
+    $display("PC%0d: copies %0d, retried %0d, to ECC after four failures %0d, corrected %0d, uncorrectable %0d, beyond the code %0d, allowed outcomes %0d",
+             p, sb[p].copies_seen, sb[p].copies_retried, sb[p].copies_exhausted, sb[p].copies_corrected,
+             sb[p].copies_uncorrectable, sb[p].copies_beyond, sb[p].cov_beyond_code);
+    require(sb[p].reads_done > 300 && sb[p].writes_done > 100, "traffic both ways");
+    require(stack_injected(p, "link") > 0 && stack_injected(p, "read_loss") > 0 && stack_injected(p, "cell") > 0,
+            "link, loss and cell errors injected");
+    require(stack_injected(p, "stuck_pin") == 1, "one stuck pin");
+    require(log[p].link_retry == sb[p].copies_retried, "CNT_LINK_RETRY matches the copies that failed");
+    require(log[p].link_exhausted == sb[p].copies_exhausted, "CNT_LINK_EXHAUSTED matches four failures in a row");
+    require(log[p].corrected <= sb[p].copies_corrected && log[p].corrected > 0, "CNT_CORRECTED within the copies");
+    require(log[p].uncorrectable <= sb[p].copies_uncorrectable && log[p].uncorrectable >= sb[p].cov_slverr,
+            "CNT_UNCORRECTABLE between the SLVERR visits and the uncorrectable copies");
+  end
+  copy_log(1'b0);
+endtask
+
+// Dead pins
+
+localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_REPLAY = 12'h00C;
+localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_EXHAUSTED = 12'h028;
+localparam logic [APB_ADDR_W-1:0] REG_PC_INT_STATUS = 12'h050;
+localparam logic [APB_ADDR_W-1:0] REG_DEAD_PIN = 12'h058;
+localparam int unsigned PC_INT_DEAD_PIN = 11;
+
+typedef struct {
+  bit          valid;
+  int unsigned pin;
+  bit          level;
+  int unsigned threshold;
+} ilo_dead_pin_reg_t;
+
+function automatic logic [31:0] dead_pin_word(bit valid, int unsigned pin, bit level, int unsigned threshold);
+  return {8'(threshold), 7'd0, valid, 7'd0, level, 2'd0, 6'(pin)};
+endfunction
+
+task automatic dead_pin_read(int unsigned pc, output ilo_dead_pin_reg_t mark);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, REG_DEAD_PIN), value);
+  mark.valid     = value[16];
+  mark.pin       = value[5:0];
+  mark.level     = value[8];
+  mark.threshold = value[31:24];
+endtask
+
+task automatic dead_pin_write(int unsigned pc, bit valid, int unsigned pin, bit level, int unsigned threshold);
+  apb.write_ok(errlog_reg(pc, REG_DEAD_PIN), dead_pin_word(valid, pin, level, threshold));
+  sb[pc].dead_write(valid, pin, level, threshold);
+endtask
+
+function automatic void stick_pin(int unsigned pc, int unsigned pin, bit level);
+  if (pc == 0) u_stack0.stuck_pin(int'(pin), level, -1, 1'b1);
+  else u_stack1.stuck_pin(int'(pin), level, -1, 1'b1);
+endfunction
+
+function automatic void unstick_pin(int unsigned pc, int unsigned pin);
+  if (pc == 0) u_stack0.release_pin(int'(pin));
+  else u_stack1.release_pin(int'(pin));
+endfunction
+
+task automatic wpe_counts(int unsigned pc, output int unsigned replay, output int unsigned exhausted);
+  logic [31:0] value;
+  apb.read_ok(errlog_reg(pc, REG_CNT_WPE_REPLAY), value);
+  replay = value[15:0];
+  apb.read_ok(errlog_reg(pc, REG_CNT_WPE_EXHAUSTED), value);
+  exhausted = value[15:0];
+endtask
+
+task automatic wait_dead_mark(int unsigned pc, int unsigned limit, output ilo_dead_pin_reg_t mark);
+  int unsigned waited = 0;
+  forever begin
+    dead_pin_read(pc, mark);
+    if (mark.valid || waited >= limit) break;
+    wait_cycles(50);
+    waited += 54;
+  end
+endtask
+
+// A line whose data puts `error` on symbol `pin` of codeword 0 when the pin
+// is stuck at `level`, and no error on codeword 1
+function automatic ilo_axi_txn pin_line_write(axi_id_t id, longint unsigned addr, int unsigned pin, bit level,
+                                              symbol_t error);
+  ilo_axi_txn txn = line_write(id, addr);
+  txn.data[0][8*pin+:8]          = {8{level}} ^ error;
+  txn.data[0][8*(RS_K+pin)+:8] = {8{level}};
+  return txn;
+endfunction
+
+// Full-line writes of random data over a region, so that a stuck pin meets
+// both levels
+task automatic fill_region(int unsigned pc, longint unsigned base, int unsigned lines);
+  for (int unsigned l = 0; l < lines; l++) axi[pc].push(line_write(axi_id_t'(l % 16), base + 64 * l));
+  wait_idle();
+endtask
+
+// Streaming reads of 64-line INCR bursts over a region, 16 IDs
+longint unsigned stream_next[NUM_PC];
+
+task automatic stream_start(longint unsigned base, int unsigned lines);
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    axi[p].max_reads = 128;
+    stream_next[p] = 0;
+  end
+  stream_on = 1;
+  fork
+    while (stream_on) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PC; p++) begin
+        while (axi[p].ar_queue.size() < 4) begin
+          axi[p].push(make_burst(1'b0, axi_id_t'(rng.range(0, 15)), base + stream_next[p], 63, 6, BURST_INCR));
+          stream_next[p] = (stream_next[p] + 64 * 64) % (64 * lines);
+        end
+      end
+    end
+  join_none
+endtask
+
+task automatic stream_stop();
+  stream_on = 0;
+  wait_idle();
+endtask
+
+// A pin stuck on the link under streaming reads: the hardware marks it, and
+// afterwards it costs no link retry and streaming keeps its utilization
+task automatic test_dead_pin_stream();
+  localparam int unsigned LINES = 2048;
+  longint unsigned   base = 64'h0E00_0000;
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  logic [31:0]       status;
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    pin[p]   = rng.range(0, NUM_PINS - 1);
+    level[p] = rng.chance(50);
+    errlog_clear(p);
+    stick_pin(p, pin[p], level[p]);
+    $display("PC%0d: pin %0d stuck at %0d on the link", p, pin[p], level[p]);
+  end
+  stream_start(base, LINES);
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 5000, mark);
+    $display("PC%0d: DEAD_PIN valid %0d pin %0d level %0d threshold %0d", p, mark.valid, mark.pin, mark.level,
+             mark.threshold);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+    require(sb[p].dead_mark && sb[p].dead_pin == pin[p], "the model marks the same pin");
+    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), status);
+    require(status[PC_INT_DEAD_PIN], "PC_INT_STATUS.DEAD_PIN set by the hardware mark");
+    errlog_read(p, log);
+    require(log.link_retry > 0, "link retries before the mark");
+  end
+  // Reads in flight across the mark may take one more retry, so the counters
+  // start once those have left
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) errlog_clear(p);
+  measure("stream reads with a marked dead pin", 200, 4000, 90.0);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry caused by the marked pin");
+    require(log.corrected > 1000, "reads corrected on the marked pin");
+    require(log.uncorrectable == 0, "nothing uncorrectable");
+  end
+  stream_stop();
+  copy_log(1'b0);
+endtask
+
+// The same pin stuck on the link under 2:1 random reads and writes: after
+// the mark no link retry and no write-parity resend
+task automatic test_dead_pin_mixed();
+  ilo_traffic_t      shape = default_shape();
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  int unsigned       replay;
+  int unsigned       exhausted;
+  shape.read_pct    = 67;
+  shape.full_pct    = 100;
+  shape.partial_pct = 0;
+  shape.hot_pct     = 30;
+  shape.hot_lines   = 256;
+  feed_depth        = 32;
+  wait_init();
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    pin[p]   = rng.range(0, NUM_PINS - 1);
+    level[p] = rng.chance(50);
+    feed_shape[p] = shape;
+    feed_on[p] = 1;
+  end
+  wait_cycles(1500);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    stick_pin(p, pin[p], level[p]);
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 8000, mark);
+    $display("PC%0d: pin %0d stuck at %0d, DEAD_PIN valid %0d pin %0d level %0d", p, pin[p], level[p], mark.valid,
+             mark.pin, mark.level);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+    wpe_counts(p, replay, exhausted);
+    errlog_read(p, log);
+    $display("PC%0d: before the mark %0d write-parity resends, %0d link retries", p, replay, log.link_retry);
+  end
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+  end
+  wait_cycles(3000);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    wpe_counts(p, replay, exhausted);
+    $display("PC%0d: after the mark %0d write-parity resends, %0d exhausted", p, replay, exhausted);
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry caused by the marked pin");
+    require(replay == 0 && exhausted == 0, "no write-parity resend caused by the marked pin");
+    require(log.corrected > 100, "reads corrected on the marked pin");
+    feed_on[p] = 0;
+  end
+  wait_idle();
+  copy_log(1'b0);
+endtask
+
+// A marked dead pin plus new cell errors in the same codeword: one more is
+// corrected, two more (a pattern galois finds uncorrectable) answer SLVERR
+task automatic test_dead_pin_cells();
+  ilo_cell_pattern_t pats[$];
+  int                bad = -1;
+  int unsigned       pin = 0;
+  bit                level;
+  load_cell_patterns(pats);
+  // An uncorrectable weight-3 pattern of codeword 0 with a data symbol for the pin
+  foreach (pats[i]) begin
+    if (bad >= 0 || pats[i].weight[0] != 3 || pats[i].weight[1] != 0 || pats[i].status[0] != 2) continue;
+    for (int k = 0; k < RS_K; k++) begin
+      if (pats[i].err_data[8*k+:8] != 8'h00) begin
+        bad = i;
+        pin = k;
+        break;
+      end
+    end
+  end
+  require(bad >= 0, "a weight-3 pattern with a data symbol");
+  level = rng.chance(50);
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    // Pin error, extra cell errors, parity breaks on the link, expected RRESP
+    symbol_t         pin_error[5] = '{8'h01, 8'h03, 8'h01, 8'h10, 8'h00};
+    int unsigned     extra[5] = '{0, 1, 1, 0, 2};
+    longint unsigned base = 64'h0F00_0000 + 64'h4000 * rng.range(0, 255);
+    ilo_errlog_t     log;
+    ilo_errlog_t     expect_log = '{default: 0};
+
+    pin_error[4] = pats[bad].err_data[8*pin+:8];
+    for (int i = 0; i < 5; i++) begin
+      longint unsigned addr = base + 64'h40 * (5 * i + 3);
+      bit              link_fail;
+      bit              bad_line = extra[i] == 2;
+      int unsigned     from;
+      ilo_axi_txn      rd;
+      ilo_axi_txn      wr = pin_line_write(1, addr, pin, level, pin_error[i]);
+      line_data_t      data = '0;
+      check_t          check = '0;
+      int unsigned     written = commands(p, CMD_WR) + 1;
+      // The pin is stuck only while its line is read, so that the write is clean
+      axi[p].push(wr);
+      wait_idle();
+      wait_written(p, written, 2000);
+      wait_cycles(20);
+      if (extra[i] == 1) begin
+        int unsigned other = (pin + 1 + rng.range(0, RS_N - 2)) % RS_N;
+        ilo_rs_ref::put(data, check, 0, other, symbol_t'(rng.range(1, 255)));
+      end else if (bad_line) begin
+        data  = pats[bad].err_data;
+        check = pats[bad].err_check;
+        data[8*pin+:8] = 8'h00;
+        sb[p].poison_line(sb[p].line_of(addr));
+      end
+      stack_cell(p, addr, data, check);
+      dead_pin_write(p, 1'b1, pin, level, 0);
+      stick_pin(p, pin, level);
+      link_fail = (^pin_error[i][3:0]) || (^pin_error[i][7:4]);
+      from = col_log[p].size();
+      errlog_clear(p);
+      read_alone(p, axi_id_t'(2 + i), addr, rd);
+      unstick_pin(p, pin);
+      errlog_read(p, log);
+      $display("PC%0d: pin %0d error %02h plus %0d cell errors: %0d RD, %s", p, pin, pin_error[i], extra[i],
+               col_count(p, from, addr, CMD_RD), rd.slverr_beats ? "SLVERR" : "OKAY");
+      // A parity failure is accepted only when the pin alone was corrected
+      if (link_fail && extra[i] != 0) begin
+        require(col_count(p, from, addr, CMD_RD) == 4, "parity failure with other corrections retried");
+        require(log.link_retry == 3 && log.link_exhausted == 1, "three retries, then ECC");
+      end else begin
+        require(col_count(p, from, addr, CMD_RD) == 1, "no retry");
+        require(log.link_retry == 0 && log.link_exhausted == 0, "no retry counted");
+      end
+      require(rd.slverr_beats == (bad_line ? 1 : 0), "RRESP as galois decides");
+      require(log.corrected == (bad_line ? 0 : 1) && log.uncorrectable == (bad_line ? 1 : 0), "counted");
+      if (bad_line) begin
+        longint unsigned one[$] = '{addr};
+        write_lines(p, one);
+      end
+    end
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  col_log_on = 0;
+endtask
+
+// Software sets and clears the mark through DEAD_PIN
+task automatic test_dead_pin_sw();
+  wait_init();
+  col_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned       pin = rng.range(0, RS_K - 1);
+    bit                level = rng.chance(50);
+    longint unsigned   addr = 64'h1000_0000 + 64'h40 * rng.range(0, 4095);
+    ilo_dead_pin_reg_t mark;
+    ilo_errlog_t       log;
+    int unsigned       replay;
+    int unsigned       exhausted;
+    logic [31:0]       value;
+    bit                slverr;
+
+    dead_pin_read(p, mark);
+    require(!mark.valid && mark.pin == 0 && mark.level == 0 && mark.threshold == 8, "DEAD_PIN reset value");
+    // No hardware mark in this test
+    dead_pin_write(p, 1'b0, 0, 1'b0, 0);
+
+    for (int phase = 0; phase < 3; phase++) begin
+      bit          marked = phase == 1;
+      int unsigned from;
+      ilo_axi_txn  rd;
+      if (phase == 1) begin
+        dead_pin_write(p, 1'b1, pin, level, 0);
+        dead_pin_read(p, mark);
+        require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 0, "mark set by software");
+        // Lane 2 low: the threshold changes, the mark stays
+        apb.transfer(1'b1, errlog_reg(p, REG_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, 5), 4'b1000, value, slverr);
+        require(!slverr, "threshold-only write accepted");
+        dead_pin_read(p, mark);
+        require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 5,
+                "a write with lane 2 low keeps the mark");
+        dead_pin_write(p, 1'b1, pin, level, 0);
+      end
+      if (phase == 2) begin
+        dead_pin_write(p, 1'b0, pin, level, 0);
+        dead_pin_read(p, mark);
+        require(!mark.valid && mark.pin == 0 && mark.level == 0, "mark cleared by software");
+      end
+
+      // A write whose pin nibble parity breaks on the link
+      errlog_clear(p);
+      apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+      apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+      stick_pin(p, pin, level);
+      from = col_log[p].size();
+      axi[p].push(pin_line_write(1, addr, pin, level, 8'h01));
+      wait_idle();
+      wait_cycles(400);
+      unstick_pin(p, pin);
+      wpe_counts(p, replay, exhausted);
+      $display("PC%0d phase %0d (%s): %0d WR, %0d write-parity resends, %0d exhausted", p, phase,
+               marked ? "marked" : "not marked", col_count(p, from, addr, CMD_WR), replay, exhausted);
+      if (marked) require(col_count(p, from, addr, CMD_WR) == 1 && replay == 0 && exhausted == 0,
+                          "no resend with the mark");
+      else require(col_count(p, from, addr, CMD_WR) == 4 && replay == 3 && exhausted == 1,
+                   "three resends without the mark");
+
+      // A line written clean and read with the pin stuck
+      begin
+        int unsigned written = commands(p, CMD_WR) + 1;
+        axi[p].push(pin_line_write(1, addr + 64'h40, pin, level, 8'h01));
+        wait_idle();
+        wait_written(p, written, 2000);
+        wait_cycles(20);
+      end
+      errlog_clear(p);
+      stick_pin(p, pin, level);
+      from = col_log[p].size();
+      read_alone(p, 3, addr + 64'h40, rd);
+      unstick_pin(p, pin);
+      errlog_read(p, log);
+      $display("PC%0d phase %0d: %0d RD", p, phase, col_count(p, from, addr + 64'h40, CMD_RD));
+      if (marked) require(col_count(p, from, addr + 64'h40, CMD_RD) == 1 && log.link_retry == 0,
+                          "no retry with the mark");
+      else require(col_count(p, from, addr + 64'h40, CMD_RD) == 4 && log.link_retry == 3 && log.link_exhausted == 1,
+                   "three retries without the mark");
+      require(rd.slverr_beats == 0 && log.corrected == 1, "read corrected");
+    end
+    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), value);
+    require(!value[PC_INT_DEAD_PIN], "software marks raise no DEAD_PIN interrupt");
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  col_log_on = 0;
+endtask
+
+// A pin stuck on the link under streaming reads with hardware marking off:
+// every read still completes, after three retries
+task automatic test_dead_pin_nomark();
+  localparam int unsigned LINES = 1024;
+  longint unsigned base = 64'h1100_0000;
+  ilo_errlog_t     log;
+  int unsigned     reads_before[NUM_PC];
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    dead_pin_write(p, 1'b0, 0, 1'b0, 0);
+    errlog_clear(p);
+    stick_pin(p, rng.range(0, NUM_PINS - 1), rng.chance(50));
+  end
+  stream_start(base, LINES);
+  wait_cycles(200);
+  for (int p = 0; p < NUM_PC; p++) begin
+    col_cycles[p]   = 0;
+    reads_before[p] = sb[p].r_beats;
+  end
+  window_cycles = 0;
+  window_on     = 1;
+  wait_cycles(3000);
+  window_on = 0;
+  // Retries fill the bus, so the lines delivered on R tell the real rate
+  for (int p = 0; p < NUM_PC; p++)
+    $display("PC%0d: unmarked dead pin, %0.1f %% of cycles with a column command, %0.1f %% with a line delivered", p,
+             100.0 * real'(col_cycles[p]) / real'(window_cycles),
+             100.0 * real'(sb[p].r_beats - reads_before[p]) / real'(window_cycles));
+  for (int p = 0; p < NUM_PC; p++) require(sb[p].r_beats - reads_before[p] > 300, "streaming reads keep completing");
+  stream_stop();
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    require(log.link_exhausted > 100 && log.link_retry >= 3 * log.link_exhausted, "reads go to ECC after three retries");
+    require(log.uncorrectable == 0, "nothing uncorrectable");
+    require(log.link_retry == sb[p].copies_retried && log.link_exhausted == sb[p].copies_exhausted,
+            "retries match the copies that failed parity");
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+  copy_log(1'b0);
+endtask
+
 task automatic run_data_err_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "cell_errors":       test_cell_errors();
+    "ecc_latency":       test_ecc_latency();
+    "link_errors":       test_link_errors();
+    "poison_write_order": test_poison_write_order();
+    "cell_retry_order":  test_cell_retry_order();
+    "random_errors":     test_random_errors(1'b0);
+    "random_errors_link": test_random_errors(1'b1);
+    "dead_pin_stream":   test_dead_pin_stream();
+    "dead_pin_mixed":    test_dead_pin_mixed();
+    "dead_pin_cells":    test_dead_pin_cells();
+    "dead_pin_sw":       test_dead_pin_sw();
+    "dead_pin_nomark":   test_dead_pin_nomark();
     default: found = 1'b0;
   endcase
 endtask
