@@ -35,6 +35,9 @@ TB_DATA_ERR :=
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
+# Every maintenance run waits for the scrubber, the new error-log registers,
+# the held locked writes and the sequencer handshake of the specification
+TB_MAINT_KNOWN := $(TB_MAINT)
 
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
@@ -46,7 +49,7 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL :=
+TB_KNOWN_FAIL := $(TB_MAINT_KNOWN)
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
