@@ -836,6 +836,8 @@ task automatic test_train_timeout();
   write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
   wait_train_request(5000);
   while (phy_train_req === 1'b1 && cycle - train_rise < 2 * budget) @(posedge clk);
+  // The watch records the fall at the edge the loop wakes on
+  wait_cycles(1);
   $display("training request high for %0d cycles, budget %0d",
            phy_train_req === 1'b1 ? cycle - train_rise : train_fall - train_rise, budget);
   require(phy_train_req === 1'b0, "training request dropped without an acknowledge");
