@@ -37,7 +37,7 @@ TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race
                large:lock_wait:1 small_x:reset_scrub:14
 # Every maintenance run waits for the scrubber, the new error-log registers,
 # the held locked writes and the sequencer handshake of the specification
-TB_MAINT_KNOWN := $(TB_MAINT)
+TB_MAINT_KNOWN := $(filter-out small:train_refresh:1,$(TB_MAINT))
 
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
