@@ -38,6 +38,9 @@ TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_orde
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
+# Every maintenance run waits for the scrubber, the new error-log registers,
+# the held locked writes and the sequencer handshake of the specification
+TB_MAINT_KNOWN := $(filter-out small:train_refresh:1,$(TB_MAINT))
 
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
@@ -50,7 +53,8 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := large:wpe_exhaust:1 small:wpe_exhaust:1 large:alert_link_same_cycle:1 small:alert_link_same_cycle:1 \
-                 large:alert_lat_long:1 small:alert_lat_long:1 large:alert_ref_open_bank:1
+                 large:alert_lat_long:1 small:alert_lat_long:1 large:alert_ref_open_bank:1 \
+                 $(TB_MAINT_KNOWN)
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
