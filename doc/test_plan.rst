@@ -310,6 +310,22 @@ Test                     Stimulus                                       Checked
 ``cell_retry_order``     an older read with a corrected stored error     R in AR order, younger RD issued before
                          and two link failures, six younger reads of     the older read's last copy
                          its ID on other columns
+``dead_pin_stream``      a pin stuck on the link (random pin and level)  the hardware marks that pin and level,
+                         under streaming reads of written random lines   ``PC_INT_STATUS.DEAD_PIN``; after the
+                                                                         mark no link retry and PERF
+                                                                         utilization, target 90 %
+``dead_pin_mixed``       the same under 2:1 random full-line traffic     the hardware mark; after it no link
+                                                                         retry and no write-parity resend
+``dead_pin_cells``       a software mark, the pin error alone, with one  one RD where parity holds or only the
+                         more cell error and with two more (a galois     pin was corrected, else three retries
+                         uncorrectable pattern completed by the pin)     and ECC; OKAY, or SLVERR for the
+                                                                         uncorrectable pattern; counters exact
+``dead_pin_sw``          ``DEAD_PIN`` reset value, software set, a       one WR and one RD with the mark, four
+                         threshold-only write with lane 2 low, clear;    of each without it; the mark kept by
+                         a write and a read that break parity on the     the lane-2-low write; no interrupt
+                         pin in each state
+``dead_pin_nomark``      a pin stuck on the link under streaming reads   every read completes after three
+                         with ``THRESHOLD`` 0                            retries, counters match the copies
 ``random_errors``        random traffic with caught and uncaught link    every scoreboard invariant, counters
                          errors, lost reads, cell errors and one pin     against the copies the stack sent
                          stuck inside the stack
@@ -321,8 +337,17 @@ a read are retried and the fourth failing copy goes to ECC, so a read with
 one to three failures costs one more RD each and ``CNT_LINK_RETRY`` counts
 every retry. A line with one codeword corrected and the other uncorrectable
 answers SLVERR, and ``cell_errors`` accepts it in ``CNT_CORRECTED`` or not,
-because the specification only defines the line's outcome. Merge reads are
-accepted in ``CNT_CORRECTED`` or not, for the same reason.
+because the specification only defines the line's outcome.
+
+With a pin stuck on the link the stack receives the stuck level, so a
+write whose pin bits in a beat group have odd parity gets a write-parity
+error unless the pin is marked, and a read of a line stored with other bits
+on that pin fails parity. The dead-pin tests therefore write their lines
+before the pin is stuck and choose the data on the pin, which fixes the
+symbol error and whether parity breaks. The cases of the interface
+specification (Data layout, Dead pin) where ``DEAD_PIN`` with ``VALID`` set
+names a pin of 36 or more are not tested, because the interface
+specification and the register description disagree on them.
 
 In the random runs the stack model logs every read it sends, with the line
 that the controller last wrote to that address, and the testbench decodes
@@ -336,9 +361,13 @@ that outcome. Once a line has had such a copy, what the controller wrote back
 from it (a poison word, or a merge of miscorrected data) is accepted by the
 same rule for the rest of the test. ``CNT_LINK_RETRY`` and
 ``CNT_LINK_EXHAUSTED`` must equal the retried and exhausted copies,
-``CNT_CORRECTED`` may not exceed the corrected copies, and
-``CNT_UNCORRECTABLE`` must lie between the SLVERR visits and the
-uncorrectable copies.
+``CNT_CORRECTED`` the corrected copies (AXI and merge reads), and
+``CNT_UNCORRECTABLE`` plus ``CNT_MERGE_UNCORRECTABLE`` the uncorrectable
+ones, with at least one count per SLVERR visit. The scoreboard also runs the dead-pin detector of the
+interface specification over the decoded copies, so it knows when a parity
+failure is accepted without a retry. In ``random_errors`` the pin is stuck
+inside the stack, where reads are corrected on it without parity failures,
+and in ``random_errors_link`` it is stuck on the link.
 
 Random initial state
 --------------------

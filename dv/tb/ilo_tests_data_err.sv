@@ -663,9 +663,10 @@ task automatic test_random_errors(bit pin_on_link);
     require(stack_injected(p, "stuck_pin") == 1, "one stuck pin");
     require(log[p].link_retry == sb[p].copies_retried, "CNT_LINK_RETRY matches the copies that failed");
     require(log[p].link_exhausted == sb[p].copies_exhausted, "CNT_LINK_EXHAUSTED matches four failures in a row");
-    require(log[p].corrected <= sb[p].copies_corrected && log[p].corrected > 0, "CNT_CORRECTED within the copies");
-    require(log[p].uncorrectable <= sb[p].copies_uncorrectable && log[p].uncorrectable >= sb[p].cov_slverr,
-            "CNT_UNCORRECTABLE between the SLVERR visits and the uncorrectable copies");
+    require(log[p].corrected == sb[p].copies_corrected && log[p].corrected > 0,
+            "CNT_CORRECTED matches the corrected copies");
+    require(log[p].uncorrectable + log[p].merge_uncorrectable == sb[p].copies_uncorrectable &&
+            log[p].uncorrectable >= sb[p].cov_slverr, "CNT_UNCORRECTABLE matches the uncorrectable copies");
   end
   copy_log(1'b0);
 endtask
@@ -884,7 +885,9 @@ task automatic test_dead_pin_mixed();
 endtask
 
 // A marked dead pin plus new cell errors in the same codeword: one more is
-// corrected, two more (a pattern galois finds uncorrectable) answer SLVERR
+// corrected, two more (a pattern galois finds uncorrectable) answer SLVERR.
+// Every line is written before the mark is set, because with a mark the
+// controller sends parity for the stuck pin and the pin is only stuck on reads.
 task automatic test_dead_pin_cells();
   ilo_cell_pattern_t pats[$];
   int                bad = -1;
@@ -907,29 +910,32 @@ task automatic test_dead_pin_cells();
   wait_init();
   col_log_on = 1;
   for (int p = 0; p < NUM_PC; p++) begin
-    // Pin error, extra cell errors, parity breaks on the link, expected RRESP
+    // Error on the pin, extra cell errors in codeword 0
     symbol_t         pin_error[5] = '{8'h01, 8'h03, 8'h01, 8'h10, 8'h00};
     int unsigned     extra[5] = '{0, 1, 1, 0, 2};
     longint unsigned base = 64'h0F00_0000 + 64'h4000 * rng.range(0, 255);
+    longint unsigned addr[5];
+    int unsigned     written = commands(p, CMD_WR) + 5;
     ilo_errlog_t     log;
-    ilo_errlog_t     expect_log = '{default: 0};
 
     pin_error[4] = pats[bad].err_data[8*pin+:8];
+    dead_pin_write(p, 1'b0, 0, 1'b0, 0);
     for (int i = 0; i < 5; i++) begin
-      longint unsigned addr = base + 64'h40 * (5 * i + 3);
-      bit              link_fail;
-      bit              bad_line = extra[i] == 2;
-      int unsigned     from;
-      ilo_axi_txn      rd;
-      ilo_axi_txn      wr = pin_line_write(1, addr, pin, level, pin_error[i]);
-      line_data_t      data = '0;
-      check_t          check = '0;
-      int unsigned     written = commands(p, CMD_WR) + 1;
-      // The pin is stuck only while its line is read, so that the write is clean
-      axi[p].push(wr);
-      wait_idle();
-      wait_written(p, written, 2000);
-      wait_cycles(20);
+      addr[i] = base + 64'h40 * (5 * i + 3);
+      axi[p].push(pin_line_write(1, addr[i], pin, level, pin_error[i]));
+    end
+    wait_idle();
+    wait_written(p, written, 2000);
+    wait_cycles(20);
+    dead_pin_write(p, 1'b1, pin, level, 0);
+
+    for (int i = 0; i < 5; i++) begin
+      bit          link_fail = (^pin_error[i][3:0]) || (^pin_error[i][7:4]);
+      bit          bad_line = extra[i] == 2;
+      int unsigned from;
+      ilo_axi_txn  rd;
+      line_data_t  data = '0;
+      check_t      check = '0;
       if (extra[i] == 1) begin
         int unsigned other = (pin + 1 + rng.range(0, RS_N - 2)) % RS_N;
         ilo_rs_ref::put(data, check, 0, other, symbol_t'(rng.range(1, 255)));
@@ -937,33 +943,27 @@ task automatic test_dead_pin_cells();
         data  = pats[bad].err_data;
         check = pats[bad].err_check;
         data[8*pin+:8] = 8'h00;
-        sb[p].poison_line(sb[p].line_of(addr));
+        sb[p].poison_line(sb[p].line_of(addr[i]));
       end
-      stack_cell(p, addr, data, check);
-      dead_pin_write(p, 1'b1, pin, level, 0);
+      stack_cell(p, addr[i], data, check);
       stick_pin(p, pin, level);
-      link_fail = (^pin_error[i][3:0]) || (^pin_error[i][7:4]);
       from = col_log[p].size();
       errlog_clear(p);
-      read_alone(p, axi_id_t'(2 + i), addr, rd);
+      read_alone(p, axi_id_t'(2 + i), addr[i], rd);
       unstick_pin(p, pin);
       errlog_read(p, log);
       $display("PC%0d: pin %0d error %02h plus %0d cell errors: %0d RD, %s", p, pin, pin_error[i], extra[i],
-               col_count(p, from, addr, CMD_RD), rd.slverr_beats ? "SLVERR" : "OKAY");
+               col_count(p, from, addr[i], CMD_RD), rd.slverr_beats ? "SLVERR" : "OKAY");
       // A parity failure is accepted only when the pin alone was corrected
       if (link_fail && extra[i] != 0) begin
-        require(col_count(p, from, addr, CMD_RD) == 4, "parity failure with other corrections retried");
+        require(col_count(p, from, addr[i], CMD_RD) == 4, "parity failure with other corrections retried");
         require(log.link_retry == 3 && log.link_exhausted == 1, "three retries, then ECC");
       end else begin
-        require(col_count(p, from, addr, CMD_RD) == 1, "no retry");
+        require(col_count(p, from, addr[i], CMD_RD) == 1, "no retry");
         require(log.link_retry == 0 && log.link_exhausted == 0, "no retry counted");
       end
       require(rd.slverr_beats == (bad_line ? 1 : 0), "RRESP as galois decides");
       require(log.corrected == (bad_line ? 0 : 1) && log.uncorrectable == (bad_line ? 1 : 0), "counted");
-      if (bad_line) begin
-        longint unsigned one[$] = '{addr};
-        write_lines(p, one);
-      end
     end
     dead_pin_write(p, 1'b0, 0, 1'b0, 8);
   end
@@ -977,7 +977,8 @@ task automatic test_dead_pin_sw();
   for (int p = 0; p < NUM_PC; p++) begin
     int unsigned       pin = rng.range(0, RS_K - 1);
     bit                level = rng.chance(50);
-    longint unsigned   addr = 64'h1000_0000 + 64'h40 * rng.range(0, 4095);
+    longint unsigned   addr = 64'h1000_0000 + 64'h40 * 4 * rng.range(0, 4095);
+    int unsigned       written = commands(p, CMD_WR) + 3;
     ilo_dead_pin_reg_t mark;
     ilo_errlog_t       log;
     int unsigned       replay;
@@ -990,10 +991,17 @@ task automatic test_dead_pin_sw();
     // No hardware mark in this test
     dead_pin_write(p, 1'b0, 0, 1'b0, 0);
 
+    // Lines for the read checks, written clean before any mark
+    for (int phase = 0; phase < 3; phase++) axi[p].push(pin_line_write(1, addr + 64'h40 * (phase + 1), pin, level, 8'h01));
+    wait_idle();
+    wait_written(p, written, 2000);
+    wait_cycles(20);
+
     for (int phase = 0; phase < 3; phase++) begin
-      bit          marked = phase == 1;
-      int unsigned from;
-      ilo_axi_txn  rd;
+      bit              marked = phase == 1;
+      longint unsigned line = addr + 64'h40 * (phase + 1);
+      int unsigned     from;
+      ilo_axi_txn      rd;
       if (phase == 1) begin
         dead_pin_write(p, 1'b1, pin, level, 0);
         dead_pin_read(p, mark);
@@ -1021,34 +1029,24 @@ task automatic test_dead_pin_sw();
       axi[p].push(pin_line_write(1, addr, pin, level, 8'h01));
       wait_idle();
       wait_cycles(400);
+
+      // A line written clean, read with the pin stuck
+      read_alone(p, 3, line, rd);
       unstick_pin(p, pin);
       wpe_counts(p, replay, exhausted);
-      $display("PC%0d phase %0d (%s): %0d WR, %0d write-parity resends, %0d exhausted", p, phase,
-               marked ? "marked" : "not marked", col_count(p, from, addr, CMD_WR), replay, exhausted);
-      if (marked) require(col_count(p, from, addr, CMD_WR) == 1 && replay == 0 && exhausted == 0,
-                          "no resend with the mark");
-      else require(col_count(p, from, addr, CMD_WR) == 4 && replay == 3 && exhausted == 1,
-                   "three resends without the mark");
-
-      // A line written clean and read with the pin stuck
-      begin
-        int unsigned written = commands(p, CMD_WR) + 1;
-        axi[p].push(pin_line_write(1, addr + 64'h40, pin, level, 8'h01));
-        wait_idle();
-        wait_written(p, written, 2000);
-        wait_cycles(20);
-      end
-      errlog_clear(p);
-      stick_pin(p, pin, level);
-      from = col_log[p].size();
-      read_alone(p, 3, addr + 64'h40, rd);
-      unstick_pin(p, pin);
       errlog_read(p, log);
-      $display("PC%0d phase %0d: %0d RD", p, phase, col_count(p, from, addr + 64'h40, CMD_RD));
-      if (marked) require(col_count(p, from, addr + 64'h40, CMD_RD) == 1 && log.link_retry == 0,
-                          "no retry with the mark");
-      else require(col_count(p, from, addr + 64'h40, CMD_RD) == 4 && log.link_retry == 3 && log.link_exhausted == 1,
-                   "three retries without the mark");
+      $display("PC%0d phase %0d (%s): %0d WR, %0d write-parity resends, %0d exhausted, %0d RD", p, phase,
+               marked ? "marked" : "not marked", col_count(p, from, addr, CMD_WR), replay, exhausted,
+               col_count(p, from, line, CMD_RD));
+      if (marked) begin
+        require(col_count(p, from, addr, CMD_WR) == 1 && replay == 0 && exhausted == 0, "no resend with the mark");
+        require(col_count(p, from, line, CMD_RD) == 1 && log.link_retry == 0, "no retry with the mark");
+      end else begin
+        require(col_count(p, from, addr, CMD_WR) == 4 && replay == 3 && exhausted == 1,
+                "three resends without the mark");
+        require(col_count(p, from, line, CMD_RD) == 4 && log.link_retry == 3 && log.link_exhausted == 1,
+                "three retries without the mark");
+      end
       require(rd.slverr_beats == 0 && log.corrected == 1, "read corrected");
     end
     apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), value);
