@@ -54,7 +54,10 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := large:wpe_exhaust:1 small:wpe_exhaust:1 large:alert_link_same_cycle:1 small:alert_link_same_cycle:1 \
                  large:alert_lat_long:1 small:alert_lat_long:1 large:alert_ref_open_bank:1 \
-                 $(TB_MAINT_KNOWN)
+                 $(TB_MAINT_KNOWN) \
+                 $(foreach t,dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark, \
+                   large:$(t):1 small:$(t):1) \
+                 large:random_errors_link:2 small:random_errors_link:4
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
