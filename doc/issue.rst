@@ -181,9 +181,11 @@ the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
 The candidates are registered, arbitrated round robin, and the request
-leaves a second register, one for slot 0 and one for slot 3. A grant clears
-both registers of its kind, because neither shows the granted command yet, so
-two cycles pass before the next request of that kind. The issue stage checks
+leaves a second register, one for slot 0 and one for slot 3. Neither
+register shows a granted command yet, so the grant is registered and masks
+the request and the arbiter input of its kind in the next cycle. Two cycles
+pass before the next request of that kind. The grant is not used to clear
+the registers in its own cycle, because it arrives late. The issue stage checks
 every request again when it arrives. ``ref_enable`` low stops the ticks and
 every request. ``hold`` stops non-urgent requests, so the sequencer and the
 retry engine keep the bus, and ``recovery_block`` stops every request (no

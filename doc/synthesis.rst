@@ -31,6 +31,21 @@ run by hand and not in CI. Keep other large jobs off the machine while it
 runs. ``SYNTH_ARGS=`` on the command line drops the ``-noabc`` default, and
 ``SYNTH_DIR`` picks another work folder.
 
+Unit runs
+---------
+
+A whole run is too slow to iterate on paths, so ``make synth-unit`` maps one
+unit alone (``UNIT``, default ``ilo_channel``, and ``UNIT_BUILD``, ``small``
+or ``large``). ``syn/unit_synth.tcl`` reads the sources with slang, keeps
+the RAMs as macros, runs Yosys ``synth`` and maps to the RVT cells of the
+slow corner with ``dfflibmap`` and ``abc -D 2500``. ``syn/unit_sta.tcl``
+times the netlist with OpenSTA under the block's clock and IO budgets,
+except that the timing and scheduler configuration inputs arrive 50 ps after
+the edge, because they come straight from registers of the register block.
+It writes ``summary.txt``, ``reg2reg.txt`` and ``worst.txt`` to
+``build/synth_unit/<unit>.<build>``. The unit run flattens the unit, so its
+figures are somewhat better than those of the hierarchical flow.
+
 Setup
 -----
 
@@ -112,5 +127,37 @@ The run times and peak memory come from the flow's own logs.
 Results
 -------
 
-No run of ``make synth`` on the present RTL has finished yet. The README
-gives the figures of the first run, which used abc and an earlier RTL.
+No run of ``make synth`` on the present RTL has finished. A run was started
+on the RTL with the registered refresh grants and the registered start of
+the write drain, but the flow's ``klayout -v`` version query hung twice on
+the loaded machine, and the run was stopped before synthesis began. The
+README gives the figures of the first run, which used abc and an earlier
+RTL.
+
+``make synth-unit UNIT=ilo_channel UNIT_BUILD=small`` on the RTL with the
+scrub cancel in the write queue gave these figures (slow corner, 2,500 ps):
+
+=================================== =========================================
+Figure                              Value
+=================================== =========================================
+cells, area                         142,821 cells, 21,153 um2 (22,880 flops)
+worst setup slack, all paths        -175.5 ps
+failing endpoints                   5
+worst register-to-register slack    +116.2 ps
+worst hold slack (ideal clock)      +45.6 ps
+=================================== =========================================
+
+All five failing endpoints are on paths that enter and leave the unit
+through ports with the 40 % budget on both sides (``seq_cmd_i`` to
+``seq_gnt_o`` and the scrub request to ``ar_ready_o``). In the block these
+start and end at registers of the sequencer and the scrubber. With the
+configuration inputs given the full 40 % budget as well, the worst slack
+was -775.6 ps with 583 failing endpoints, all starting at the timing
+register bits (``t_ccd_l`` and ``t_rfc_ab`` first), so the configuration
+inputs must stay direct register outputs.
+
+The same run of the large build was stopped by the machine running out of
+memory, so there is no unit figure of the large build yet. The large build
+has 99 read and 49 write entries and 64 banks against 35, 17 and 16 of the
+small build, so its stage-two pick is deeper, and 400 MHz is not shown for
+it.

@@ -14,8 +14,9 @@ yosys read_slang -f rtl/ilo_hbmc.f rtl/prim/ilo_ram_tiled.sv --top $unit {*}$::e
   -DSYNTHESIS -DILO_RAM_MACRO --unroll-limit=1000000
 yosys hierarchy -check -top $unit
 
-# Generic synthesis, then flops and gates from the library. The hierarchy
-# is kept, so every cell in the timing report carries the path of its unit.
+# Generic synthesis, then flops and gates from the library. The slang front
+# end flattens the unit, and autoname gives the cells the names of the nets
+# they drive, so the timing report shows where a path runs.
 yosys synth -top $unit
 yosys opt_clean -purge
 
