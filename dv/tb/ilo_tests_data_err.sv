@@ -1,6 +1,6 @@
 // Top-level tests: link, stuck-pin and cell errors, dead pins and random error runs
 
-localparam logic [APB_ADDR_W-1:0] REG_FIRST_UE_SYM0 = 12'h044;
+localparam logic [APB_ADDR_W-1:0] DERR_FIRST_UE_SYM0 = 12'h044;
 
 // Stored-symbol error patterns decoded by galois (dv/ecc/gen_cell_patterns.py)
 typedef struct {
@@ -673,10 +673,10 @@ endtask
 
 // Dead pins
 
-localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_REPLAY = 12'h00C;
+localparam logic [APB_ADDR_W-1:0] DERR_CNT_WPE_REPLAY = 12'h00C;
 localparam logic [APB_ADDR_W-1:0] REG_CNT_WPE_EXHAUSTED = 12'h028;
-localparam logic [APB_ADDR_W-1:0] REG_PC_INT_STATUS = 12'h050;
-localparam logic [APB_ADDR_W-1:0] REG_DEAD_PIN = 12'h058;
+localparam logic [APB_ADDR_W-1:0] DERR_PC_INT_STATUS = 12'h050;
+localparam logic [APB_ADDR_W-1:0] DERR_DEAD_PIN = 12'h058;
 localparam int unsigned PC_INT_DEAD_PIN = 11;
 
 typedef struct {
@@ -692,7 +692,7 @@ endfunction
 
 task automatic dead_pin_read(int unsigned pc, output ilo_dead_pin_reg_t mark);
   logic [31:0] value;
-  apb.read_ok(errlog_reg(pc, REG_DEAD_PIN), value);
+  apb.read_ok(errlog_reg(pc, DERR_DEAD_PIN), value);
   mark.valid     = value[16];
   mark.pin       = value[5:0];
   mark.level     = value[8];
@@ -700,7 +700,7 @@ task automatic dead_pin_read(int unsigned pc, output ilo_dead_pin_reg_t mark);
 endtask
 
 task automatic dead_pin_write(int unsigned pc, bit valid, int unsigned pin, bit level, int unsigned threshold);
-  apb.write_ok(errlog_reg(pc, REG_DEAD_PIN), dead_pin_word(valid, pin, level, threshold));
+  apb.write_ok(errlog_reg(pc, DERR_DEAD_PIN), dead_pin_word(valid, pin, level, threshold));
   sb[pc].dead_write(valid, pin, level, threshold);
 endtask
 
@@ -716,7 +716,7 @@ endfunction
 
 task automatic wpe_counts(int unsigned pc, output int unsigned replay, output int unsigned exhausted);
   logic [31:0] value;
-  apb.read_ok(errlog_reg(pc, REG_CNT_WPE_REPLAY), value);
+  apb.read_ok(errlog_reg(pc, DERR_CNT_WPE_REPLAY), value);
   replay = value[15:0];
   apb.read_ok(errlog_reg(pc, REG_CNT_WPE_EXHAUSTED), value);
   exhausted = value[15:0];
@@ -780,7 +780,7 @@ endtask
 // A pin stuck on the link under streaming reads: the hardware marks it, and
 // afterwards it costs no link retry and streaming keeps its utilization
 task automatic test_dead_pin_stream();
-  localparam int unsigned LINES = 2048;
+  localparam int unsigned DERR_LINES = 2048;
   longint unsigned   base = 64'h0E00_0000;
   int unsigned       pin[NUM_PC];
   bit                level[NUM_PC];
@@ -788,7 +788,7 @@ task automatic test_dead_pin_stream();
   ilo_dead_pin_reg_t mark;
   logic [31:0]       status;
   wait_init();
-  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, DERR_LINES);
   copy_log(1'b1);
   for (int p = 0; p < NUM_PC; p++) begin
     pin[p]   = rng.range(0, NUM_PINS - 1);
@@ -797,14 +797,14 @@ task automatic test_dead_pin_stream();
     stick_pin(p, pin[p], level[p]);
     $display("PC%0d: pin %0d stuck at %0d on the link", p, pin[p], level[p]);
   end
-  stream_start(base, LINES);
+  stream_start(base, DERR_LINES);
   for (int p = 0; p < NUM_PC; p++) begin
     wait_dead_mark(p, 5000, mark);
     $display("PC%0d: DEAD_PIN valid %0d pin %0d level %0d threshold %0d", p, mark.valid, mark.pin, mark.level,
              mark.threshold);
     require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
     require(sb[p].dead_mark && sb[p].dead_pin == pin[p], "the model marks the same pin");
-    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), status);
+    apb.read_ok(errlog_reg(p, DERR_PC_INT_STATUS), status);
     require(status[PC_INT_DEAD_PIN], "PC_INT_STATUS.DEAD_PIN set by the hardware mark");
     errlog_read(p, log);
     require(log.link_retry > 0, "link retries before the mark");
@@ -852,7 +852,7 @@ task automatic test_dead_pin_mixed();
   wait_cycles(1500);
   for (int p = 0; p < NUM_PC; p++) begin
     errlog_clear(p);
-    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
     stick_pin(p, pin[p], level[p]);
   end
   for (int p = 0; p < NUM_PC; p++) begin
@@ -867,7 +867,7 @@ task automatic test_dead_pin_mixed();
   wait_cycles(300);
   for (int p = 0; p < NUM_PC; p++) begin
     errlog_clear(p);
-    apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
     apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
   end
   wait_cycles(3000);
@@ -1007,7 +1007,7 @@ task automatic test_dead_pin_sw();
         dead_pin_read(p, mark);
         require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 0, "mark set by software");
         // Lane 2 low: the threshold changes, the mark stays
-        apb.transfer(1'b1, errlog_reg(p, REG_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, 5), 4'b1000, value, slverr);
+        apb.transfer(1'b1, errlog_reg(p, DERR_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, 5), 4'b1000, value, slverr);
         require(!slverr, "threshold-only write accepted");
         dead_pin_read(p, mark);
         require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == 5,
@@ -1022,7 +1022,7 @@ task automatic test_dead_pin_sw();
 
       // A write whose pin nibble parity breaks on the link
       errlog_clear(p);
-      apb.write_ok(errlog_reg(p, REG_CNT_WPE_REPLAY), 32'h0);
+      apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
       apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
       stick_pin(p, pin, level);
       from = col_log[p].size();
@@ -1049,7 +1049,7 @@ task automatic test_dead_pin_sw();
       end
       require(rd.slverr_beats == 0 && log.corrected == 1, "read corrected");
     end
-    apb.read_ok(errlog_reg(p, REG_PC_INT_STATUS), value);
+    apb.read_ok(errlog_reg(p, DERR_PC_INT_STATUS), value);
     require(!value[PC_INT_DEAD_PIN], "software marks raise no DEAD_PIN interrupt");
     dead_pin_write(p, 1'b0, 0, 1'b0, 8);
   end
@@ -1059,19 +1059,19 @@ endtask
 // A pin stuck on the link under streaming reads with hardware marking off:
 // every read still completes, after three retries
 task automatic test_dead_pin_nomark();
-  localparam int unsigned LINES = 1024;
+  localparam int unsigned DERR_LINES = 1024;
   longint unsigned base = 64'h1100_0000;
   ilo_errlog_t     log;
   int unsigned     reads_before[NUM_PC];
   wait_init();
-  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, LINES);
+  for (int p = 0; p < NUM_PC; p++) fill_region(p, base, DERR_LINES);
   copy_log(1'b1);
   for (int p = 0; p < NUM_PC; p++) begin
     dead_pin_write(p, 1'b0, 0, 1'b0, 0);
     errlog_clear(p);
     stick_pin(p, rng.range(0, NUM_PINS - 1), rng.chance(50));
   end
-  stream_start(base, LINES);
+  stream_start(base, DERR_LINES);
   wait_cycles(200);
   for (int p = 0; p < NUM_PC; p++) begin
     col_cycles[p]   = 0;
