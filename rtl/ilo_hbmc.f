@@ -30,7 +30,9 @@ rtl/ecc/ilo_rs_correct.sv
 rtl/ecc/ilo_rs_dec.sv
 rtl/data/ilo_wr_data.sv
 rtl/data/ilo_rd_return.sv
+rtl/errlog/ilo_errlog.sv
 rtl/regs/ilo_regs.sv
 rtl/seq/ilo_phy_seq.sv
+rtl/scrub/ilo_scrub.sv
 rtl/top/ilo_channel.sv
 rtl/top/ilo_hbmc.sv

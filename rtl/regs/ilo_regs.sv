@@ -1,8 +1,11 @@
 // APB register block. It holds the control, timing and mode-register state
 // that the channels and the sequencer run from, reports their status, and
-// counts and captures the error events of each pseudo-channel. Every access
-// completes in its access phase. Timing, latency and mode-register state only
-// changes while the block is quiesced, so read latency never moves under a read.
+// hosts the error log of each pseudo-channel. Timing, latency and
+// mode-register state only changes while the block is quiesced, so read
+// latency never moves under a read. A locked write that comes while the
+// channels are disabled but not yet quiesced is held with pready low, and
+// non-urgent refreshes are held off meanwhile so that the command windows
+// drain.
 `include "ilo_assert.svh"
 
 module ilo_regs
@@ -34,8 +37,16 @@ module ilo_regs
     // Channel status and error events
     input chan_status_t [NUM_PC-1:0] chan_status_i,
     input logic         [NUM_PC-1:0] error_unhandled_i,
-    input err_event_t   [NUM_PC-1:0] err_event_i,
-    input line_addr_t   [NUM_PC-1:0] scrub_line_i,
+    input rd_event_t    [NUM_PC-1:0] rd_event_i,
+    input cmd_event_t   [NUM_PC-1:0] cmd_event_i,
+    input logic         [NUM_PC-1:0] dead_pin_mark_i,
+    input dead_pin_t    [NUM_PC-1:0] dead_pin_i,
+    input logic         [NUM_PC-1:0] scrub_pos_valid_i,
+    input line_addr_t   [NUM_PC-1:0] scrub_pos_i,
+
+    // Dead-pin control and refresh hold to the channels
+    output dead_pin_cfg_t [NUM_PC-1:0] dead_pin_cfg_o,
+    output logic                       ref_hold_o,
 
     // Sequencer requests and status
     output logic                      mrw_req_o,
@@ -59,11 +70,9 @@ module ilo_regs
 
   localparam int unsigned MAX_PC = 2;
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
-  localparam int unsigned NUM_EVENTS = 9;
-  localparam int unsigned EVENT_W = $clog2(NUM_EVENTS);
-  localparam int unsigned COUNT_W = 16;
-  localparam int unsigned PC_INT_W = NUM_EVENTS + 1;
   localparam int unsigned INT_W = 5;
+  localparam int unsigned LOCK_WAIT_MAX = 256;
+  localparam int unsigned LOCK_WAIT_W = $clog2(LOCK_WAIT_MAX + 1);
   localparam int unsigned MR_WORDS = NUM_MR / 4;
   localparam int unsigned MR_WORD_W = $clog2(MR_WORDS);
   localparam int unsigned PC_REG_W = 5;
@@ -94,20 +103,9 @@ module ilo_regs
   localparam word_addr_t ADDR_INT_STATUS = 'h1C;
   localparam word_addr_t ADDR_INT_ENABLE = 'h1D;
 
-  // Word offsets inside a pseudo-channel block (0x100 + 0x80 * pc)
+  // Pseudo-channel blocks at 0x100 + 0x80 * pc
   typedef logic [PC_REG_W-1:0] pc_reg_t;
   localparam word_addr_t PC_BLOCK_BASE = 'h40;
-  localparam pc_reg_t PC_SCRUB_POS = 'h09;
-  localparam pc_reg_t PC_FIRST_CE_ADDR = 'h0C;
-  localparam pc_reg_t PC_FIRST_CE_SYM0 = 'h0D;
-  localparam pc_reg_t PC_FIRST_CE_SYM1 = 'h0E;
-  localparam pc_reg_t PC_FIRST_CE_SYMC = 'h0F;
-  localparam pc_reg_t PC_FIRST_UE_ADDR = 'h10;
-  localparam pc_reg_t PC_FIRST_UE_SYM0 = 'h11;
-  localparam pc_reg_t PC_FIRST_UE_SYM1 = 'h12;
-  localparam pc_reg_t PC_FIRST_UE_SYMC = 'h13;
-  localparam pc_reg_t PC_INT_STATUS = 'h14;
-  localparam pc_reg_t PC_INT_ENABLE = 'h15;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h494C_4F48;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
@@ -164,25 +162,6 @@ module ilo_regs
   localparam logic [SETTLE_W-1:0] SETTLE_RESET = 16'd256;
   localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 24'd4096;
 
-  typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [NUM_EVENTS-1:0] event_vec_t;
-  typedef logic [PC_INT_W-1:0] pc_int_t;
-
-  // Symbol registers: codeword 0 data, codeword 1 data, both check groups
-  function automatic logic [APB_DATA_W-1:0] sym_word(sym_mask_t mask, int unsigned part);
-    logic [APB_DATA_W-1:0] value;
-    value = '0;
-    case (part)
-      0: value = mask[RS_K-1:0];
-      1: value = mask[RS_N+RS_K-1:RS_N];
-      default: begin
-        value[RS_CHECK-1:0]   = mask[RS_N-1:RS_K];
-        value[8+RS_CHECK-1:8] = mask[2*RS_N-1:RS_N+RS_K];
-      end
-    endcase
-    return value;
-  endfunction
-
   // Register state
   logic ready_q;
   timing_cfg_t timing_q;
@@ -203,16 +182,15 @@ module ilo_regs
   logic [INT_W-1:0] int_enable_q;
   logic irq_q;
 
-  count_t count_q[NUM_PC][NUM_EVENTS];
-  logic ce_valid_q[NUM_PC];
-  line_addr_t ce_line_q[NUM_PC];
-  sym_mask_t ce_sym_q[NUM_PC];
-  logic ue_valid_q[NUM_PC];
-  line_addr_t ue_line_q[NUM_PC];
-  sym_mask_t ue_sym_q[NUM_PC];
-  pc_int_t pc_int_q[NUM_PC];
-  pc_int_t pc_int_en_q[NUM_PC];
-  logic unhandled_q[NUM_PC];
+  logic [LOCK_WAIT_W-1:0] lock_wait_q;
+  logic ref_hold_q;
+
+  // Error-log blocks
+  logic [NUM_PC-1:0][APB_DATA_W-1:0] log_rdata;
+  logic [NUM_PC-1:0] log_mapped;
+  logic [NUM_PC-1:0] log_writable;
+  logic [NUM_PC-1:0] log_refuse;
+  logic [NUM_PC-1:0] log_pending;
 
   // Status
   logic quiesced;
@@ -230,7 +208,7 @@ module ilo_regs
       idle_bits[pc] = chan_status_i[pc].idle;
       fatal_bits[pc] = chan_status_i[pc].fatal;
       unhandled_bits[pc] = error_unhandled_i[pc];
-      pc_pending[pc] = |(pc_int_q[pc] & pc_int_en_q[pc]);
+      pc_pending[pc] = log_pending[pc];
     end
   end
 
@@ -255,43 +233,23 @@ module ilo_regs
   logic mapped;
   logic writable;
   logic locked;
+  logic pc_refuse;
 
   always_comb begin
-    rd_word  = '0;
-    mapped   = 1'b1;
-    writable = 1'b1;
-    locked   = 1'b0;
+    rd_word   = '0;
+    mapped    = 1'b1;
+    writable  = 1'b1;
+    locked    = 1'b0;
+    pc_refuse = 1'b0;
 
     if (pc_block) begin
       mapped = 1'b0;
       for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
         if (pc_sel == 1'(pc)) begin
-          mapped = 1'b1;
-          if (pc_reg < PC_REG_W'(NUM_EVENTS)) begin
-            rd_word = APB_DATA_W'(count_q[pc][pc_reg[EVENT_W-1:0]]);
-          end else begin
-            case (pc_reg)
-              PC_SCRUB_POS: begin
-                rd_word  = APB_DATA_W'(scrub_line_i[pc]);
-                writable = 1'b0;
-              end
-              PC_FIRST_CE_ADDR:
-              rd_word = {ce_valid_q[pc], (APB_DATA_W - 1 - LINE_ADDR_W)'(0), ce_line_q[pc]};
-              PC_FIRST_CE_SYM0, PC_FIRST_CE_SYM1, PC_FIRST_CE_SYMC: begin
-                rd_word  = sym_word(ce_sym_q[pc], 32'(pc_reg - PC_FIRST_CE_SYM0));
-                writable = 1'b0;
-              end
-              PC_FIRST_UE_ADDR:
-              rd_word = {ue_valid_q[pc], (APB_DATA_W - 1 - LINE_ADDR_W)'(0), ue_line_q[pc]};
-              PC_FIRST_UE_SYM0, PC_FIRST_UE_SYM1, PC_FIRST_UE_SYMC: begin
-                rd_word  = sym_word(ue_sym_q[pc], 32'(pc_reg - PC_FIRST_UE_SYM0));
-                writable = 1'b0;
-              end
-              PC_INT_STATUS: rd_word = APB_DATA_W'(pc_int_q[pc]);
-              PC_INT_ENABLE: rd_word = APB_DATA_W'(pc_int_en_q[pc]);
-              default: mapped = 1'b0;
-            endcase
-          end
+          rd_word   = log_rdata[pc];
+          mapped    = log_mapped[pc];
+          writable  = log_writable[pc];
+          pc_refuse = log_refuse[pc];
         end
       end
     end else begin
@@ -394,7 +352,7 @@ module ilo_regs
   // Write data with byte strobes
   logic [APB_DATA_W-1:0] byte_mask;
   logic [APB_DATA_W-1:0] wr_word;
-  logic [  PC_INT_W-1:0] wr_ones;
+  logic [APB_DATA_W-1:0] wr_ones;
 
   always_comb begin
     for (int unsigned b = 0; b < APB_DATA_W / 8; b++) begin
@@ -403,20 +361,32 @@ module ilo_regs
   end
 
   assign wr_word = (rd_word & ~byte_mask) | (apb_i.pwdata & byte_mask);
-  assign wr_ones = apb_i.pwdata[PC_INT_W-1:0] & byte_mask[PC_INT_W-1:0];
+  assign wr_ones = apb_i.pwdata & byte_mask;
 
-  // Refused accesses
+  // Locked writes. With the channels enabled, or the sequencer busy or asked
+  // for work, a locked write is refused at once. Otherwise it waits for the
+  // channels to quiesce, for at most LOCK_WAIT_MAX cycles.
   logic ctrl_locked_change;
-  logic cmd_refused;
+  logic cmd_request;
+  logic lock_write;
+  logic lock_busy;
+  logic lock_expired;
+  logic lock_wait;
   logic refused;
   logic wr_fire;
 
   assign ctrl_locked_change = !pc_block && word == ADDR_CTRL &&
       (wr_word[3] != sched_q.bank_hash || ref_mode_e'(wr_word[2]) != sched_q.ref_mode);
-  assign cmd_refused = !pc_block && word == ADDR_CMD && (|wr_ones[1:0]) && !quiesced;
-  assign refused = !mapped || (apb_i.pwrite && (!writable || cmd_refused ||
-      ((locked || ctrl_locked_change) && !quiesced)));
-  assign wr_fire = access && apb_i.pwrite && !refused;
+  assign cmd_request = !pc_block && word == ADDR_CMD && (|wr_ones[1:0]);
+  assign lock_write = apb_i.pwrite && mapped && writable && (locked || ctrl_locked_change ||
+      cmd_request);
+  assign lock_busy = sched_q.enable || cmd_mrw_q || cmd_train_q || seq_busy_i;
+  assign lock_expired = lock_wait_q == LOCK_WAIT_W'(LOCK_WAIT_MAX);
+  assign lock_wait = access && lock_write && !lock_busy && !quiesced && !lock_expired;
+
+  assign refused = !mapped || (apb_i.pwrite && (!writable || pc_refuse ||
+      (lock_write && (lock_busy || !quiesced))));
+  assign wr_fire = access && !lock_wait && apb_i.pwrite && !refused;
 
   logic common_wr;
   logic [NUM_PC-1:0] pc_wr;
@@ -437,9 +407,25 @@ module ilo_regs
     end
   end
 
-  assign apb_o.pready  = ready_q;
-  assign apb_o.prdata  = (access && !apb_i.pwrite && !refused) ? rd_word : '0;
-  assign apb_o.pslverr = access && refused;
+  logic done;
+
+  assign done = access && !lock_wait;
+  assign apb_o.pready = ready_q && !lock_wait;
+  assign apb_o.prdata = (done && !apb_i.pwrite && !refused) ? rd_word : '0;
+  assign apb_o.pslverr = done && refused;
+
+  // Wait count of a held write, and the refresh hold that lets the windows drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_wait_q <= '0;
+      ref_hold_q  <= 1'b0;
+    end else begin
+      lock_wait_q <= lock_wait ? lock_wait_q + 1'b1 : '0;
+      ref_hold_q  <= lock_wait;
+    end
+  end
+
+  assign ref_hold_o = ref_hold_q;
 
   // Control, timing and scheduler registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -604,98 +590,28 @@ module ilo_regs
 
   // Error log of each pseudo-channel
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : gen_log
-    event_vec_t events;
-    logic ce_event;
-    logic ue_event;
-    logic ce_clear;
-    logic ue_clear;
-    logic int_wr;
-    logic enable_wr;
-
-    // Counter and interrupt bit order
-    assign events = {
-      err_event_i[pc].fatal,
-      err_event_i[pc].merge_uncorrectable,
-      err_event_i[pc].scrub_corrected,
-      err_event_i[pc].link_exhausted,
-      err_event_i[pc].alert,
-      err_event_i[pc].wpe_replay,
-      err_event_i[pc].link_retry,
-      err_event_i[pc].uncorrectable,
-      err_event_i[pc].corrected
-    };
-    assign ce_event = err_event_i[pc].corrected || err_event_i[pc].scrub_corrected;
-    assign ue_event = err_event_i[pc].uncorrectable || err_event_i[pc].merge_uncorrectable;
-    assign ce_clear = pc_wr[pc] && pc_reg == PC_FIRST_CE_ADDR;
-    assign ue_clear = pc_wr[pc] && pc_reg == PC_FIRST_UE_ADDR;
-    assign int_wr = pc_wr[pc] && pc_reg == PC_INT_STATUS;
-    assign enable_wr = pc_wr[pc] && pc_reg == PC_INT_ENABLE;
-
-    // Saturating counters, an event in the clearing cycle counts
-    for (genvar e = 0; e < NUM_EVENTS; e++) begin : gen_count
-      logic clear;
-
-      assign clear = pc_wr[pc] && pc_reg == PC_REG_W'(unsigned'(e));
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          count_q[pc][e] <= '0;
-        end else if (clear) begin
-          count_q[pc][e] <= COUNT_W'(events[e]);
-        end else if (events[e] && count_q[pc][e] != '1) begin
-          count_q[pc][e] <= count_q[pc][e] + 1'b1;
-        end
-      end
-    end
-
-    // First correctable and first uncorrectable line
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ce_valid_q[pc] <= 1'b0;
-        ce_line_q[pc]  <= '0;
-        ce_sym_q[pc]   <= '0;
-      end else if (ce_event && (!ce_valid_q[pc] || ce_clear)) begin
-        ce_valid_q[pc] <= 1'b1;
-        ce_line_q[pc]  <= err_event_i[pc].line;
-        ce_sym_q[pc]   <= err_event_i[pc].symbols;
-      end else if (ce_clear) begin
-        ce_valid_q[pc] <= 1'b0;
-        ce_line_q[pc]  <= '0;
-        ce_sym_q[pc]   <= '0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ue_valid_q[pc] <= 1'b0;
-        ue_line_q[pc]  <= '0;
-        ue_sym_q[pc]   <= '0;
-      end else if (ue_event && (!ue_valid_q[pc] || ue_clear)) begin
-        ue_valid_q[pc] <= 1'b1;
-        ue_line_q[pc]  <= err_event_i[pc].line;
-        ue_sym_q[pc]   <= err_event_i[pc].symbols;
-      end else if (ue_clear) begin
-        ue_valid_q[pc] <= 1'b0;
-        ue_line_q[pc]  <= '0;
-        ue_sym_q[pc]   <= '0;
-      end
-    end
-
-    // Interrupt status and enables
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        unhandled_q[pc] <= 1'b0;
-        pc_int_q[pc] <= '0;
-        pc_int_en_q[pc] <= '0;
-      end else begin
-        unhandled_q[pc] <= error_unhandled_i[pc];
-        pc_int_q[pc] <= (pc_int_q[pc] & ~(int_wr ? wr_ones[PC_INT_W-1:0] : '0)) |
-            {error_unhandled_i[pc] && !unhandled_q[pc], events};
-        if (enable_wr) begin
-          pc_int_en_q[pc] <= wr_word[PC_INT_W-1:0];
-        end
-      end
-    end
+    ilo_errlog u_errlog (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .rd_event_i       (rd_event_i[pc]),
+        .cmd_event_i      (cmd_event_i[pc]),
+        .dead_pin_mark_i  (dead_pin_mark_i[pc]),
+        .dead_pin_i       (dead_pin_i[pc]),
+        .error_unhandled_i(error_unhandled_i[pc]),
+        .scrub_pos_valid_i(scrub_pos_valid_i[pc]),
+        .scrub_pos_i      (scrub_pos_i[pc]),
+        .reg_addr_i       (pc_reg),
+        .reg_wr_i         (pc_wr[pc]),
+        .reg_wdata_i      (wr_word),
+        .reg_wones_i      (wr_ones),
+        .reg_strb_i       (apb_i.pstrb),
+        .reg_rdata_o      (log_rdata[pc]),
+        .reg_mapped_o     (log_mapped[pc]),
+        .reg_writable_o   (log_writable[pc]),
+        .reg_refuse_o     (log_refuse[pc]),
+        .dead_pin_cfg_o   (dead_pin_cfg_o[pc]),
+        .int_pending_o    (log_pending[pc])
+    );
   end
 
   // Outputs
@@ -732,7 +648,13 @@ module ilo_regs
   `ILO_ASSERT(mrw_arg_locked, !$stable({mrw_addr_q, mrw_data_q, mrw_pc_mask_q}) |-> $past(quiesced))
   `ILO_ASSERT(alignment_under_sequencer, rd_delay_valid_i |-> seq_busy_i)
 
-  `ILO_COVER(refused_locked_write, access && apb_i.pwrite && locked && !quiesced)
-  `ILO_COVER(counter_saturated, count_q[0][0] == '1)
+  // A held write ends within the wait limit, and refreshes are held only for it
+  `ILO_ASSERT(lock_wait_bounded, lock_wait_q <= LOCK_WAIT_W'(LOCK_WAIT_MAX))
+  `ILO_ASSERT(lock_wait_not_enabled, lock_wait |-> !sched_q.enable && !seq_busy_i)
+  `ILO_ASSERT(ref_hold_follows_wait, ref_hold_o == $past(lock_wait))
+
+  `ILO_COVER(refused_locked_write, access && apb_i.pwrite && locked && sched_q.enable)
+  `ILO_COVER(held_locked_write, lock_wait)
+  `ILO_COVER(held_write_expired, access && lock_expired)
 
 endmodule

@@ -32,6 +32,7 @@ module ilo_refresh
     input  logic                          refab_legal_i,
     input  logic                          init_done_i,
     input  logic                          hold_i,
+    input  logic                          ref_hold_i,
     input  logic                          recovery_block_i,
     output logic           [NumBanks-1:0] ref_block_o,
     output logic           [NumBanks-1:0] ref_claim_o,
@@ -306,8 +307,10 @@ module ilo_refresh
     end
   end
 
-  // Requests already registered when recovery starts are held back too
-  assign ref_valid_o      = ref_valid_q && !recovery_block_i;
+  // Requests already registered when recovery starts are held back too. While
+  // a locked register write waits for the window to drain, a non-urgent
+  // refresh stays registered and goes out as soon as the hold drops.
+  assign ref_valid_o      = ref_valid_q && !recovery_block_i && !(ref_hold_i && !ref_urgent_q);
   assign ref_urgent_o     = ref_urgent_q;
   assign ref_cmd_o        = ref_cmd_q;
   assign ref_pre_valid_o  = pre_valid_q && !recovery_block_i;
@@ -325,6 +328,7 @@ module ilo_refresh
   `ILO_ASSERT(ref_pre_gnt_requested, ref_pre_gnt_i |-> pre_valid_q)
   `ILO_ASSERT(owed_back_refresh,
               owed_back_i.valid |-> (owed_back_i.cmd inside {CMD_REFPB, CMD_REFAB}))
+  `ILO_ASSERT(ref_hold_urgent_only, ref_hold_i && ref_valid_o |-> ref_urgent_o)
   `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
   `ILO_ASSERT_KNOWN(ref_pre_valid_known, pre_valid_q)
 

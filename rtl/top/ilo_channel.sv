@@ -21,6 +21,7 @@ module ilo_channel
     input  timing_cfg_t    timing_i,
     input  sched_cfg_t     sched_cfg_i,
     input  logic           init_done_i,
+    input  logic           ref_hold_i,
 
     // AXI4 slave
     input  logic           aw_valid_i,
@@ -393,6 +394,7 @@ module ilo_channel
       .refab_legal_i   (refab_legal),
       .init_done_i     (init_done_i),
       .hold_i          (seq_busy_i),
+      .ref_hold_i      (ref_hold_i),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
       .ref_block_o     (ref_block),

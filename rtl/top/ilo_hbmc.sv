@@ -12,89 +12,102 @@ module ilo_hbmc
     parameter int unsigned ROB_SLOTS  = 128,
     parameter int unsigned ADDR_W     = 31
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // AXI4 slave ports
-    input  logic           [NUM_PC-1:0]  axi_aw_valid_i,
-    output logic           [NUM_PC-1:0]  axi_aw_ready_o,
-    input  axi_ax_t        [NUM_PC-1:0]  axi_aw_i,
-    input  logic           [NUM_PC-1:0]  axi_w_valid_i,
-    output logic           [NUM_PC-1:0]  axi_w_ready_o,
-    input  axi_w_t         [NUM_PC-1:0]  axi_w_i,
-    output logic           [NUM_PC-1:0]  axi_b_valid_o,
-    input  logic           [NUM_PC-1:0]  axi_b_ready_i,
-    output axi_b_t         [NUM_PC-1:0]  axi_b_o,
-    input  logic           [NUM_PC-1:0]  axi_ar_valid_i,
-    output logic           [NUM_PC-1:0]  axi_ar_ready_o,
-    input  axi_ax_t        [NUM_PC-1:0]  axi_ar_i,
-    output logic           [NUM_PC-1:0]  axi_r_valid_o,
-    input  logic           [NUM_PC-1:0]  axi_r_ready_i,
-    output axi_r_t         [NUM_PC-1:0]  axi_r_o,
+    input  logic    [NUM_PC-1:0] axi_aw_valid_i,
+    output logic    [NUM_PC-1:0] axi_aw_ready_o,
+    input  axi_ax_t [NUM_PC-1:0] axi_aw_i,
+    input  logic    [NUM_PC-1:0] axi_w_valid_i,
+    output logic    [NUM_PC-1:0] axi_w_ready_o,
+    input  axi_w_t  [NUM_PC-1:0] axi_w_i,
+    output logic    [NUM_PC-1:0] axi_b_valid_o,
+    input  logic    [NUM_PC-1:0] axi_b_ready_i,
+    output axi_b_t  [NUM_PC-1:0] axi_b_o,
+    input  logic    [NUM_PC-1:0] axi_ar_valid_i,
+    output logic    [NUM_PC-1:0] axi_ar_ready_o,
+    input  axi_ax_t [NUM_PC-1:0] axi_ar_i,
+    output logic    [NUM_PC-1:0] axi_r_valid_o,
+    input  logic    [NUM_PC-1:0] axi_r_ready_i,
+    output axi_r_t  [NUM_PC-1:0] axi_r_o,
 
     // APB4 registers
-    input  apb_req_t                     apb_i,
-    output apb_rsp_t                     apb_o,
+    input  apb_req_t apb_i,
+    output apb_rsp_t apb_o,
 
     // PHY command, data and returns per pseudo-channel
-    output phy_cmd_slots_t [NUM_PC-1:0]  phy_cmd_o,
-    output phy_data_t      [NUM_PC-1:0]  phy_wdata_o,
-    input  phy_data_t      [NUM_PC-1:0]  phy_rdata_i,
-    input  phy_alert_t     [NUM_PC-1:0]  phy_alert_i,
-    input  logic           [NUM_PC-1:0]  phy_wpe_i,
+    output phy_cmd_slots_t [NUM_PC-1:0] phy_cmd_o,
+    output phy_data_t      [NUM_PC-1:0] phy_wdata_o,
+    input  phy_data_t      [NUM_PC-1:0] phy_rdata_i,
+    input  phy_alert_t     [NUM_PC-1:0] phy_alert_i,
+    input  logic           [NUM_PC-1:0] phy_wpe_i,
 
     // PHY control
-    output logic                         phy_init_start_o,
-    input  logic                         phy_init_done_i,
-    output logic                         phy_train_req_o,
-    input  logic                         phy_train_ack_i,
+    output logic phy_init_start_o,
+    input  logic phy_init_done_i,
+    output logic phy_train_req_o,
+    input  logic phy_train_ack_i,
 
-    output logic                         irq_o
+    output logic irq_o
 );
 
   localparam int unsigned SettleW = 16;
   localparam int unsigned RdDelayW = 3;
   localparam int unsigned ScrubIntervalW = 24;
 
-  logic rst_sync_n;
+  logic                               rst_sync_n;
 
-  timing_cfg_t timing;
-  sched_cfg_t  sched_cfg;
-  mr_table_t   mr_table;
-  // Scrub controls and the scrub enqueue handshake wait for the scrubber
+  timing_cfg_t                        timing;
+  sched_cfg_t                         sched_cfg;
+  mr_table_t                          mr_table;
+  logic          [       SettleW-1:0] settle_cycles;
+
+  // Patrol scrubbers
+  logic                               scrub_enable;
+  logic          [ScrubIntervalW-1:0] scrub_interval;
+  logic          [        NUM_PC-1:0] scrub_run;
+  logic          [        NUM_PC-1:0] scrub_valid;
+  logic          [        NUM_PC-1:0] scrub_ready;
+  line_addr_t    [        NUM_PC-1:0] scrub_line;
+  logic          [        NUM_PC-1:0] scrub_pos_valid;
+  line_addr_t    [        NUM_PC-1:0] scrub_pos;
+
+  // Channel status and error events
+  chan_status_t  [        NUM_PC-1:0] chan_status;
+  logic          [        NUM_PC-1:0] error_unhandled;
+  err_event_t    [        NUM_PC-1:0] err_event;
+  rd_event_t     [        NUM_PC-1:0] rd_event;
+  cmd_event_t    [        NUM_PC-1:0] cmd_event;
+  logic          [        NUM_PC-1:0] dead_pin_mark;
+  dead_pin_t     [        NUM_PC-1:0] dead_pin;
+  // The channels do not take the dead-pin controls yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      scrub_enable;
-  logic [ScrubIntervalW-1:0] scrub_interval;
-  logic [NUM_PC-1:0]         scrub_ready;
+  dead_pin_cfg_t [        NUM_PC-1:0] dead_pin_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SettleW-1:0] settle_cycles;
+  logic                               ref_hold;
+  logic          [        NUM_PC-1:0] ref_owed;
+  logic          [        NUM_PC-1:0] rd_data_valid;
 
-  chan_status_t [NUM_PC-1:0] chan_status;
-  logic         [NUM_PC-1:0] error_unhandled;
-  err_event_t   [NUM_PC-1:0] err_event;
-  line_addr_t   [NUM_PC-1:0] scrub_line;
-  logic         [NUM_PC-1:0] ref_owed;
-  logic         [NUM_PC-1:0] rd_data_valid;
+  phy_cmd_t      [        NUM_PC-1:0] seq_cmd;
+  logic          [        NUM_PC-1:0] seq_valid;
+  logic          [        NUM_PC-1:0] seq_gnt;
+  logic          [        NUM_PC-1:0] seq_busy;
 
-  phy_cmd_t [NUM_PC-1:0] seq_cmd;
-  logic     [NUM_PC-1:0] seq_valid;
-  logic     [NUM_PC-1:0] seq_gnt;
-  logic     [NUM_PC-1:0] seq_busy;
-
-  logic                mrw_req;
-  mr_addr_t            mrw_addr;
-  mr_data_t            mrw_data;
-  logic   [NUM_PC-1:0] mrw_pc_mask;
-  logic                mrw_done;
-  logic                train_req;
-  logic                train_done;
-  logic                train_timeout;
-  logic                align_fail;
-  logic                rd_delay_valid;
-  logic [RdDelayW-1:0] rd_delay;
-  logic                init_done;
-  logic                seq_all_busy;
-  logic                train_busy;
+  logic                               mrw_req;
+  mr_addr_t                           mrw_addr;
+  mr_data_t                           mrw_data;
+  logic          [        NUM_PC-1:0] mrw_pc_mask;
+  logic                               mrw_done;
+  logic                               train_req;
+  logic                               train_done;
+  logic                               train_timeout;
+  logic                               align_fail;
+  logic                               rd_delay_valid;
+  logic          [      RdDelayW-1:0] rd_delay;
+  logic                               init_done;
+  logic                               seq_all_busy;
+  logic                               train_busy;
 
   // Reset deassertion synchronized
   ilo_rst_sync u_rst_sync (
@@ -119,8 +132,14 @@ module ilo_hbmc
       .scrub_interval_o (scrub_interval),
       .chan_status_i    (chan_status),
       .error_unhandled_i(error_unhandled),
-      .err_event_i      (err_event),
-      .scrub_line_i     (scrub_line),
+      .rd_event_i       (rd_event),
+      .cmd_event_i      (cmd_event),
+      .dead_pin_mark_i  (dead_pin_mark),
+      .dead_pin_i       (dead_pin),
+      .scrub_pos_valid_i(scrub_pos_valid),
+      .scrub_pos_i      (scrub_pos),
+      .dead_pin_cfg_o   (dead_pin_cfg),
+      .ref_hold_o       (ref_hold),
       .mrw_req_o        (mrw_req),
       .mrw_addr_o       (mrw_addr),
       .mrw_data_o       (mrw_data),
@@ -174,9 +193,47 @@ module ilo_hbmc
       .phy_train_ack_i (phy_train_ack_i)
   );
 
-  // The scrubber is not built yet, so no scrub request is raised
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_pc
-    assign scrub_line[pc] = '0;
+    // Scrubbing runs only with the channel open for work
+    assign scrub_run[pc] = scrub_enable && sched_cfg.enable && init_done && !chan_status[pc].fatal;
+
+    ilo_scrub #(
+        .ADDR_W(ADDR_W)
+    ) u_scrub (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_sync_n),
+        .run_i        (scrub_run[pc]),
+        .interval_i   (scrub_interval),
+        .scrub_valid_o(scrub_valid[pc]),
+        .scrub_ready_i(scrub_ready[pc]),
+        .scrub_line_o (scrub_line[pc]),
+        .pos_valid_o  (scrub_pos_valid[pc]),
+        .pos_o        (scrub_pos[pc])
+    );
+
+    // The channel still reports one merged event word. Split it by source
+    // here until it has separate read-path and retry outputs. An exhausted
+    // write-parity resend shows as an exhausted read until then, and the
+    // alert carries no command address. No dead-pin detector reports yet.
+    always_comb begin
+      rd_event[pc]                     = '0;
+      rd_event[pc].corrected           = err_event[pc].corrected;
+      rd_event[pc].uncorrectable       = err_event[pc].uncorrectable;
+      rd_event[pc].link_retry          = err_event[pc].link_retry;
+      rd_event[pc].link_exhausted      = err_event[pc].link_exhausted;
+      rd_event[pc].scrub_corrected     = err_event[pc].scrub_corrected;
+      rd_event[pc].merge_uncorrectable = err_event[pc].merge_uncorrectable;
+      rd_event[pc].line                = err_event[pc].line;
+      rd_event[pc].symbols             = err_event[pc].symbols;
+
+      cmd_event[pc]                    = '0;
+      cmd_event[pc].alert              = err_event[pc].alert;
+      cmd_event[pc].wpe_replay         = err_event[pc].wpe_replay;
+      cmd_event[pc].fatal              = err_event[pc].fatal;
+    end
+
+    assign dead_pin_mark[pc] = 1'b0;
+    assign dead_pin[pc]      = '0;
 
     ilo_channel #(
         .NUM_SID   (NUM_SID),
@@ -190,6 +247,7 @@ module ilo_hbmc
         .timing_i         (timing),
         .sched_cfg_i      (sched_cfg),
         .init_done_i      (init_done),
+        .ref_hold_i       (ref_hold),
         .aw_valid_i       (axi_aw_valid_i[pc]),
         .aw_ready_o       (axi_aw_ready_o[pc]),
         .aw_i             (axi_aw_i[pc]),
@@ -209,9 +267,9 @@ module ilo_hbmc
         .seq_cmd_i        (seq_cmd[pc]),
         .seq_gnt_o        (seq_gnt[pc]),
         .seq_busy_i       (seq_busy[pc]),
-        .scrub_valid_i    (1'b0),
+        .scrub_valid_i    (scrub_valid[pc]),
         .scrub_ready_o    (scrub_ready[pc]),
-        .scrub_line_i     ('0),
+        .scrub_line_i     (scrub_line[pc]),
         .phy_cmd_o        (phy_cmd_o[pc]),
         .phy_wdata_o      (phy_wdata_o[pc]),
         .phy_rdata_i      (phy_rdata_i[pc]),
