@@ -398,7 +398,19 @@ A line that stays uncorrectable keeps answering AXI reads with SLVERR until
 a full-line write.
 
 ``SCRUB_POS`` in the error-log block of each PC shows the last line whose
-request the channel took.
+request the channel took:
+
+====== ============ ====== ===== =============================================
+Bits   Field        Access Reset Meaning
+====== ============ ====== ===== =============================================
+24:0   ``LINE``     RO     0     line address of the last scrub request taken
+31     ``VALID``    RO     0     a scrub request has been taken since reset
+====== ============ ====== ===== =============================================
+
+For example, after reset with ``INTERVAL`` of 100 and scrubbing started in
+cycle 0 on an idle channel, the requests for lines 0 and 1 are taken in
+cycles 100 and 200. ``SCRUB_POS`` reads 0x80000000 from cycle 101 and
+0x80000001 from cycle 201, and the PHY shows one read of each line.
 
 Interrupts
 ~~~~~~~~~~

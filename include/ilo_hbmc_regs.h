@@ -41,6 +41,7 @@
 #define ILO_PC_CNT_MERGE_UNCORRECTABLE  0x1Cu
 #define ILO_PC_CNT_FATAL                0x20u
 #define ILO_PC_SCRUB_POS                0x24u
+#define ILO_PC_CNT_WPE_EXHAUSTED        0x28u
 #define ILO_PC_FIRST_CE_ADDR            0x30u
 #define ILO_PC_FIRST_CE_SYM0            0x34u
 #define ILO_PC_FIRST_CE_SYM1            0x38u
@@ -51,6 +52,8 @@
 #define ILO_PC_FIRST_UE_SYMC            0x4Cu
 #define ILO_PC_INT_STATUS               0x50u
 #define ILO_PC_INT_ENABLE               0x54u
+#define ILO_PC_DEAD_PIN                 0x58u
+#define ILO_PC_FIRST_ALERT              0x5Cu
 #define ILO_PC_REG(pc, off)             (ILO_PC_BASE(pc) + (off))
 
 /* ID and VERSION */
@@ -63,6 +66,8 @@
 #define ILO_VERSION_NUM_PC_MASK    ILO_FIELD(16, 4)
 #define ILO_VERSION_NUM_SID_SHIFT  20
 #define ILO_VERSION_NUM_SID_MASK   ILO_FIELD(20, 4)
+#define ILO_VERSION_RESET_LARGE    0x00420100u
+#define ILO_VERSION_RESET_SMALL    0x00110100u
 
 /* CTRL */
 #define ILO_CTRL_ENABLE              (1u << 0)
@@ -98,6 +103,8 @@
 #define ILO_MRW_ARG_DATA_MASK         ILO_FIELD(8, 8)
 #define ILO_MRW_ARG_PC_MASK_SHIFT     16
 #define ILO_MRW_ARG_PC_MASK_MASK      ILO_FIELD(16, 2)
+#define ILO_MRW_ARG_RESET_LARGE       0x00030000u
+#define ILO_MRW_ARG_RESET_SMALL       0x00010000u
 
 /* INIT_SETTLE */
 #define ILO_INIT_SETTLE_CYCLES_SHIFT  0
@@ -191,12 +198,17 @@
 #define ILO_MR_TABLE_MASK(n)    (0xFFu << ILO_MR_TABLE_SHIFT(n))
 #define ILO_MR_CLEAR_ADDR       15u
 #define ILO_MR_CLEAR_DATA       0x01u
+#define ILO_MR_TABLE3_RESET     0x01000000u
 
 /* SCRUB_CTRL and SCRUB_RATE */
 #define ILO_SCRUB_CTRL_ENABLE          (1u << 0)
 #define ILO_SCRUB_RATE_INTERVAL_SHIFT  0
 #define ILO_SCRUB_RATE_INTERVAL_MASK   ILO_FIELD(0, 24)
 #define ILO_SCRUB_RATE_RESET           0x00001000u
+#define ILO_SCRUB_RATE_MIN_INTERVAL    16u
+
+/* Locked writes are held at most this many cycles before PSLVERR */
+#define ILO_LOCK_WAIT_MAX              256u
 
 /* INT_STATUS and INT_ENABLE */
 #define ILO_INT_INIT_DONE      (1u << 0)
@@ -209,6 +221,9 @@
 
 /* Error-log fields */
 #define ILO_PC_CNT_MASK              ILO_FIELD(0, 16)
+#define ILO_PC_SCRUB_POS_LINE_SHIFT  0
+#define ILO_PC_SCRUB_POS_LINE_MASK   ILO_FIELD(0, 25)
+#define ILO_PC_SCRUB_POS_VALID       (1u << 31)
 #define ILO_PC_FIRST_LINE_SHIFT      0
 #define ILO_PC_FIRST_LINE_MASK       ILO_FIELD(0, 25)
 #define ILO_PC_FIRST_VALID           (1u << 31)
@@ -216,6 +231,31 @@
 #define ILO_PC_SYMC_CW0_MASK         ILO_FIELD(0, 4)
 #define ILO_PC_SYMC_CW1_SHIFT        8
 #define ILO_PC_SYMC_CW1_MASK         ILO_FIELD(8, 4)
+
+/* DEAD_PIN */
+#define ILO_PC_DEAD_PIN_PIN_SHIFT        0
+#define ILO_PC_DEAD_PIN_PIN_MASK         ILO_FIELD(0, 6)
+#define ILO_PC_DEAD_PIN_LEVEL            (1u << 8)
+#define ILO_PC_DEAD_PIN_VALID            (1u << 16)
+#define ILO_PC_DEAD_PIN_THRESHOLD_SHIFT  24
+#define ILO_PC_DEAD_PIN_THRESHOLD_MASK   ILO_FIELD(24, 8)
+#define ILO_PC_DEAD_PIN_RESET            0x08000000u
+#define ILO_PC_DEAD_PIN_NUM_PINS         36u
+
+/* FIRST_ALERT */
+#define ILO_PC_FIRST_ALERT_ROW_SHIFT         0
+#define ILO_PC_FIRST_ALERT_ROW_MASK          ILO_FIELD(0, 15)
+#define ILO_PC_FIRST_ALERT_COLUMN_SHIFT      16
+#define ILO_PC_FIRST_ALERT_COLUMN_MASK       ILO_FIELD(16, 4)
+#define ILO_PC_FIRST_ALERT_BANK_SHIFT        20
+#define ILO_PC_FIRST_ALERT_BANK_MASK         ILO_FIELD(20, 2)
+#define ILO_PC_FIRST_ALERT_BANK_GROUP_SHIFT  22
+#define ILO_PC_FIRST_ALERT_BANK_GROUP_MASK   ILO_FIELD(22, 2)
+#define ILO_PC_FIRST_ALERT_SID_SHIFT         24
+#define ILO_PC_FIRST_ALERT_SID_MASK          ILO_FIELD(24, 2)
+#define ILO_PC_FIRST_ALERT_SLOT_SHIFT        28
+#define ILO_PC_FIRST_ALERT_SLOT_MASK         ILO_FIELD(28, 2)
+#define ILO_PC_FIRST_ALERT_VALID             (1u << 31)
 
 /* PC_INT_STATUS and PC_INT_ENABLE */
 #define ILO_PC_INT_CORRECTED            (1u << 0)
@@ -228,5 +268,7 @@
 #define ILO_PC_INT_MERGE_UNCORRECTABLE  (1u << 7)
 #define ILO_PC_INT_FATAL                (1u << 8)
 #define ILO_PC_INT_ERROR_UNHANDLED      (1u << 9)
+#define ILO_PC_INT_WPE_EXHAUSTED        (1u << 10)
+#define ILO_PC_INT_DEAD_PIN             (1u << 11)
 
 #endif
