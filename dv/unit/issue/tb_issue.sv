@@ -146,6 +146,7 @@ module tb_issue
       .refab_legal_i   (refab_legal),
       .init_done_i     (init_done),
       .hold_i          (hold),
+      .ref_hold_i      (1'b0),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
       .ref_block_o     (ref_block),

@@ -1,4 +1,4 @@
-// Unit testbench of ilo_regs with ilo_phy_seq, checked against the register map
+// Unit testbench of ilo_regs, its error logs and ilo_phy_seq, checked against the register map
 module ilo_regs_tb;
   import ilo_pkg::*;
 
@@ -31,8 +31,14 @@ module ilo_regs_tb;
   logic [23:0] scrub_interval;
   chan_status_t [NUM_PC-1:0] chan_status;
   logic [NUM_PC-1:0] error_unhandled;
-  err_event_t [NUM_PC-1:0] err_event;
-  line_addr_t [NUM_PC-1:0] scrub_line;
+  rd_event_t [NUM_PC-1:0] rd_event;
+  cmd_event_t [NUM_PC-1:0] cmd_event;
+  logic [NUM_PC-1:0] dead_pin_mark;
+  dead_pin_t [NUM_PC-1:0] dead_pin;
+  logic [NUM_PC-1:0] scrub_pos_valid;
+  line_addr_t [NUM_PC-1:0] scrub_pos;
+  dead_pin_cfg_t [NUM_PC-1:0] dead_pin_cfg;
+  logic ref_hold;
   logic mrw_req;
   mr_addr_t mrw_addr;
   mr_data_t mrw_data;
@@ -76,8 +82,14 @@ module ilo_regs_tb;
       .scrub_interval_o(scrub_interval),
       .chan_status_i(chan_status),
       .error_unhandled_i(error_unhandled),
-      .err_event_i(err_event),
-      .scrub_line_i(scrub_line),
+      .rd_event_i(rd_event),
+      .cmd_event_i(cmd_event),
+      .dead_pin_mark_i(dead_pin_mark),
+      .dead_pin_i(dead_pin),
+      .scrub_pos_valid_i(scrub_pos_valid),
+      .scrub_pos_i(scrub_pos),
+      .dead_pin_cfg_o(dead_pin_cfg),
+      .ref_hold_o(ref_hold),
       .mrw_req_o(mrw_req),
       .mrw_addr_o(mrw_addr),
       .mrw_data_o(mrw_data),
@@ -208,7 +220,10 @@ module ilo_regs_tb;
     end
   end
 
-  // APB master, drives after the rising edge and samples at the falling edge
+  // APB master, drives after the rising edge and samples at the falling edge.
+  // last_wait is the number of access cycles with pready low.
+  int last_wait;
+
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     @(posedge clk);
@@ -222,7 +237,11 @@ module ilo_regs_tb;
     @(posedge clk);
     #1;
     apb_req.penable = 1'b1;
-    do @(negedge clk); while (!apb_rsp.pready);
+    last_wait = -1;
+    do begin
+      @(negedge clk);
+      last_wait++;
+    end while (!apb_rsp.pready);
     rdata = apb_rsp.prdata;
     err   = apb_rsp.pslverr;
     @(posedge clk);
@@ -365,9 +384,10 @@ module ilo_regs_tb;
       end
     end
     for (int pc = 0; pc < NUM_PC; pc++) begin
-      for (int offset = 0; offset < 'h58; offset += 4) begin
-        if (offset == 'h24 || (offset >= 'h28 && offset < 'h30)) continue;
-        expect_read(pc_reg(pc, offset), 32'h0, "error log reset");
+      for (int offset = 0; offset < 'h80; offset += 4) begin
+        if (offset == 'h2C || offset >= 'h60) expect_read_err(pc_reg(pc, offset), "error-log hole");
+        else if (offset == 'h58) expect_read(pc_reg(pc, offset), 32'h0800_0000, "DEAD_PIN reset");
+        else expect_read(pc_reg(pc, offset), 32'h0, "error log reset");
       end
     end
 
@@ -389,8 +409,8 @@ module ilo_regs_tb;
         12'h068,
         12'h078,
         12'h0FC,
-        12'h128,
-        12'h158,
+        12'h12C,
+        12'h160,
         12'h17C,
         12'h200,
         12'h800,
@@ -411,6 +431,8 @@ module ilo_regs_tb;
       expect_write(pc_reg(pc, 'h24), 32'h1, 1'b1, "SCRUB_POS write");
       expect_write(pc_reg(pc, 'h34), 32'h1, 1'b1, "FIRST_CE_SYM0 write");
       expect_write(pc_reg(pc, 'h4C), 32'h1, 1'b1, "FIRST_UE_SYMC write");
+      expect_write(pc_reg(pc, 'h38), 32'h1, 1'b1, "FIRST_CE_SYM1 write");
+      expect_write(pc_reg(pc, 'h44), 32'h1, 1'b1, "FIRST_UE_SYM0 write");
     end
   endtask
 
@@ -448,7 +470,9 @@ module ilo_regs_tb;
     chan_status[NUM_PC-1].idle = 1'b0;
     expect_read(12'h00C, 32'h1 | ((PC_BITS >> 1) << 16), "not quiesced with a busy channel");
     expect_write(12'h020, 32'h0101_0101, 1'b1, "TIMING0 with a busy channel");
+    check(last_wait == 256, "TIMING0 refused after the wait limit");
     expect_write(12'h010, 32'h1, 1'b1, "CMD with a busy channel");
+    check(last_wait == 256, "CMD refused after the wait limit");
     check(!mrw_req, "no request with a busy channel");
 
     // Quiesced: every locked register takes its writable bits
@@ -507,6 +531,7 @@ module ilo_regs_tb;
     check(!err, "read refused");
     check(data[2] && !data[1], "sequencer busy and not quiesced during MRW");
     expect_write(12'h020, 32'h0, 1'b1, "TIMING0 while a request is pending");
+    check(last_wait == 0, "refused at once while a request is pending");
     expect_write(12'h010, 32'h2, 1'b1, "second request while pending");
     grants_on = 1'b1;
     `WAIT_FOR(irq, 200, "MRW done interrupt")
@@ -595,130 +620,479 @@ module ilo_regs_tb;
     expect_write(12'h008, 32'h0000_0883, 1'b0, "CTRL restore");
   endtask
 
+  // Error-log offsets and interrupt bits of the register map
+  localparam int unsigned CNT_OFFSET[10] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h14, 'h18, 'h1C, 'h20, 'h28};
+  localparam int unsigned CNT_INT_BIT[10] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 10};
+  localparam int unsigned OFF_SCRUB_POS = 'h24;
+  localparam int unsigned OFF_FIRST_CE = 'h30;
+  localparam int unsigned OFF_FIRST_UE = 'h40;
+  localparam int unsigned OFF_INT_STATUS = 'h50;
+  localparam int unsigned OFF_INT_ENABLE = 'h54;
+  localparam int unsigned OFF_DEAD_PIN = 'h58;
+  localparam int unsigned OFF_FIRST_ALERT = 'h5C;
+
+  // Counter events, in counter order: corrected, uncorrectable, link retry,
+  // write-parity resend, alert, link exhausted, scrub corrected, merge
+  // uncorrectable, fatal, write-parity exhausted
+  task automatic set_event(int pc, int index, line_addr_t line, sym_mask_t symbols);
+    case (index)
+      0: rd_event[pc].corrected = 1'b1;
+      1: rd_event[pc].uncorrectable = 1'b1;
+      2: rd_event[pc].link_retry = 1'b1;
+      3: cmd_event[pc].wpe_replay = 1'b1;
+      4: cmd_event[pc].alert = 1'b1;
+      5: rd_event[pc].link_exhausted = 1'b1;
+      6: rd_event[pc].scrub_corrected = 1'b1;
+      7: rd_event[pc].merge_uncorrectable = 1'b1;
+      8: cmd_event[pc].fatal = 1'b1;
+      default: cmd_event[pc].wpe_exhausted = 1'b1;
+    endcase
+    if (index inside {0, 1, 2, 5, 6, 7}) begin
+      rd_event[pc].line = line;
+      rd_event[pc].symbols = symbols;
+    end
+  endtask
+
+  task automatic clear_events();
+    rd_event = '0;
+    cmd_event = '0;
+    dead_pin_mark = '0;
+  endtask
+
   // Drives one event on a PC for one cycle
   task automatic pulse_event(int pc, int index, line_addr_t line, sym_mask_t symbols);
     @(posedge clk);
     #1;
-    err_event[pc] = '0;
-    case (index)
-      0: err_event[pc].corrected = 1'b1;
-      1: err_event[pc].uncorrectable = 1'b1;
-      2: err_event[pc].link_retry = 1'b1;
-      3: err_event[pc].wpe_replay = 1'b1;
-      4: err_event[pc].alert = 1'b1;
-      5: err_event[pc].link_exhausted = 1'b1;
-      6: err_event[pc].scrub_corrected = 1'b1;
-      7: err_event[pc].merge_uncorrectable = 1'b1;
-      default: err_event[pc].fatal = 1'b1;
-    endcase
-    err_event[pc].line = line;
-    err_event[pc].symbols = symbols;
+    clear_events();
+    set_event(pc, index, line, symbols);
     @(posedge clk);
     #1;
-    err_event[pc] = '0;
+    clear_events();
   endtask
+
+  task automatic pulse_alert(int pc, dram_addr_t addr, logic [1:0] slot);
+    @(posedge clk);
+    #1;
+    cmd_event[pc].alert = 1'b1;
+    cmd_event[pc].alert_addr = addr;
+    cmd_event[pc].alert_slot = slot;
+    @(posedge clk);
+    #1;
+    clear_events();
+  endtask
+
+  // Runs an APB write with a counter event in its access cycle
+  task automatic write_with_event(input logic [11:0] addr, input logic [31:0] data, int pc,
+                                  int index, line_addr_t line, string what);
+    fork
+      expect_write(addr, data, 1'b0, what);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        #1;
+        set_event(pc, index, line, '0);
+        @(posedge clk);
+        #1;
+        clear_events();
+      end
+    join
+  endtask
+
+  function automatic logic [31:0] alert_word(dram_addr_t addr, logic [1:0] slot);
+    return 32'h8000_0000 | (32'(slot) << 28) | (32'(addr.bank.sid) << 24) |
+        (32'(addr.bank.bg) << 22) | (32'(addr.bank.ba) << 20) | (32'(addr.col) << 16) |
+        32'(addr.row);
+  endfunction
 
   task automatic test_error_log();
     logic [31:0] data;
     bit err;
     sym_mask_t symbols;
+    dram_addr_t alert_a;
+    dram_addr_t alert_b;
     for (int pc = 0; pc < NUM_PC; pc++) begin
       // Each counter counts its own event and sets its interrupt bit
-      for (int e = 0; e < 9; e++) begin
+      for (int e = 0; e < 10; e++) begin
         for (int n = 0; n <= e; n++) pulse_event(pc, e, line_addr_t'(100 + n), '0);
       end
-      for (int e = 0; e < 9; e++) begin
-        expect_read(pc_reg(pc, 4 * e), e + 1, $sformatf("PC%0d counter %0d", pc, e));
+      for (int e = 0; e < 10; e++) begin
+        expect_read(pc_reg(pc, CNT_OFFSET[e]), e + 1, $sformatf("PC%0d counter %0d", pc, e));
       end
-      expect_read(pc_reg(pc, 'h50), 32'h1FF, "PC_INT_STATUS");
-      if (NUM_PC == 2) expect_read(pc_reg(1 - pc, 'h50), 32'h0, "other PC untouched");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h5FF, "PC_INT_STATUS from every counter");
+      if (NUM_PC == 2) expect_read(pc_reg(1 - pc, OFF_INT_STATUS), 32'h0, "other PC untouched");
 
       // Interrupt enable and summary
       check(!irq, "irq low without enables");
-      expect_write(pc_reg(pc, 'h54), 32'h0000_0010, 1'b0, "enable ALERT");
+      expect_write(pc_reg(pc, OFF_INT_ENABLE), 32'hFFFF_FFFF, 1'b0, "enable all");
+      expect_read(pc_reg(pc, OFF_INT_ENABLE), 32'hFFF, "PC_INT_ENABLE has twelve bits");
+      expect_write(pc_reg(pc, OFF_INT_ENABLE), 32'h0000_0010, 1'b0, "enable ALERT");
       wait_cycles(2);
       check(irq, "irq on enabled ALERT");
       expect_read(12'h070, 32'h1 << (16 + pc), "INT_STATUS PC summary");
-      expect_write(pc_reg(pc, 'h50), 32'h0000_0010, 1'b0, "clear ALERT");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'h0000_0010, 1'b0, "clear ALERT");
       wait_cycles(2);
       check(!irq, "irq low after clearing ALERT");
-      expect_read(pc_reg(pc, 'h50), 32'h1EF, "PC_INT_STATUS after clear");
-      expect_write(pc_reg(pc, 'h54), 32'h0, 1'b0, "disable");
-      expect_write(pc_reg(pc, 'h50), 32'hFFFF_FFFF, 1'b0, "clear all");
+      expect_read(12'h070, 32'h0, "INT_STATUS PC summary clear");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h5EF, "PC_INT_STATUS after clear");
+      // Masked: a set bit without its enable raises nothing
+      expect_write(pc_reg(pc, OFF_INT_ENABLE), 32'h0000_0800, 1'b0, "enable DEAD_PIN only");
+      wait_cycles(2);
+      check(!irq, "irq low with only a masked bit set");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h0, "PC_INT_STATUS all clear");
+
+      // Hardware dead-pin mark sets bit 11 and the enabled interrupt
+      @(posedge clk);
+      #1;
+      dead_pin_mark[pc] = 1'b1;
+      @(posedge clk);
+      #1;
+      dead_pin_mark[pc] = 1'b0;
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h800, "DEAD_PIN interrupt");
+      wait_cycles(1);
+      check(irq, "irq on enabled DEAD_PIN");
+      // An event in the cycle of the clearing write keeps the bit set
+      fork
+        expect_write(pc_reg(pc, OFF_INT_STATUS), 32'h800, 1'b0, "clear DEAD_PIN with a mark");
+        begin
+          @(posedge clk);
+          @(posedge clk);
+          #1;
+          dead_pin_mark[pc] = 1'b1;
+          @(posedge clk);
+          #1;
+          dead_pin_mark[pc] = 1'b0;
+        end
+      join
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h800, "DEAD_PIN kept by an event in the clearing cycle");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'h800, 1'b0, "clear DEAD_PIN");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h0, "DEAD_PIN cleared");
+      expect_write(pc_reg(pc, OFF_INT_ENABLE), 32'h0, 1'b0, "disable");
+      wait_cycles(2);
+      check(!irq, "irq low after disable");
 
       // Unhandled error edge
       error_unhandled[pc] = 1'b1;
       wait_cycles(3);
-      expect_read(pc_reg(pc, 'h50), 32'h200, "ERROR_UNHANDLED interrupt");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h200, "ERROR_UNHANDLED interrupt");
       rd(12'h00C, data, err);
       check(!err, "read refused");
       check(data[12+pc], "STATUS.ERROR_UNHANDLED");
-      expect_write(pc_reg(pc, 'h50), 32'h200, 1'b0, "clear ERROR_UNHANDLED");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'h200, 1'b0, "clear ERROR_UNHANDLED");
       wait_cycles(3);
-      expect_read(pc_reg(pc, 'h50), 32'h0, "level does not set it again");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h0, "level does not set it again");
       error_unhandled[pc] = 1'b0;
 
-      // Any write clears a counter
-      expect_write(pc_reg(pc, 'h08), 32'h0, 1'b0, "clear LINK_RETRY");
+      // Any write clears a counter, whatever the data and strobes
+      expect_write(pc_reg(pc, 'h08), 32'hFFFF_FFFF, 1'b0, "clear LINK_RETRY");
       expect_read(pc_reg(pc, 'h08), 32'h0, "LINK_RETRY cleared");
+      wr(pc_reg(pc, 'h28), 32'h0, 4'h0, err);
+      check(!err, "strobeless write to CNT_WPE_EXHAUSTED");
+      expect_read(pc_reg(pc, 'h28), 32'h0, "WPE_EXHAUSTED cleared by a strobeless write");
       expect_read(pc_reg(pc, 'h0C), 32'h4, "WPE_REPLAY kept");
+
+      // Events of every source in one cycle are all counted
+      for (int e = 0; e < 10; e++) expect_write(pc_reg(pc, CNT_OFFSET[e]), 32'h0, 1'b0, "clear");
+      @(posedge clk);
+      #1;
+      rd_event[pc].scrub_corrected = 1'b1;
+      rd_event[pc].link_exhausted = 1'b1;
+      cmd_event[pc].alert = 1'b1;
+      cmd_event[pc].wpe_exhausted = 1'b1;
+      cmd_event[pc].fatal = 1'b1;
+      dead_pin_mark[pc] = 1'b1;
+      @(posedge clk);
+      #1;
+      clear_events();
+      @(posedge clk);
+      #1;
+      rd_event[pc].link_retry = 1'b1;
+      cmd_event[pc].wpe_replay = 1'b1;
+      @(posedge clk);
+      #1;
+      clear_events();
+      expect_read(pc_reg(pc, 'h18), 32'h1, "scrub corrected with retry events");
+      expect_read(pc_reg(pc, 'h14), 32'h1, "link exhausted with a write-parity exhaust");
+      expect_read(pc_reg(pc, 'h28), 32'h1, "write-parity exhaust with a link exhaust");
+      expect_read(pc_reg(pc, 'h10), 32'h1, "alert with read events");
+      expect_read(pc_reg(pc, 'h20), 32'h1, "fatal with read events");
+      expect_read(pc_reg(pc, 'h08), 32'h1, "link retry with a resend");
+      expect_read(pc_reg(pc, 'h0C), 32'h1, "resend with a link retry");
+      expect_read(pc_reg(pc, 'h00), 32'h0, "no corrected AXI read");
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'hD7C, "interrupts of both sources");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
 
       // First corrected line and its symbols: pin 5 of both codewords, check 2 of codeword 1
       symbols = '0;
       symbols[5] = 1'b1;
       symbols[RS_N+5] = 1'b1;
       symbols[RS_N+RS_K+2] = 1'b1;
-      expect_write(pc_reg(pc, 'h30), 32'h0, 1'b0, "clear FIRST_CE");
+      expect_write(pc_reg(pc, OFF_FIRST_CE), 32'h0, 1'b0, "clear FIRST_CE");
       pulse_event(pc, 0, line_addr_t'(25'h1AB_CDEF), symbols);
       pulse_event(pc, 6, line_addr_t'(25'h000_0042), '1);
-      expect_read(pc_reg(pc, 'h30), 32'h8000_0000 | 32'h1AB_CDEF, "FIRST_CE_ADDR");
+      expect_read(pc_reg(pc, OFF_FIRST_CE), 32'h8000_0000 | 32'h1AB_CDEF, "FIRST_CE_ADDR");
       expect_read(pc_reg(pc, 'h34), 32'h20, "FIRST_CE_SYM0");
       expect_read(pc_reg(pc, 'h38), 32'h20, "FIRST_CE_SYM1");
       expect_read(pc_reg(pc, 'h3C), 32'h400, "FIRST_CE_SYMC");
-      expect_write(pc_reg(pc, 'h30), 32'h0, 1'b0, "clear FIRST_CE");
-      expect_read(pc_reg(pc, 'h30), 32'h0, "FIRST_CE cleared");
+      expect_write(pc_reg(pc, OFF_FIRST_CE), 32'h0, 1'b0, "clear FIRST_CE");
+      expect_read(pc_reg(pc, OFF_FIRST_CE), 32'h0, "FIRST_CE cleared");
       expect_read(pc_reg(pc, 'h34), 32'h0, "FIRST_CE_SYM0 cleared");
       pulse_event(pc, 6, line_addr_t'(25'h000_0042), '1);
-      expect_read(pc_reg(pc, 'h30), 32'h8000_0042, "FIRST_CE_ADDR from a scrub");
+      expect_read(pc_reg(pc, OFF_FIRST_CE), 32'h8000_0042, "FIRST_CE_ADDR from a scrub");
       expect_read(pc_reg(pc, 'h3C), 32'hF0F, "FIRST_CE_SYMC all");
+      expect_read(pc_reg(pc, 'h34), 32'hFFFF_FFFF, "FIRST_CE_SYM0 all");
+      // A corrected read in the cycle of the clearing write is captured
+      write_with_event(pc_reg(pc, OFF_FIRST_CE), 32'h0, pc, 0, line_addr_t'(25'h0AB_0001),
+                       "clear FIRST_CE with an event");
+      expect_read(pc_reg(pc, OFF_FIRST_CE), 32'h80AB_0001, "FIRST_CE captured in the clearing cycle");
+      expect_read(pc_reg(pc, 'h00), 32'h2, "counted twice");
 
-      // First uncorrectable line, from a merge read
-      expect_write(pc_reg(pc, 'h40), 32'h0, 1'b0, "clear FIRST_UE");
+      // First uncorrectable line, from a merge read, then AXI and scrub reads ignored
+      expect_write(pc_reg(pc, OFF_FIRST_UE), 32'h0, 1'b0, "clear FIRST_UE");
       pulse_event(pc, 7, line_addr_t'(25'h000_0777), '0);
       pulse_event(pc, 1, line_addr_t'(25'h000_0888), '0);
-      expect_read(pc_reg(pc, 'h40), 32'h8000_0777, "FIRST_UE_ADDR");
+      expect_read(pc_reg(pc, OFF_FIRST_UE), 32'h8000_0777, "FIRST_UE_ADDR");
+      expect_read(pc_reg(pc, 'h44), 32'h0, "FIRST_UE_SYM0");
+      expect_write(pc_reg(pc, OFF_FIRST_UE), 32'h0, 1'b0, "clear FIRST_UE");
+      pulse_event(pc, 1, line_addr_t'(25'h000_0999), '0);
+      expect_read(pc_reg(pc, OFF_FIRST_UE), 32'h8000_0999, "FIRST_UE_ADDR from a read");
+      // A write-parity exhaust is not an uncorrectable line
+      expect_write(pc_reg(pc, OFF_FIRST_UE), 32'h0, 1'b0, "clear FIRST_UE");
+      pulse_event(pc, 9, line_addr_t'(25'h000_0555), '0);
+      pulse_event(pc, 5, line_addr_t'(25'h000_0556), '0);
+      expect_read(pc_reg(pc, OFF_FIRST_UE), 32'h0, "no FIRST_UE from exhausted retries");
 
-      // Scrub position follows its input
-      scrub_line[pc] = line_addr_t'(25'h0F0_F0F0);
-      expect_read(pc_reg(pc, 'h24), 32'h0F0_F0F0, "SCRUB_POS");
-      expect_write(pc_reg(pc, 'h50), 32'hFFFF_FFFF, 1'b0, "clear all");
+      // First alert and its command
+      alert_a = '0;
+      alert_a.bank.sid = 2'd2;
+      alert_a.bank.bg = 2'd1;
+      alert_a.bank.ba = 2'd3;
+      alert_a.row = 15'h1234;
+      alert_a.col = 4'hA;
+      alert_b = '0;
+      alert_b.row = 15'h7FFF;
+      alert_b.bank.sid = 2'd3;
+      // The alerts of the counter check came first, with no command fields
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h8000_0000, "FIRST_ALERT of the counter check");
+      expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, 1'b0, "clear FIRST_ALERT");
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, "FIRST_ALERT empty");
+      pulse_alert(pc, alert_a, 2'd2);
+      pulse_alert(pc, alert_b, 2'd3);
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'hA27A_1234, "FIRST_ALERT of the first alert");
+      check(alert_word(alert_a, 2'd2) == 32'hA27A_1234, "alert word layout");
+      expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'hFFFF_FFFF, 1'b0, "clear FIRST_ALERT");
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, "FIRST_ALERT cleared");
+      pulse_alert(pc, alert_b, 2'd1);
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), alert_word(alert_b, 2'd1), "FIRST_ALERT rearmed");
+      expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, 1'b0, "clear FIRST_ALERT");
+      expect_write(pc_reg(pc, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
+
+      // Scrub position follows its inputs
+      scrub_pos[pc] = line_addr_t'(25'h0F0_F0F0);
+      expect_read(pc_reg(pc, OFF_SCRUB_POS), 32'h0F0_F0F0, "SCRUB_POS before the first scrub");
+      scrub_pos_valid[pc] = 1'b1;
+      expect_read(pc_reg(pc, OFF_SCRUB_POS), 32'h80F0_F0F0, "SCRUB_POS");
+      scrub_pos_valid[pc] = 1'b0;
+      scrub_pos[pc] = '0;
     end
 
-    // An event in the cycle of the clearing write is counted
-    fork
-      expect_write(pc_reg(0, 'h00), 32'h0, 1'b0, "clear CORRECTED with an event");
-      begin
-        @(posedge clk);
-        @(posedge clk);
-        #1;
-        err_event[0].corrected = 1'b1;
-        @(posedge clk);
-        #1;
-        err_event[0].corrected = 1'b0;
-      end
-    join
+    // An event in the cycle of the clearing write leaves the counter at 1
+    write_with_event(pc_reg(0, 'h00), 32'h0, 0, 0, '0, "clear CORRECTED with an event");
     expect_read(pc_reg(0, 'h00), 32'h1, "event in the clearing cycle");
+    write_with_event(pc_reg(0, 'h28), 32'h0, 0, 9, '0, "clear WPE_EXHAUSTED with an event");
+    expect_read(pc_reg(0, 'h28), 32'h1, "write-parity exhaust in the clearing cycle");
+    expect_write(pc_reg(0, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
 
-    // Saturation
+    // Saturation, and the interrupt bit is still set at the saturated count
     @(posedge clk);
     #1;
-    err_event[0].alert = 1'b1;
+    cmd_event[0].alert = 1'b1;
+    cmd_event[0].wpe_exhausted = 1'b1;
     repeat (70000) @(posedge clk);
     #1;
-    err_event[0].alert = 1'b0;
+    clear_events();
     expect_read(pc_reg(0, 'h10), 32'hFFFF, "ALERT saturates");
+    expect_read(pc_reg(0, 'h28), 32'hFFFF, "WPE_EXHAUSTED saturates");
+    expect_write(pc_reg(0, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
+    pulse_event(0, 4, '0, '0);
+    expect_read(pc_reg(0, 'h10), 32'hFFFF, "ALERT stays saturated");
+    expect_read(pc_reg(0, OFF_INT_STATUS), 32'h10, "ALERT bit set by a saturated counter");
     expect_write(pc_reg(0, 'h10), 32'h0, 1'b0, "clear ALERT counter");
     expect_read(pc_reg(0, 'h10), 32'h0, "ALERT counter cleared");
+    expect_write(pc_reg(0, 'h28), 32'h0, 1'b0, "clear WPE_EXHAUSTED counter");
+    expect_write(pc_reg(0, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
+  endtask
+
+  // Dead-pin register: pulses to the channel, refusal of pins past 35
+  int pin_sets[NUM_PC];
+  int pin_clears[NUM_PC];
+  dead_pin_cfg_t pin_last[NUM_PC];
+
+  always @(posedge clk) begin
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      if (dead_pin_cfg[pc].set) pin_sets[pc]++;
+      if (dead_pin_cfg[pc].clear) pin_clears[pc]++;
+      if (dead_pin_cfg[pc].set || dead_pin_cfg[pc].clear) pin_last[pc] = dead_pin_cfg[pc];
+    end
+  end
+
+  task automatic expect_pulses(int pc, int sets, int clears, string what);
+    wait_cycles(3);
+    check(pin_sets[pc] == sets && pin_clears[pc] == clears, $sformatf(
+          "%s: %0d set and %0d clear pulses, expected %0d and %0d", what, pin_sets[pc],
+          pin_clears[pc], sets, clears));
+    pin_sets[pc]   = 0;
+    pin_clears[pc] = 0;
+  endtask
+
+  task automatic test_dead_pin();
+    bit err;
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      pin_sets[pc]   = 0;
+      pin_clears[pc] = 0;
+      expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h0800_0000, "DEAD_PIN reset");
+      check(dead_pin_cfg[pc].threshold == 8'd8, "threshold output at reset");
+
+      // A read shows the channel's mark
+      dead_pin[pc].valid = 1'b1;
+      dead_pin[pc].pin = pin_t'(7);
+      dead_pin[pc].level = 1'b1;
+      expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h0801_0107, "DEAD_PIN shows the mark");
+
+      // Set pin 5 stuck at 1, threshold 16
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0105, 1'b0, "set pin 5");
+      expect_pulses(pc, 1, 0, "set pin 5");
+      check(pin_last[pc].pin == pin_t'(5) && pin_last[pc].level, "set pulse carries pin 5 level 1");
+      check(dead_pin_cfg[pc].threshold == 8'd16, "threshold output 16");
+      expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0107, "DEAD_PIN still shows the channel's mark");
+
+      // Pins past 35 are refused whole
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h2001_0024, 1'b1, "set pin 36");
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h2001_003F, 1'b1, "set pin 63");
+      expect_pulses(pc, 0, 0, "refused sets");
+      check(dead_pin_cfg[pc].threshold == 8'd16, "threshold kept by a refused write");
+      expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0107, "DEAD_PIN after refused writes");
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0023, 1'b0, "set pin 35");
+      expect_pulses(pc, 1, 0, "set pin 35");
+      check(pin_last[pc].pin == pin_t'(35) && !pin_last[pc].level, "set pulse carries pin 35 level 0");
+
+      // A clear ignores the pin
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1000_0028, 1'b0, "clear with pin 40");
+      expect_pulses(pc, 0, 1, "clear");
+
+      // Lane 2 low: no action, threshold written
+      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3301_0001, 4'b1000, err);
+      check(!err, "threshold-only write");
+      expect_pulses(pc, 0, 0, "threshold-only write");
+      check(dead_pin_cfg[pc].threshold == 8'h33, "threshold output 0x33");
+
+      // Lane 2 only: pin and level come from the current mark
+      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h0001_0000, 4'b0100, err);
+      check(!err, "valid-lane write");
+      expect_pulses(pc, 1, 0, "valid-lane write");
+      check(pin_last[pc].pin == pin_t'(7) && pin_last[pc].level, "pin and level of the current mark");
+
+      // A hardware mark does not come from a software write
+      expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h0, "no DEAD_PIN interrupt from software");
+      dead_pin[pc] = '0;
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h0800_0000, 1'b0, "threshold back");
+      expect_pulses(pc, 0, 1, "restore");
+    end
+  endtask
+
+  // Locked writes while disabled: held until quiesced, refreshes held meanwhile
+  // Quiesce after a retraining, whose result bits stay in STATUS
+  task automatic quiesce_after_training();
+    logic [31:0] data;
+    bit err;
+    expect_write(12'h008, 32'h0000_0882, 1'b0, "clear enable");
+    set_idle(1'b1);
+    rd(12'h00C, data, err);
+    check(!err && data[1:0] == 2'b11 && data[17:16] == PC_BITS[1:0], $sformatf(
+          "quiesced status 0x%08h", data));
+  endtask
+
+  task automatic test_lock_wait();
+    logic [31:0] data;
+    bit err;
+    int hold_seen;
+    quiesce_after_training();
+
+    // Quiesced: no wait states
+    expect_write(12'h024, 32'h0201_0A03, 1'b0, "TIMING1 quiesced");
+    check(last_wait == 0, $sformatf("quiesced write waited %0d cycles", last_wait));
+
+    // Held until the busy channel goes idle in access cycle 30
+    chan_status[0].idle = 1'b0;
+    hold_seen = 0;
+    fork
+      expect_write(12'h024, 32'h0201_0A04, 1'b0, "TIMING1 held until idle");
+      begin
+        @(negedge clk iff (apb_req.psel && apb_req.penable));
+        repeat (10) @(posedge clk);
+        #1;
+        check(!apb_rsp.pready && ref_hold, "pready low and refreshes held during the wait");
+        check(timing.t_rtp == 8'd3, "timing unchanged during the wait");
+        repeat (19) @(posedge clk);
+        #1;
+        chan_status[0].idle = 1'b1;
+      end
+    join
+    check(last_wait == 29, $sformatf("held write waited %0d cycles, expected 29", last_wait));
+    check(timing.t_rtp == 8'd4, "timing written when quiesced");
+    wait_cycles(2);
+    check(!ref_hold, "refresh hold dropped after the write");
+
+    // Never quiesced: refused after 256 wait cycles, nothing changed
+    chan_status[NUM_PC-1].idle = 1'b0;
+    fork
+      expect_write(12'h024, 32'h0201_0A05, 1'b1, "TIMING1 never quiesced");
+      begin
+        @(negedge clk iff (apb_req.psel && apb_req.penable));
+        while (apb_req.penable) begin
+          @(negedge clk);
+          if (ref_hold) hold_seen++;
+        end
+      end
+    join
+    check(last_wait == 256, $sformatf("refused write waited %0d cycles, expected 256", last_wait));
+    check(hold_seen >= 255, $sformatf("refresh hold in %0d cycles of the wait", hold_seen));
+    expect_read(12'h024, 32'h0201_0A04, "TIMING1 unchanged by the refused write");
+    wait_cycles(2);
+    check(!ref_hold, "refresh hold dropped after the refusal");
+
+    // A CTRL.REF_MODE change and a CMD request wait too
+    fork
+      expect_write(12'h008, 32'h0000_0886, 1'b0, "REF_MODE held until idle");
+      begin
+        repeat (40) @(posedge clk);
+        #1;
+        chan_status[NUM_PC-1].idle = 1'b1;
+      end
+    join
+    check(last_wait > 0 && last_wait < 256, $sformatf("REF_MODE write waited %0d", last_wait));
+    expect_read(12'h008, 32'h0000_0886, "REF_MODE written");
+    expect_write(12'h008, 32'h0000_0882, 1'b0, "REF_MODE back");
+
+    // Unlocked writes never wait
+    chan_status[0].idle = 1'b0;
+    expect_write(12'h064, 32'h0000_1000, 1'b0, "SCRUB_RATE while not quiesced");
+    check(last_wait == 0, "unlocked write without wait states");
+    expect_write(12'h008, 32'h0000_0892, 1'b0, "CTRL postpone change while not quiesced");
+    check(last_wait == 0, "CTRL without locked fields without wait states");
+    rd(12'h020, data, err);
+    check(!err && last_wait == 0, "read without wait states");
+
+    // Enabled: refused at once
+    expect_write(12'h008, 32'h0000_0883, 1'b0, "enable");
+    expect_write(12'h024, 32'h0201_0A06, 1'b1, "TIMING1 while enabled");
+    check(last_wait == 0, "enabled refusal without wait states");
+    set_idle(1'b1);
+    expect_write(12'h024, 32'h0201_0A06, 1'b1, "TIMING1 while enabled and idle");
+    check(last_wait == 0, "enabled refusal without wait states");
+    quiesce_after_training();
+    expect_write(12'h024, 32'h0201_0A02, 1'b0, "TIMING1 restore");
+    expect_write(12'h008, 32'h0000_0883, 1'b0, "CTRL restore");
   endtask
 
   task automatic test_status_inputs();
@@ -792,8 +1166,12 @@ module ilo_regs_tb;
     apb_req = '0;
     chan_status = '0;
     error_unhandled = '0;
-    err_event = '0;
-    scrub_line = '0;
+    rd_event = '0;
+    cmd_event = '0;
+    dead_pin_mark = '0;
+    dead_pin = '0;
+    scrub_pos_valid = '0;
+    scrub_pos = '0;
     ref_owed = '0;
     train_ack_after = 5;
     for (int pc = 0; pc < NUM_PC; pc++) phy_delay[pc] = 0;
@@ -807,6 +1185,8 @@ module ilo_regs_tb;
     test_mrw_command();
     test_retrain();
     test_error_log();
+    test_dead_pin();
+    test_lock_wait();
     test_status_inputs();
     test_reset_mid_access();
 
