@@ -36,11 +36,9 @@ module ilo_errlog
     // Only the W1C interrupt status takes write-one bits
     input  logic [APB_DATA_W-1:0] reg_wones_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [           3:0] reg_strb_i,
     output logic [APB_DATA_W-1:0] reg_rdata_o,
     output logic                  reg_mapped_o,
     output logic                  reg_writable_o,
-    output logic                  reg_refuse_o,
 
     output dead_pin_cfg_t dead_pin_cfg_o,
     output logic          int_pending_o
@@ -91,7 +89,6 @@ module ilo_errlog
   localparam int unsigned DeadPinValidBit = 16;
   localparam int unsigned DeadPinLevelBit = 8;
   localparam int unsigned DeadPinThresholdLsb = 24;
-  localparam int unsigned DeadPinValidLane = 2;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [IntW-1:0] int_vec_t;
@@ -205,15 +202,13 @@ module ilo_errlog
     end
   end
 
-  // A mark on a pin that does not exist is refused
-  logic dead_pin_act;
+  // Every write to DEAD_PIN sets or clears the mark, and a pin that does not
+  // exist clears it
   logic dead_pin_set;
   pin_t dead_pin_pin;
 
-  assign dead_pin_act = (reg_addr_i == RegDeadPin) && reg_strb_i[DeadPinValidLane];
-  assign dead_pin_set = reg_wdata_i[DeadPinValidBit];
   assign dead_pin_pin = reg_wdata_i[PIN_W-1:0];
-  assign reg_refuse_o = dead_pin_act && dead_pin_set && (dead_pin_pin >= PIN_W'(NUM_PINS));
+  assign dead_pin_set = reg_wdata_i[DeadPinValidBit] && (dead_pin_pin < PIN_W'(NUM_PINS));
 
   // Saturating counters, an event in the clearing cycle counts
   for (genvar e = 0; e < NumCounters; e++) begin : g_count
@@ -336,13 +331,11 @@ module ilo_errlog
       dead_pin_cfg_q.set   <= 1'b0;
       dead_pin_cfg_q.clear <= 1'b0;
       if (reg_wr_i && reg_addr_i == RegDeadPin) begin
-        threshold_q <= reg_wdata_i[DeadPinThresholdLsb+:ThresholdW];
-        if (reg_strb_i[DeadPinValidLane]) begin
-          dead_pin_cfg_q.set   <= dead_pin_set;
-          dead_pin_cfg_q.clear <= !dead_pin_set;
-          dead_pin_cfg_q.pin   <= dead_pin_pin;
-          dead_pin_cfg_q.level <= reg_wdata_i[DeadPinLevelBit];
-        end
+        threshold_q          <= reg_wdata_i[DeadPinThresholdLsb+:ThresholdW];
+        dead_pin_cfg_q.set   <= dead_pin_set;
+        dead_pin_cfg_q.clear <= !dead_pin_set;
+        dead_pin_cfg_q.pin   <= dead_pin_set ? dead_pin_pin : '0;
+        dead_pin_cfg_q.level <= dead_pin_set && reg_wdata_i[DeadPinLevelBit];
       end
     end
   end
@@ -353,7 +346,7 @@ module ilo_errlog
   end
 
   // Writes reach us only when the block has accepted them
-  `ILO_ASSERT(errlog_write_mapped, reg_wr_i |-> reg_mapped_o && reg_writable_o && !reg_refuse_o)
+  `ILO_ASSERT(errlog_write_mapped, reg_wr_i |-> reg_mapped_o && reg_writable_o)
   `ILO_ASSERT_ONEHOT0(errlog_pin_one_action, {dead_pin_cfg_o.set, dead_pin_cfg_o.clear})
   `ILO_ASSERT(errlog_pin_exists, dead_pin_cfg_o.set |-> dead_pin_cfg_o.pin < PIN_W'(NUM_PINS))
   `ILO_ASSERT(errlog_ce_kept, ce_valid_q && !ce_clear |=> ce_valid_q && $stable(ce_line_q))

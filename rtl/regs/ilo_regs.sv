@@ -189,7 +189,6 @@ module ilo_regs
   logic [NUM_PC-1:0][APB_DATA_W-1:0] log_rdata;
   logic [NUM_PC-1:0] log_mapped;
   logic [NUM_PC-1:0] log_writable;
-  logic [NUM_PC-1:0] log_refuse;
   logic [NUM_PC-1:0] log_pending;
 
   // Status
@@ -233,23 +232,20 @@ module ilo_regs
   logic mapped;
   logic writable;
   logic locked;
-  logic pc_refuse;
 
   always_comb begin
-    rd_word   = '0;
-    mapped    = 1'b1;
-    writable  = 1'b1;
-    locked    = 1'b0;
-    pc_refuse = 1'b0;
+    rd_word  = '0;
+    mapped   = 1'b1;
+    writable = 1'b1;
+    locked   = 1'b0;
 
     if (pc_block) begin
       mapped = 1'b0;
       for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
         if (pc_sel == 1'(pc)) begin
-          rd_word   = log_rdata[pc];
-          mapped    = log_mapped[pc];
-          writable  = log_writable[pc];
-          pc_refuse = log_refuse[pc];
+          rd_word  = log_rdata[pc];
+          mapped   = log_mapped[pc];
+          writable = log_writable[pc];
         end
       end
     end else begin
@@ -384,7 +380,7 @@ module ilo_regs
   assign lock_expired = lock_wait_q == LOCK_WAIT_W'(LOCK_WAIT_MAX);
   assign lock_wait = access && lock_write && !lock_busy && !quiesced && !lock_expired;
 
-  assign refused = !mapped || (apb_i.pwrite && (!writable || pc_refuse ||
+  assign refused = !mapped || (apb_i.pwrite && (!writable ||
       (lock_write && (lock_busy || !quiesced))));
   assign wr_fire = access && !lock_wait && apb_i.pwrite && !refused;
 
@@ -604,11 +600,9 @@ module ilo_regs
         .reg_wr_i         (pc_wr[pc]),
         .reg_wdata_i      (wr_word),
         .reg_wones_i      (wr_ones),
-        .reg_strb_i       (apb_i.pstrb),
         .reg_rdata_o      (log_rdata[pc]),
         .reg_mapped_o     (log_mapped[pc]),
         .reg_writable_o   (log_writable[pc]),
-        .reg_refuse_o     (log_refuse[pc]),
         .dead_pin_cfg_o   (dead_pin_cfg_o[pc]),
         .int_pending_o    (log_pending[pc])
     );
