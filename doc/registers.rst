@@ -36,7 +36,6 @@ cases:
   build does not have).
 - A write to a register that has no writable field (access RO only).
 - A locked write that is refused under the rules below.
-- A write to ``DEAD_PIN`` that sets ``VALID`` with a ``PIN`` of 36 or more.
 
 A read never fails at a mapped address.
 
@@ -77,11 +76,13 @@ With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
 (every B and every last R beat received), no ``CMD`` request pending and the
 sequencer idle, a locked write is never refused. Its wait is then only what
 the refreshes already in the command windows need to pass their horizon,
-which is at most ``max(ALERT_LAT, WPE_LAT) + 8`` cycles of ``pready`` low
-(16 with the test timing set). Two things can lengthen it, both within the
-256-cycle limit: an urgent refresh issued during the wait adds the same
-amount again, and a scrub read that the channel took before ``CTRL.ENABLE``
-was cleared must finish first.
+which is at most ``max(ALERT_LAT, WPE_LAT) + 4`` cycles of ``pready`` low
+(10 with the test timing set). The worst case is a refresh granted in the
+first access cycle, which is on the PHY one cycle later and leaves the
+window ``max(ALERT_LAT, WPE_LAT) + 2`` cycles after that. Two things can
+lengthen the wait, both within the 256-cycle limit: an urgent refresh issued
+during the wait adds the same amount again, and a scrub read that the
+channel took before ``CTRL.ENABLE`` was cleared must finish first.
 
 To change timing, latency or mode-register values, software waits for
 ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits until its own AXI
@@ -589,8 +590,9 @@ Dead pin
 
 ``DEAD_PIN`` (0x58) shows and sets the pin that the PC treats as dead. The
 hardware marks a pin by itself, and software may set or clear the mark. What
-a mark does, and how the detector uses ``THRESHOLD``, is specified with the
-data paths.
+a mark does, how the detector uses ``THRESHOLD`` and how a write acts on the
+mark are specified with the data layout (interface specification, Data
+layout, dead pin).
 
 ====== ============== ====== ===== =============================================
 Bits   Field          Access Reset Meaning
@@ -598,19 +600,12 @@ Bits   Field          Access Reset Meaning
 5:0    ``PIN``        RWA    0     pin of the mark, 0 to 35
 8      ``LEVEL``      RWA    0     level the pin is stuck at
 16     ``VALID``      RWA    0     a pin is marked
-31:24  ``THRESHOLD``  RW     8     detector threshold
+31:24  ``THRESHOLD``  RW     8     pin reads in a row that mark a pin
 ====== ============== ====== ===== =============================================
 
-A read returns the PC's current mark in ``PIN``, ``LEVEL`` and ``VALID``
-(all zero while no pin is marked) and the stored ``THRESHOLD``. A write whose
-strobe of byte lane 2 is high acts on the mark: with ``VALID`` 1 it sets the
-mark to ``PIN`` and ``LEVEL``, and with ``VALID`` 0 it clears the mark. A
-write with lane 2 low leaves the mark alone. Lanes 0 and 1 with their strobe
-low take ``PIN`` and ``LEVEL`` from the current mark. ``THRESHOLD`` is
-written like any RW field. A write that would set the mark with ``PIN`` of 36
-or more is refused with ``pslverr`` and changes nothing, ``THRESHOLD``
-included. A clearing write ignores ``PIN``. A read that follows the write
-shows the new mark, unless the hardware has marked another pin in between.
+A read returns the current mark and the stored ``THRESHOLD``. Byte lanes
+whose strobe is low take their value from that read value, so a write of
+``THRESHOLD`` alone rewrites the current mark unchanged.
 
 PHY sequencer
 ~~~~~~~~~~~~~

@@ -966,25 +966,33 @@ module ilo_regs_tb;
       check(dead_pin_cfg[pc].threshold == 8'd16, "threshold output 16");
       expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0107, "DEAD_PIN still shows the channel's mark");
 
-      // Pins past 35 are refused whole
-      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h2001_0024, 1'b1, "set pin 36");
-      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h2001_003F, 1'b1, "set pin 63");
-      expect_pulses(pc, 0, 0, "refused sets");
-      check(dead_pin_cfg[pc].threshold == 8'd16, "threshold kept by a refused write");
-      expect_read(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0107, "DEAD_PIN after refused writes");
+      // Pins past 35 clear the mark, without an error
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h2001_0024, 1'b0, "set pin 36");
+      expect_pulses(pc, 0, 1, "set pin 36 clears");
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_013F, 1'b0, "set pin 63");
+      expect_pulses(pc, 0, 1, "set pin 63 clears");
+      check(dead_pin_cfg[pc].threshold == 8'h10, "threshold written with a cleared mark");
       expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1001_0023, 1'b0, "set pin 35");
       expect_pulses(pc, 1, 0, "set pin 35");
       check(pin_last[pc].pin == pin_t'(35) && !pin_last[pc].level, "set pulse carries pin 35 level 0");
 
       // A clear ignores the pin
-      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1000_0028, 1'b0, "clear with pin 40");
+      expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1000_0128, 1'b0, "clear with pin 40");
       expect_pulses(pc, 0, 1, "clear");
 
-      // Lane 2 low: no action, threshold written
-      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3301_0001, 4'b1000, err);
+      // Threshold alone: the other lanes rewrite the current mark
+      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3300_0000, 4'b1000, err);
       check(!err, "threshold-only write");
-      expect_pulses(pc, 0, 0, "threshold-only write");
+      expect_pulses(pc, 1, 0, "threshold-only write rewrites the mark");
+      check(pin_last[pc].pin == pin_t'(7) && pin_last[pc].level, "pin and level of the current mark");
       check(dead_pin_cfg[pc].threshold == 8'h33, "threshold output 0x33");
+      dead_pin[pc] = '0;
+      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3400_0000, 4'b1000, err);
+      check(!err, "threshold-only write without a mark");
+      expect_pulses(pc, 0, 1, "threshold-only write keeps no mark");
+      dead_pin[pc].valid = 1'b1;
+      dead_pin[pc].pin = pin_t'(7);
+      dead_pin[pc].level = 1'b1;
 
       // Lane 2 only: pin and level come from the current mark
       wr(pc_reg(pc, OFF_DEAD_PIN), 32'h0001_0000, 4'b0100, err);
