@@ -65,24 +65,27 @@ cycle. A locked write is handled by the first rule that applies:
 #. A ``CMD`` request is pending or ``STATUS.SEQ_BUSY`` is set (which includes
    initialization): ``pslverr``, without wait states.
 #. ``STATUS.QUIESCED`` is set: the write is performed without wait states.
-#. Otherwise the access is held with ``pready`` low. While it is held, the
-   refresh managers issue no new non-urgent refresh (urgent refreshes are
-   never held). The write is performed, with ``pready`` high and
+#. Otherwise the access is held with ``pready`` low. From its second access
+   cycle on, the refresh managers issue no new non-urgent refresh (urgent
+   refreshes are never held). The write is performed, with ``pready`` high and
    ``pslverr`` low, in the first cycle in which ``QUIESCED`` is set. If
    ``QUIESCED`` is not set within 256 cycles of the first access cycle,
    the access ends in its 257th cycle with ``pslverr`` and changes nothing.
 
 With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
-(every B and every last R beat received), no ``CMD`` request pending and the
-sequencer idle, a locked write is never refused. Its wait is then only what
+(every B and every last R beat received), no ``CMD`` request pending, the
+sequencer idle and no error recovery under way, a locked write is never
+refused. Its wait is then only what
 the refreshes already in the command windows need to pass their horizon,
 which is at most ``max(ALERT_LAT, WPE_LAT) + 4`` cycles of ``pready`` low
 (10 with the test timing set). The worst case is a refresh granted in the
 first access cycle, which is on the PHY one cycle later and leaves the
 window ``max(ALERT_LAT, WPE_LAT) + 2`` cycles after that. Two things can
-lengthen the wait, both within the 256-cycle limit: an urgent refresh issued
-during the wait adds the same amount again, and a scrub read that the
-channel took before ``CTRL.ENABLE`` was cleared must finish first.
+lengthen the wait: an urgent refresh issued during the wait adds the same
+amount again, and a scrub read that the channel took before ``CTRL.ENABLE``
+was cleared must finish first. Without link or command errors a scrub
+finishes in well under 256 cycles, even behind a per-bank refresh of its
+bank.
 
 To change timing, latency or mode-register values, software waits for
 ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits until its own AXI
