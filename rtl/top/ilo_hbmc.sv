@@ -81,10 +81,7 @@ module ilo_hbmc
   cmd_event_t    [        NUM_PC-1:0] cmd_event;
   logic          [        NUM_PC-1:0] dead_pin_mark;
   dead_pin_t     [        NUM_PC-1:0] dead_pin;
-  // The channels do not take the dead-pin controls yet
-  /* verilator lint_off UNUSEDSIGNAL */
   dead_pin_cfg_t [        NUM_PC-1:0] dead_pin_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               ref_hold;
   logic          [        NUM_PC-1:0] ref_owed;
   logic          [        NUM_PC-1:0] rd_data_valid;
@@ -214,7 +211,7 @@ module ilo_hbmc
     // The channel still reports one merged event word. Split it by source
     // here until it has separate read-path and retry outputs. An exhausted
     // write-parity resend shows as an exhausted read until then, and the
-    // alert carries no command address. No dead-pin detector reports yet.
+    // alert carries no command address.
     always_comb begin
       rd_event[pc]                     = '0;
       rd_event[pc].corrected           = err_event[pc].corrected;
@@ -232,8 +229,6 @@ module ilo_hbmc
       cmd_event[pc].fatal              = err_event[pc].fatal;
     end
 
-    assign dead_pin_mark[pc] = 1'b0;
-    assign dead_pin[pc]      = '0;
 
     ilo_channel #(
         .NUM_SID   (NUM_SID),
@@ -279,7 +274,10 @@ module ilo_hbmc
         .error_unhandled_o(error_unhandled[pc]),
         .err_event_o      (err_event[pc]),
         .ref_owed_o       (ref_owed[pc]),
-        .rd_data_valid_o  (rd_data_valid[pc])
+        .rd_data_valid_o  (rd_data_valid[pc]),
+        .dead_pin_cfg_i   (dead_pin_cfg[pc]),
+        .dead_pin_o       (dead_pin[pc]),
+        .dead_pin_mark_o  (dead_pin_mark[pc])
     );
   end
 
