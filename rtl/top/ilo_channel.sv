@@ -547,9 +547,9 @@ module ilo_channel
   end
   assign rd_data_valid_o = phy_rdata_i.valid;
 
-  // Quiesced: no new work, nothing queued and nothing in the window
-  assign status_o.idle = !sched_cfg_i.enable && wr_fe_idle && rd_fe_idle && sched_idle &&
-                         win_empty;
+  // Idle: nothing queued and nothing in the window. The registers add
+  // CTRL.ENABLE to make the quiesced state.
+  assign status_o.idle = wr_fe_idle && rd_fe_idle && sched_idle && win_empty;
   assign status_o.fatal = rty_fatal;
   assign status_o.rd_pending = rd_pending;
   assign status_o.wr_pending = wr_pending;
