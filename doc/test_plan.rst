@@ -164,7 +164,9 @@ top of the scoreboard:
 * nothing owed is left once the stack is out of its error state, and owed
   reads and writes were executed again oldest first,
 * no REFPB or REFAB reaches the PHY after an alert before the recovery's PREA
-  and ``t_rp`` after it,
+  and ``t_rp`` after it (a refresh in the cycle right after the alert is
+  only printed as a ``NOTE``, except in ``alert_ref_before_clear`` and
+  ``alert_ref_open_bank``, which test that rule),
 * ``CNT_ALERT`` equals the alerts the stack raised,
 * the lines the traffic used read back as the reference model allows.
 
@@ -210,6 +212,11 @@ Test                         Stimulus                                           
                              due next fails, swept over 12 offsets
 ``hazard_retire_same_cycle`` R1, W and R2 to one line with W swept over 24 cycles       all three complete, R2 sees W
                              after R1's RD
+``alert_lat_long``           ``ALERT_LAT`` 12 (above ``RL``, set while quiesced): a RD  only the lost read counts in
+                             fails, a RD is lost on the link, then both in one round    ``CNT_LINK_RETRY``, the dropped read
+                                                                                        runs once more, the lost one twice
+``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
+                             command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -224,15 +231,21 @@ name. The cycle at which a write is compared at enqueue cannot be seen at the
 ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle
 around the retirement of the read instead of forcing that exact cycle.
 
-The time from the alert to the first replayed read or write is printed as
-``PERF alert_replay`` (and ``alert_replay_stream``, ``alert_replay_restart``,
-``alert_replay_random`` from the tests of those shapes) with the target of
-64 cycles. A recovery whose first replay goes to a bank that the stack is
-refreshing waits out ``t_rfc_pb`` and is left out of that figure. Where
-``alert_ref_open_bank`` makes such a case, it prints it as ``PERF
-alert_replay_refresh`` without a target. ``alert_window`` prints the time
-from the alert to the last replayed command of a full window as ``PERF
-replay_window``, also without a target, because the requirements give none.
+The time from the alert on ``phy_alert_i`` to the first replayed read or
+write on the PHY is printed as ``PERF alert_replay`` (and
+``alert_replay_stream``, ``alert_replay_restart``, ``alert_replay_long``,
+``alert_replay_random`` from the tests of those shapes) with the target of 64
+cycles, the worst recovery of the test per PC. The interface specification
+holds the same bound when the stack is refreshing the bank of the oldest owed
+command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
+alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
+12 attempts waited behind a refresh. ``alert_window`` prints the time from
+the alert to the last replayed command of a full window as ``PERF
+replay_window`` without a target, because the requirements give none.
+
+``FIRST_ALERT`` is checked against the command the stack failed, with the
+fields that the command does not carry (the row of a RD or WR among them) at
+zero, as the register description gives them.
 
 Performance
 -----------
@@ -259,6 +272,86 @@ Test             Traffic and window                                       Target
 The worst idle read includes any read whose bank happens to be under a
 per-bank refresh when it arrives, which adds up to ``t_rfc_pb``. The median
 shows the latency of the pipeline itself.
+
+Data errors
+-----------
+
+These tests put errors into the stack model and check what comes out at AXI
+and in the error log. Stored-symbol errors are XORed into the stack's array
+through its backdoor (``cell_error``), so they stay until the line is
+rewritten, and link errors and lost reads go through the directed link hooks.
+
+The outcome of a pattern of three or more symbols is decided offline.
+``dv/ecc/gen_cell_patterns.py`` draws error patterns on the all-zero codeword
+with galois and writes ``dv/tests/cases/cell_patterns.txt``, one line per
+test line with its error, the status of each codeword and, where galois
+decodes the pattern to another codeword, that codeword (the delta). Because
+the code is linear, a stored codeword ``c`` with the error ``e`` reads back as
+``c`` XOR the decoding of ``e``. A test tells the model about a line before it
+reads it: an uncorrectable line is marked poisoned, and a miscorrected one is
+given its new contents (``alter_line``), so that the usual window check
+applies.
+
+The testbench also has its own decoder (``ilo_rs_ref`` in the reference model
+file), written from the code's definition in the interface specification. It
+searches every single position and every pair, so it is slow but simple. The
+cell and random tests first run it over every line of
+``dv/tests/cases/rs_vectors.txt`` and require it to agree with galois on
+status, data, check symbols and corrected positions.
+
+======================== ============================================== ========================================
+Test                     Stimulus                                       Checked
+======================== ============================================== ========================================
+``cell_errors``          22 lines with one to four stored-symbol errors  OKAY with the written data where
+                         in one or both codewords (data and check        corrected, the miscorrected data where
+                         symbols), read alone, then twice at once on     galois says so, SLVERR where
+                         random IDs, full and narrow; partial writes to  uncorrectable; ``CNT_CORRECTED``,
+                         a corrected and an uncorrectable line           ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
+                                                                         (address and symbol registers) and
+                                                                         ``FIRST_UE_ADDR``; no link retry
+``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
+                         with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``link_errors``          uncaught flips of one and two symbols, galois   RD count per read, RRESP, and exact
+                         patterns sent uncaught (uncorrectable and       ``CNT_LINK_RETRY``,
+                         miscorrected), one and three lost reads, three  ``CNT_LINK_EXHAUSTED``,
+                         caught failures and a caught fourth copy, lost  ``CNT_CORRECTED`` and
+                         and caught copies mixed                         ``CNT_UNCORRECTABLE``
+``poison_write_order``   a read of an uncorrectable line retried three   the read answers SLVERR, the WR follows
+                         times on the link, a full or partial write to   all four RD, a read after B sees the
+                         the line while it is outstanding, a read        new data (full) or SLVERR (partial)
+                         racing the write and one after its B
+``cell_retry_order``     an older read with a corrected stored error     R in AR order, younger RD issued before
+                         and two link failures, six younger reads of     the older read's last copy
+                         its ID on other columns
+``random_errors``        random traffic with caught and uncaught link    every scoreboard invariant, counters
+                         errors, lost reads, cell errors and one pin     against the copies the stack sent
+                         stuck inside the stack
+``random_errors_link``   as above with the pin stuck on the link         as above
+======================== ============================================== ========================================
+
+A lost read and a caught link error count alike. The first three failures of
+a read are retried and the fourth failing copy goes to ECC, so a read with
+one to three failures costs one more RD each and ``CNT_LINK_RETRY`` counts
+every retry. A line with one codeword corrected and the other uncorrectable
+answers SLVERR, and ``cell_errors`` accepts it in ``CNT_CORRECTED`` or not,
+because the specification only defines the line's outcome. Merge reads are
+accepted in ``CNT_CORRECTED`` or not, for the same reason.
+
+In the random runs the stack model logs every read it sends, with the line
+that the controller last wrote to that address, and the testbench decodes
+each copy with its own decoder. A copy that fails beat-group parity is
+retried unless it is the fourth failure in a row of its line. The scoreboard
+checks a read against the model as usual. Only where that check fails does it
+look at the copies of the line sent between the AR handshake and the R beat:
+SLVERR, or data other than the model's, is accepted when a decoded copy had
+three or more symbols changed by the stack and the reference decoder gives
+that outcome. Once a line has had such a copy, what the controller wrote back
+from it (a poison word, or a merge of miscorrected data) is accepted by the
+same rule for the rest of the test. ``CNT_LINK_RETRY`` and
+``CNT_LINK_EXHAUSTED`` must equal the retried and exhausted copies,
+``CNT_CORRECTED`` may not exceed the corrected copies, and
+``CNT_UNCORRECTABLE`` must lie between the SLVERR visits and the
+uncorrectable copies.
 
 Random initial state
 --------------------
@@ -291,3 +384,104 @@ is not injected yet. Retraining
 (``CMD.RETRAIN``), single mode-register writes and the scrubber are not
 exercised. Every beat of a narrow read is compared over the whole line,
 as the interface specification requires, not only over its own lanes.
+
+Maintenance
+-----------
+
+These tests cover the registers and their header, the locked writes, the
+patrol scrubber, the error log with its interrupts and the PHY training. Each
+runs on both builds except ``lock_wait``, which the specification ties to the
+large build with per-bank refresh.
+
+The register check starts from the C header. ``dv/tb/ilo_regs_dump.c``
+includes ``include/ilo_hbmc_regs.h`` and prints one line per register of the
+build (offset, reset value, access type, writable bits, name). The make file
+compiles it with ``cc`` and writes ``regs.txt`` beside each testbench build,
+and every run gets its path as ``+REGS_FILE``. So a header that disagrees
+with the RTL fails ``reg_header``, and so does a header that does not
+compile.
+
+The PHY responder of the testbench has a few controls for the training
+tests. It can hold back its acknowledge (``train_delay``), never give it
+(``train_ack_on``), keep it high (``train_ack_stuck``), and set a new PHY
+read delay in both stack models at the acknowledge (``train_rd_delay``), as a
+real PHY would after training. It counts commands on the PHY from the rise of
+``phy_train_req_o`` up to and including the first cycle after its fall,
+records the stack's largest refresh debt at each rise, and records how long
+before the rise the last RD was on the PHY.
+
+Scrub tests read the lines that the scrubber touches from the PHY. A monitor
+keeps the row of every bank from its ACT and turns each RD and WR into a line
+address with the address map of the interface specification. With no AXI
+traffic, or with full-line writes only, every RD is a scrub read.
+
+=================== ======================================================= =====================================
+Test                What it checks                                          Required cover
+=================== ======================================================= =====================================
+``reg_header``      every register of the header table: reset value in the  every access type of the table
+                    first cycles after reset, access type (RO writes
+                    refused, RW and RWL bits as the header says, WC, W1C
+                    and W1S behaviour), PSLVERR on every other word of the
+                    map for reads and writes, byte strobes, the CTRL
+                    clamps, RWL refused while enabled, a ``CMD.MRW`` seen
+                    in both stack models
+``lock_wait``       300 locked writes at random times with ``CTRL.ENABLE``  writes held with PREADY low
+                    clear and no AXI transaction open, per-bank refresh,
+                    no software retry: none refused, each performed, wait
+                    at most ``max(ALERT_LAT, WPE_LAT) + 8`` per refresh
+                    issued during it; then 20 writes right after clearing
+                    ``CTRL.ENABLE`` with the scrubber on, at most 256
+``errlog``          every counter from its own event (cell errors, an       each status bit, masked and enabled
+                    uncorrectable line, link errors, an exhausted read, a
+                    write-parity error, an alert, an uncorrectable merge,
+                    two alerts in a row to the fatal state), the first
+                    capture and its symbol bits, re-arming, each status
+                    bit masked, enabled and cleared against ``irq_o`` and
+                    ``INT_STATUS.PC``, and the log cleared by reset
+``scrub_walk``      scrub reads in line order from line 0 at three          reads at each interval
+                    intervals, one per interval, the first one interval
+                    after the start, ``SCRUB_POS``, no write on clean
+                    lines, stop with ``CTRL.ENABLE`` and resume with the
+                    next line
+``scrub_correct``   one and two cell errors per codeword and a check        four write-backs
+                    symbol error written back (store holds the good
+                    codeword, one WR each), an uncorrectable line logged
+                    and not written, the counters, first captures and
+                    interrupts, later reads clean
+``scrub_race``      full-line AXI writes aimed at the lines the scrubber    AXI data within 16 cycles of the
+                    is about to take, every line with a cell error; every   scrub read of its line, write-backs
+                    line reads back as its last AXI write
+``scrub_traffic``   the scrubber keeps at least half its idle rate with     scrubs taken under traffic
+                    the queues full of mixed traffic, and corrects a line
+``scrub_dead_pin``  a pin dead inside the stack plus a cell error on every  write-backs of the lines with both
+                    fourth line and another between its scrub read and      faults
+                    write-back; every line is written back corrected and
+                    reads back right
+``reset_scrub``     a reset with the scrubber and traffic running, accesses accesses from the first cycle
+                    from the first cycle after it, ``SCRUB_CTRL`` and
+                    ``SCRUB_POS`` cleared, no scrub until enabled, the walk
+                    from line 0 fixing every line
+``train_align``     the stack's PHY read delays 0 to 7 in random order      one request per retraining
+                    found by alignment and written to ``PHY_RD_DELAY``,
+                    reads right and no link retry afterwards
+``train_traffic``   a retraining requested as soon as reads drain, traffic  four rounds
+                    queued at once behind it: no RD due at the request, no
+                    command during it, the new delay used, reads right
+                    (design review finding 8)
+``train_reset``     a reset while the request is high and one during the    accesses from the first cycle
+                    alignment: the request falls with ``rst_ni``, accesses
+                    from the first cycle after reset complete, a later
+                    retraining works
+``train_timeout``   no acknowledge: the request stays high for exactly      time-out and its clearing
+                    ``max(REF_POSTPONE - 1, 1) * T_REFI`` cycles, the
+                    time-out status, the delay kept, the next retraining
+                    clears it; an acknowledge stuck high keeps the request
+                    down and ends the retraining after 16,384 cycles
+``train_refresh``   the acknowledge held for most of the refresh budget     four retrainings, both refresh modes
+                    in both refresh modes: no refresh owed at the request
+                    (stack debt at most 1) and no refresh late
+=================== ======================================================= =====================================
+
+The wrap of the scrub walk at the last line of a PC is not reached, because
+even the small build has 2^23 lines. ``scrub_walk`` checks the walk over a
+window at the start.

@@ -91,6 +91,7 @@ package ilo_stack_pkg;
     longint alert_cycle;
     int     slot;
     cmd_e   kind;
+    phy_cmd_t command;
     longint first_replay;
     longint first_column;
     longint last_column;
@@ -120,6 +121,16 @@ package ilo_stack_pkg;
     int     symbols;
     int     codeword;
   } cell_fault_t;
+
+  // One read as the stack sent it, beside the line the controller last wrote
+  typedef struct {
+    longint      cycle;
+    int unsigned key;
+    line_t       sent;
+    beat_par_t   par;
+    line_t       written;
+    bit          lost;
+  } read_copy_t;
 
   // Timing rules, named as counted
   typedef enum int {
@@ -315,6 +326,9 @@ package ilo_stack_pkg;
 
     // Storage and scheduled transfers
     line_t store[int unsigned];
+    line_t written[int unsigned];
+    bit log_reads = 1'b0;
+    read_copy_t read_log[$];
     phy_data_t read_out[longint];
     write_due_t write_due[longint];
     int alert_due[longint];
@@ -740,6 +754,9 @@ package ilo_stack_pkg;
         count_injection("link");
       end
       sent = force_pins(sent, when, 1'b1);
+      if (log_reads)
+        read_log.push_back('{cycle: cycle, key: key, sent: sent, par: par, lost: lost,
+                             written: written.exists(key) ? written[key] : '0});
       if (lost) return 1'b1;
       if (read_out.exists(when))
         violation("RDATA_COLLISION", bank, $sformatf(
@@ -1015,9 +1032,9 @@ package ilo_stack_pkg;
       note_replay(c.cmd != CMD_MRW, bank);
     endfunction
 
-    function void note_alert(int slot, cmd_e kind);
+    function void note_alert(int slot, phy_cmd_t c);
       recoveries.push_back('{fail_cycle: cycle, alert_cycle: cycle + longint'(timing.alert_lat),
-                             slot: slot, kind: kind, first_replay: -1, first_column: -1,
+                             slot: slot, kind: c.cmd, command: c, first_replay: -1, first_column: -1,
                              last_column: -1, column_bank: -1, refresh_wait: 1'b0,
                              beside_valid: column_cycle == cycle, beside_kind: column_kind,
                              beside: column_addr});
@@ -1073,7 +1090,7 @@ package ilo_stack_pkg;
           in_error = 1'b1;
           alert_due[cycle+longint'(timing.alert_lat)] = slot;
           alerts++;
-          note_alert(slot, c.cmd);
+          note_alert(slot, c);
         end
         return;
       end
@@ -1125,6 +1142,7 @@ package ilo_stack_pkg;
         violation("WDATA_PARITY", -1, $sformatf(
                   "write data of WR @%0d has bad beat-group parity", due.cmd_cycle));
       if (!due.execute) return;
+      written[due.key] = '{data: wdata.data, check: wdata.check};
 
       maybe_stick_random_pin(cycle);
       received = force_pins(received, cycle, 1'b1);
