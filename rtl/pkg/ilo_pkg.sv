@@ -381,21 +381,6 @@ package ilo_pkg;
     wr_tag_t entry;
   } wr_confirm_t;
 
-  // Error events to the error log
-  typedef struct packed {
-    logic       corrected;
-    logic       uncorrectable;
-    logic       link_retry;
-    logic       link_exhausted;
-    logic       wpe_replay;
-    logic       alert;
-    logic       scrub_corrected;
-    logic       merge_uncorrectable;
-    logic       fatal;
-    line_addr_t line;
-    sym_mask_t  symbols;
-  } err_event_t;
-
   // Read data path events, at most one decoded line per cycle
   typedef struct packed {
     logic       corrected;

@@ -21,6 +21,7 @@ module ilo_channel
     input  timing_cfg_t    timing_i,
     input  sched_cfg_t     sched_cfg_i,
     input  logic           init_done_i,
+    input  logic           ref_hold_i,
 
     // AXI4 slave
     input  logic           aw_valid_i,
@@ -62,7 +63,6 @@ module ilo_channel
     // Status and events
     output chan_status_t   status_o,
     output logic           error_unhandled_o,
-    output err_event_t     err_event_o,
     output rd_event_t      rd_event_o,
     output cmd_event_t     cmd_event_o,
     output logic           ref_owed_o,
@@ -411,6 +411,7 @@ module ilo_channel
       .refab_legal_i   (refab_legal),
       .init_done_i     (init_done_i),
       .hold_i          (seq_ref_hold_i),
+      .ref_hold_i      (ref_hold_i),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
       .ref_block_o     (ref_block),
@@ -553,32 +554,11 @@ module ilo_channel
   assign rd_event_o  = rd_event;
   assign cmd_event_o = cmd_event;
 
-  // Combined events for the register block, which counts an exhausted
-  // write-parity resend with the exhausted link retries
-  always_comb begin
-    err_event_o                     = '0;
-    err_event_o.corrected           = rd_event.corrected;
-    err_event_o.uncorrectable       = rd_event.uncorrectable;
-    err_event_o.link_retry          = rd_event.link_retry;
-    err_event_o.link_exhausted      = rd_event.link_exhausted || cmd_event.wpe_exhausted;
-    err_event_o.wpe_replay          = cmd_event.wpe_replay;
-    err_event_o.alert               = cmd_event.alert;
-    err_event_o.scrub_corrected     = rd_event.scrub_corrected;
-    err_event_o.merge_uncorrectable = rd_event.merge_uncorrectable;
-    err_event_o.fatal               = cmd_event.fatal;
-    err_event_o.symbols             = rd_event.symbols;
-    err_event_o.line                = (rd_event.corrected || rd_event.uncorrectable ||
-                                       rd_event.link_retry || rd_event.link_exhausted ||
-                                       rd_event.scrub_corrected ||
-                                       rd_event.merge_uncorrectable) ? rd_event.line :
-                                                                       cmd_event.line;
-  end
-
   assign rd_data_valid_o = phy_rdata_i.valid;
 
-  // Quiesced: no new work, nothing queued and nothing in the window
-  assign status_o.idle = !sched_cfg_i.enable && wr_fe_idle && rd_fe_idle && sched_idle &&
-                         win_empty;
+  // Idle: nothing queued and nothing in the window. The registers add
+  // CTRL.ENABLE to make the quiesced state.
+  assign status_o.idle = wr_fe_idle && rd_fe_idle && sched_idle && win_empty;
   assign status_o.fatal = rty_fatal;
   assign status_o.rd_pending = rd_pending;
   assign status_o.wr_pending = wr_pending;
