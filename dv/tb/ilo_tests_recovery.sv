@@ -804,6 +804,10 @@ endtask
 // Requirement corner case: an alert while bank B refreshes and writes to B
 // wait in the queue. Half the rounds fail another command during B's
 // refresh, half fail B's own REFPB.
+// Static because a forked feeder clears it and Verilator mishandles a wait on
+// an automatic variable that a forked process shares
+bit ref_writes_feeding;
+
 task automatic test_alert_ref_writes();
   localparam int unsigned ROUNDS = 4;
   localparam int unsigned ROWS = 8;
@@ -830,9 +834,9 @@ task automatic test_alert_ref_writes();
       int unsigned     waited = 0;
       int              queued = 0;
       bit              own_refresh = round % 2 == 1;
-      bit              feeding = 1;
 
       // Keep writes to bank B coming, on rows that miss each other
+      ref_writes_feeding = 1'b1;
       fork
         begin
           for (int fed = 0; stk_recoveries(p) == start && fed < 6000; fed++) begin
@@ -844,7 +848,7 @@ task automatic test_alert_ref_writes();
             end
             @(posedge clk);
           end
-          feeding = 0;
+          ref_writes_feeding = 1'b0;
         end
       join_none
 
@@ -871,7 +875,7 @@ task automatic test_alert_ref_writes();
         if (own_refresh) require(rec.kind == CMD_REFPB, "the alert names bank B's REFPB");
       end
       wait_recovered(p, 3000);
-      wait (!feeding);
+      wait (!ref_writes_feeding);
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
