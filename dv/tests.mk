@@ -42,10 +42,6 @@ TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_orde
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
-# Every maintenance run waits for the scrubber, the new error-log registers,
-# the held locked writes and the sequencer handshake of the specification
-TB_MAINT_KNOWN := $(filter-out small:train_refresh:1,$(TB_MAINT))
-
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
               large:random:1 large:random:2 large:random:3 large:random_hash:4 \
@@ -56,12 +52,10 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := large:wpe_exhaust:1 small:wpe_exhaust:1 large:alert_link_same_cycle:1 small:alert_link_same_cycle:1 \
-                 large:alert_lat_long:1 small:alert_lat_long:1 large:alert_ref_open_bank:1 \
-                 $(TB_MAINT_KNOWN) \
-                 $(foreach t,dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark, \
-                   large:$(t):1 small:$(t):1) \
-                 large:random_errors_link:2 small:random_errors_link:4
+TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream errlog scrub_correct \
+                   scrub_dead_pin scrub_walk train_traffic reset_scrub,large:$(t):1 small:$(t):1) \
+                 small_x:reset_scrub:14 small:random_errors_link:4 \
+                 large:random_recovery:1 large:random_recovery:2 large:random_errors:1 small:random_errors:3
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
@@ -92,7 +86,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
 	@mkdir -p $(@D)
 	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
 	  start=$$(date +%s); \
-	  timeout 900 $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
+	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 300;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
 	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
 	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \

@@ -19,7 +19,8 @@ endinterface
 
 class ilo_apb_master;
   virtual ilo_apb_if vif;
-  int unsigned       timeout = 64;
+  // Above the 257-cycle limit of a held locked write
+  int unsigned       timeout = 300;
   int unsigned       errors = 0;
 
   // Wait states of the last transfer and the most seen since cleared

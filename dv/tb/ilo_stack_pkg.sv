@@ -376,6 +376,7 @@ package ilo_stack_pkg;
     link_fault_t link_faults[$];
     cell_fault_t cell_faults[$];
     bit pin_stuck[NUM_PINS];
+    bit pin_ever_stuck[NUM_PINS];
     bit pin_value[NUM_PINS];
     bit pin_on_link[NUM_PINS];
     longint pin_from[NUM_PINS];
@@ -441,6 +442,7 @@ package ilo_stack_pkg;
         dropped[kind]  = 0;
       end
       foreach (pin_stuck[pin]) pin_stuck[pin] = 1'b0;
+      foreach (pin_ever_stuck[pin]) pin_ever_stuck[pin] = 1'b0;
       foreach (mode_reg[index]) mode_reg[index] = '0;
       foreach (group_mask[group]) group_mask[group] = group_bits(group);
     endfunction
@@ -552,6 +554,7 @@ package ilo_stack_pkg;
     function void stick_pin(int pin, bit value, longint from, bit on_link);
       if (!pin_stuck[pin]) pins_stuck++;
       pin_stuck[pin] = 1'b1;
+      pin_ever_stuck[pin] = 1'b1;
       pin_value[pin] = value;
       pin_from[pin] = from < 0 ? cycle : from;
       pin_on_link[pin] = on_link;
@@ -1110,12 +1113,13 @@ package ilo_stack_pkg;
     endfunction
 
     // Parity of the data as sent, or, under a dead-pin mark of the
-    // controller, of the data with one pin that really is stuck at its level
+    // controller, of the data with one pin that is or was stuck at its level.
+    // The mark outlives a pin that the test releases.
     function bit parity_as_sent(line_t line, beat_par_t par);
       if (group_parity(line) == par) return 1'b1;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         line_t forced = line;
-        if (!pin_stuck[pin]) continue;
+        if (!pin_ever_stuck[pin]) continue;
         for (int cw = 0; cw < NUM_CW; cw++) forced = with_symbol(forced, cw, pin, {8{pin_value[pin]}});
         if (group_parity(forced) == par) return 1'b1;
       end
