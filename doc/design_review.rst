@@ -67,23 +67,27 @@ First review
      - Every alert marks its command and all after it owed, and owed
        entries never age out.
      - message and cycle models (``make model``); issue-stage unit runs
-       ``alert_clear``, ``alert_replay``, ``alert_edge`` and ``recover``
+       ``alert_clear``, ``alert_replay``, ``alert_edge`` and ``recover``;
+       ``alert_recovery``, ``alert_replayed``, ``alert_clear_parity`` and
+       ``alert_clear_ref``
    * - 7
      - A reset between an alert and its clearing write leaves the stack in
        its error state, with an unknown refresh debt.
      - high, controller and stack out of step
      - After reset the sequencer sends the clearing write first and a
        refresh catch-up of the postponement limit plus one.
-     - ``reset_traffic``, ``first_access``, register unit test (start-up
-       sequence); no top-level test resets between an alert and its
-       clearing write yet
+     - ``alert_reset`` (reset between an alert and its clearing write),
+       ``fatal`` (reset after a fatal stop), ``reset_traffic``,
+       ``first_access``, register unit test (start-up sequence)
    * - 8
      - A mode-register write or retraining that changes read latency while
        reads are in flight puts one read's data on another's tag.
      - high, silent bad data
      - Timing, latency and mode registers are writable only while the
        controller is quiesced.
-     - ``reg_lock``, register unit test
+     - ``reg_lock``, ``lock_wait``, register unit test; a retraining waits
+       for every read in flight (``train_align``, sequencer unit test);
+       ``train_traffic`` is a listed known failure
    * - 9
      - The latency count of 9 needed an impossible RAM timing and ignored
        the precharge of a bank left open.
@@ -95,7 +99,11 @@ First review
        controller's timers, pushing the first replay past 64 cycles.
      - high, target
      - Refresh timers of dropped refreshes are cancelled at the alert.
-     - issue-stage unit run ``alert_ref`` (worst first replay 27 cycles)
+     - issue-stage unit run ``alert_ref``; ``alert_refresh``,
+       ``alert_ref_writes`` and every alert test report the first replay
+       (21 to 32 cycles); the case where the stack really refreshes the
+       oldest owed bank is not reached yet (unit run ``alert_refresh``,
+       known)
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.
@@ -156,8 +164,11 @@ Second review
      - A dead pin fails beat parity on almost every access, so every read
        takes three link retries and every write three parity replays.
      - medium, throughput
-     - Not fixed yet, listed in the known issues.
-     - not built yet
+     - Dead-pin mark: reads corrected on the marked pin alone are accepted
+       without a link retry, and write parity leaves the pin out.
+     - ``dead_pin_mixed``, ``dead_pin_cells``, ``dead_pin_sw``,
+       ``dead_pin_nomark``, datapath unit test; ``dead_pin_stream`` is a
+       listed known failure
 
 Model checking
 --------------
@@ -191,3 +202,53 @@ test.
      - The link is cleared when its target retires in the compare cycle.
      - scheduler unit test and the top-level ``hazard`` runs, which do not
        force that exact cycle
+
+Findings on the RTL
+-------------------
+
+A read of the landed RTL and testbench found the faults below. Each was
+changed in the RTL and has a test at the top level or, where stated, in a
+unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 35 25
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A stuck pin fails beat-group parity on most reads and writes, so every
+       access takes three retries or resends.
+     - medium, throughput
+     - Dead-pin mark per PC, set by software or by the hardware after a run
+       of corrected reads on one pin.
+     - as second review case 6
+   * - A missing read is decided in the cycle its data is due, which is
+       wrong when the alert comes later than the data.
+     - high, lost or duplicated read
+     - The read is decided at ``max(RL + PHY_RD_DELAY + 1, ALERT_LAT + 2)``
+       cycles after its command, for every legal latency set.
+     - issue-stage unit runs ``alert_late`` and ``recover_late``, datapath
+       unit test; ``alert_lat_long`` is a listed known failure
+   * - Locked-register writes while the channel is disabled fail at random
+       because every refresh clears ``STATUS.QUIESCED`` for a few cycles.
+     - medium, software
+     - The write is held with ``pready`` low for at most
+       ``max(ALERT_LAT, WPE_LAT) + 4`` cycles while non-urgent refreshes
+       wait.
+     - ``lock_wait`` (longest wait 8 cycles), register unit test
+   * - The read path's and the retry engine's events are merged into one,
+       labelled with an unrelated line, and an exhausted write-parity resend
+       counts as an exhausted read.
+     - medium, error log
+     - Separate ``rd_event`` and ``cmd_event`` outputs, each with its own
+       line or command address, counted together by ``ilo_errlog``, and a
+       counter of its own for exhausted resends.
+     - ``wpe_exhaust``, register unit test; ``alert_link_same_cycle`` and
+       ``errlog`` are listed known failures (first-alert capture)
+   * - Replays leave an idle cycle after every command.
+     - medium, recovery time
+     - Replays go back to back, with an activate one replay ahead.
+     - ``alert_window`` (``replay_window`` figures), issue-stage unit run
+       ``replay_full``

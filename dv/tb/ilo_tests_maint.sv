@@ -1491,12 +1491,12 @@ endtask
 
 // Locked writes with CTRL.ENABLE clear and nothing outstanding are never
 // refused: they are held with PREADY low while a refresh in the command
-// window keeps STATUS.QUIESCED clear, for at most max(ALERT_LAT, WPE_LAT) + 8
+// window keeps STATUS.QUIESCED clear, for at most max(ALERT_LAT, WPE_LAT) + 4
 // cycles, and as long again for each urgent refresh issued during the wait
 task automatic test_lock_wait();
   localparam int unsigned WRITES = 300;
   timing_cfg_t           timing = test_timing();
-  int unsigned           bound = ((timing.alert_lat > timing.wpe_lat) ? timing.alert_lat : timing.wpe_lat) + 8;
+  int unsigned           bound = ((timing.alert_lat > timing.wpe_lat) ? timing.alert_lat : timing.wpe_lat) + 4;
   logic [APB_ADDR_W-1:0] locked[12] = '{12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034, 12'h038,
                                         12'h03C, 12'h050, 12'h054, 12'h058};
   logic [31:0]           current[12];
