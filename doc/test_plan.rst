@@ -405,14 +405,14 @@ passes it reports ``FIXED`` and should be taken off that list. One run is ``make
 Not covered here
 ----------------
 
-These tests inject no alert, write-parity, stuck-pin or cell error other
-than the uncorrectable lines of ``poison``, and link errors only in the three
-link tests, so the rest of recovery and correction is left to the unit tests
-and later top-level tests. A read whose data does not arrive (``read_loss``)
-is not injected yet. Retraining
-(``CMD.RETRAIN``), single mode-register writes and the scrubber are not
-exercised. Every beat of a narrow read is compared over the whole line,
-as the interface specification requires, not only over its own lanes.
+The tests above inject no error other than the uncorrectable lines of
+``poison`` and the link errors of the three link tests. Alerts, write-parity
+errors, stuck pins, cell errors and lost reads are injected by the recovery
+and data-error groups below, and retraining and the scrubber are exercised by
+the maintenance group. Single mode-register writes (``CMD.MRW``) are not
+exercised at the top level. Every beat of a narrow read is compared over the
+whole line, as the interface specification requires, not only over its own
+lanes.
 
 Maintenance
 -----------
