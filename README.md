@@ -131,14 +131,6 @@ Failing tests:
   it. No data error followed, but the order rule is broken. The cause in the
   retry engine is not found yet. The small build and the directed alert
   tests, restarts included, keep the order.
-- `random_errors` (large seed 1, small seed 3): a pin stuck inside the stack
-  (not on the link) is marked dead by the hardware from its corrected reads,
-  so write parity leaves the pin out while the stack checks the full parity,
-  and nearly every write takes three write-parity resends. The dead-pin mark
-  assumes a pin stuck on the link in both directions. The stack model's
-  write-parity check also flagged these writes on the binaries that ran; its
-  rule was widened since (a pin that is or was stuck), and that rerun has
-  not been made.
 - `random_errors_link` (small seed 4): the error-log counters (link retries,
   link-exhausted reads, corrected reads) differ from the scoreboard's count
   of the copies the stack sent, under a pin stuck on the link.
@@ -158,9 +150,12 @@ Failing tests:
   replayed read or write. The missing-read decision at the alert horizon
   passes its unit runs (`make unit-issue`, runs `alert_late` and
   `recover_late`, and the datapath unit test).
-- `train_traffic` (both builds): failed on an APB time-out of the testbench
-  master (64 cycles, below the 257-cycle limit of a held locked write). The
-  master now waits 300 cycles, and the test has not been rerun since.
+- `train_traffic` (both builds): after a retraining that moves the stack's
+  PHY read delay from 0 to 3, a wrapped read waits for its last beat until
+  the testbench's watchdog ends the run, so a retraining under traffic can
+  still hang a read (design review finding 8 is therefore not closed at the
+  top level). `train_align`, `train_reset`, `train_timeout` and
+  `train_refresh` pass.
 - Issue-stage unit run `alert_refresh` (`make unit-issue`, KNOWN): the case
   of design review finding 10 where the stack really refreshes the bank of
   the oldest owed command is not reached, so its alert-to-replay figure is
@@ -186,6 +181,12 @@ Targets and features:
   manager registers its grants. Stage-two blocks that take the picked bank
   off the grant path are written but not merged, because they have not
   passed the issue-stage and top-level tests.
+- A pin stuck inside the stack, not on the link, is marked dead by the
+  hardware from its corrected reads like a link pin. Write parity then leaves
+  the pin out while the stack checks the full parity, so nearly every write
+  takes three write-parity resends before it is confirmed (seen in
+  `random_errors`, which passes because the data stays right). The mark
+  assumes a pin stuck on the link in both directions.
 - Initialization runs no training, so after reset `PHY_RD_DELAY` is 0 and a
   PHY with another read delay needs `CMD.RETRAIN` before traffic.
 - The read path holds a late read's data in a RAM of 32 x 580 bits per
