@@ -81,8 +81,9 @@ Rule                   Raised when
 ``WDATA_MISSING``      no write data ``wl`` cycles after a WR
 ``WDATA_UNEXPECTED``   write data with no WR ``wl`` cycles before
 ``WDATA_PARITY``       the controller sent write data with bad beat-group parity
-                       (parity taken with one stuck pin at its level is accepted,
-                       because a controller with a dead-pin mark sends that)
+                       (parity taken with a pin that is or was stuck held at its
+                       level is accepted, because a controller with a dead-pin
+                       mark sends that)
 ``REF_LATE``           a bank owes more than the postponement limit plus one
 ``RDATA_COLLISION``    two reads return in one cycle (a delay changed in flight)
 ``CONFIG``             a setting the model cannot honour
