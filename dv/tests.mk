@@ -2,18 +2,15 @@
 
 TB_DIR     := dv/tb
 TB_BUILD   ?= $(BUILD)/tb
-TB_JOBS    ?= 2
+TB_JOBS    ?= 4
 TB_TOP     := ilo_tb_top
 TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/ilo_scoreboard.sv \
               $(TB_DIR)/ilo_apb_master.sv $(TB_DIR)/ilo_stack_pkg.sv $(TB_DIR)/ilo_stack_model.sv \
               $(TB_DIR)/ilo_tb_top.sv
 TB_DEPS    := $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
-# The tests of the initial block compile into one very large C++ function,
-# which takes gcc over 20 minutes at -Os and under 3 at -O0, so the
-# testbench is compiled without optimization and runs about four times slower
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
               -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS) \
-              -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
 
 # Builds. Every build leaves unreset state to +verilator+rand+reset, so the
 # random-initial-state runs (small_x) use the small build with random values.

@@ -1419,7 +1419,49 @@ task automatic test_merge_link_fail();
   col_log_on = 0;
 endtask
 
-// Test selection and the common start
+// Test selection
+// Every test runs from its own initial block, started by test_go, so the
+// simulator compiles each test body into a function of its own. One case
+// statement in the main block made a single C++ function of all tests, which
+// gcc could only compile without optimization.
+bit test_go;
+bit test_claimed;
+bit test_body_done;
+
+`define ILO_TEST(name, call) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == name) begin \
+      test_claimed = 1'b1; \
+      call; \
+      test_body_done = 1'b1; \
+    end \
+  end
+
+`ILO_TEST("bursts", test_bursts())
+`ILO_TEST("narrow_wrap", test_narrow_wrap())
+`ILO_TEST("partial", test_partial())
+`ILO_TEST("hazard", test_hazard())
+`ILO_TEST("refresh_pb", test_refresh(1'b0))
+`ILO_TEST("refresh_ab", test_refresh(1'b1))
+`ILO_TEST("drain_hiwater", test_drain_hiwater())
+`ILO_TEST("drain_wait_read", test_drain_wait_read())
+`ILO_TEST("drain_r1wr2", test_drain_r1wr2())
+`ILO_TEST("reset_traffic", test_reset_traffic())
+`ILO_TEST("first_access", test_first_access())
+`ILO_TEST("reg_lock", test_reg_lock())
+`ILO_TEST("disable_traffic", test_disable_traffic())
+`ILO_TEST("random", test_random(1'b0))
+`ILO_TEST("random_hash", test_random(1'b1))
+`ILO_TEST("poison", test_poison(1'b0))
+`ILO_TEST("poison_log", test_poison(1'b1))
+`ILO_TEST("link_retry", test_link_retry())
+`ILO_TEST("link_retry_order", test_link_retry_order())
+`ILO_TEST("merge_link_fail", test_merge_link_fail())
+`ILO_TEST("perf_stream", test_perf_stream())
+`ILO_TEST("perf_mixed", test_perf_mixed())
+`ILO_TEST("perf_latency", test_perf_latency())
+
 initial begin : main
   timing_cfg_t timing;
   timing = test_timing();
@@ -1456,38 +1498,13 @@ initial begin : main
   // Tests that present work in the first cycle after reset release it themselves
   if (test_name != "first_access") set_reset(1'b1);
 
-  case (test_name)
-    "bursts":          test_bursts();
-    "narrow_wrap":     test_narrow_wrap();
-    "partial":         test_partial();
-    "hazard":          test_hazard();
-    "refresh_pb":      test_refresh(1'b0);
-    "refresh_ab":      test_refresh(1'b1);
-    "drain_hiwater":   test_drain_hiwater();
-    "drain_wait_read": test_drain_wait_read();
-    "drain_r1wr2":     test_drain_r1wr2();
-    "reset_traffic":   test_reset_traffic();
-    "first_access":    test_first_access();
-    "reg_lock":        test_reg_lock();
-    "disable_traffic": test_disable_traffic();
-    "random":          test_random(1'b0);
-    "random_hash":     test_random(1'b1);
-    "poison":          test_poison(1'b0);
-    "poison_log":      test_poison(1'b1);
-    "link_retry":      test_link_retry();
-    "link_retry_order": test_link_retry_order();
-    "merge_link_fail": test_merge_link_fail();
-    "perf_stream":     test_perf_stream();
-    "perf_mixed":      test_perf_mixed();
-    "perf_latency":    test_perf_latency();
-    default: begin
-      bit found;
-      run_recovery_test(test_name, found);
-      if (!found) run_data_err_test(test_name, found);
-      if (!found) run_maint_test(test_name, found);
-      if (!found) tb_error($sformatf("unknown test %s", test_name));
-    end
-  endcase
+  test_go = 1'b1;
+  wait_cycles(1);
+  if (!test_claimed) begin
+    tb_error($sformatf("unknown test %s", test_name));
+    test_end(1);
+  end
+  wait (test_body_done);
 
   wait_idle();
   wait_cycles(200);

@@ -1099,21 +1099,15 @@ task automatic test_dead_pin_nomark();
   copy_log(1'b0);
 endtask
 
-task automatic run_data_err_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "cell_errors":       test_cell_errors();
-    "ecc_latency":       test_ecc_latency();
-    "link_errors":       test_link_errors();
-    "poison_write_order": test_poison_write_order();
-    "cell_retry_order":  test_cell_retry_order();
-    "random_errors":     test_random_errors(1'b0);
-    "random_errors_link": test_random_errors(1'b1);
-    "dead_pin_stream":   test_dead_pin_stream();
-    "dead_pin_mixed":    test_dead_pin_mixed();
-    "dead_pin_cells":    test_dead_pin_cells();
-    "dead_pin_sw":       test_dead_pin_sw();
-    "dead_pin_nomark":   test_dead_pin_nomark();
-    default: found = 1'b0;
-  endcase
-endtask
+`ILO_TEST("cell_errors", test_cell_errors())
+`ILO_TEST("ecc_latency", test_ecc_latency())
+`ILO_TEST("link_errors", test_link_errors())
+`ILO_TEST("poison_write_order", test_poison_write_order())
+`ILO_TEST("cell_retry_order", test_cell_retry_order())
+`ILO_TEST("random_errors", test_random_errors(1'b0))
+`ILO_TEST("random_errors_link", test_random_errors(1'b1))
+`ILO_TEST("dead_pin_stream", test_dead_pin_stream())
+`ILO_TEST("dead_pin_mixed", test_dead_pin_mixed())
+`ILO_TEST("dead_pin_cells", test_dead_pin_cells())
+`ILO_TEST("dead_pin_sw", test_dead_pin_sw())
+`ILO_TEST("dead_pin_nomark", test_dead_pin_nomark())

@@ -1573,23 +1573,17 @@ task automatic test_lock_wait();
   check_traffic(100);
 endtask
 
-task automatic run_maint_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "reg_header": test_reg_header();
-    "errlog":     test_errlog();
-    "train_align":   test_train_align();
-    "train_traffic": test_train_traffic();
-    "train_reset":   test_train_reset();
-    "train_timeout": test_train_timeout();
-    "train_refresh": test_train_refresh();
-    "scrub_walk":    test_scrub_walk();
-    "scrub_correct": test_scrub_correct();
-    "scrub_race":    test_scrub_race();
-    "scrub_traffic": test_scrub_traffic();
-    "scrub_dead_pin": test_scrub_dead_pin();
-    "reset_scrub":   test_reset_scrub();
-    "lock_wait":     test_lock_wait();
-    default: found = 1'b0;
-  endcase
-endtask
+`ILO_TEST("reg_header", test_reg_header())
+`ILO_TEST("errlog", test_errlog())
+`ILO_TEST("train_align", test_train_align())
+`ILO_TEST("train_traffic", test_train_traffic())
+`ILO_TEST("train_reset", test_train_reset())
+`ILO_TEST("train_timeout", test_train_timeout())
+`ILO_TEST("train_refresh", test_train_refresh())
+`ILO_TEST("scrub_walk", test_scrub_walk())
+`ILO_TEST("scrub_correct", test_scrub_correct())
+`ILO_TEST("scrub_race", test_scrub_race())
+`ILO_TEST("scrub_traffic", test_scrub_traffic())
+`ILO_TEST("scrub_dead_pin", test_scrub_dead_pin())
+`ILO_TEST("reset_scrub", test_reset_scrub())
+`ILO_TEST("lock_wait", test_lock_wait())

@@ -1181,29 +1181,23 @@ task automatic test_alert_link_same_cycle();
   recovery_finish("");
 endtask
 
-task automatic run_recovery_test(string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "alert_read":               test_alert_kind(CMD_RD);
-    "alert_write":              test_alert_kind(CMD_WR);
-    "alert_refresh":            test_alert_kind(CMD_REFPB);
-    "alert_window":             test_alert_window();
-    "alert_clear_parity":       test_alert_restart("clear");
-    "alert_clear_ref":          test_alert_restart("clear_ref");
-    "alert_replayed":           test_alert_restart("replay");
-    "alert_recovery":           test_alert_restart("chain");
-    "alert_edge":               test_alert_edge();
-    "alert_reset":              test_alert_reset();
-    "fatal":                    test_fatal();
-    "wpe_resend":               test_wpe(1'b0);
-    "wpe_exhaust":              test_wpe(1'b1);
-    "alert_ref_writes":         test_alert_ref_writes();
-    "alert_ref_before_clear":   test_alert_ref_before_clear();
-    "alert_ref_open_bank":      test_alert_ref_open_bank();
-    "hazard_retire_same_cycle": test_hazard_retire_same_cycle();
-    "random_recovery":          test_random_recovery();
-    "alert_lat_long":           test_alert_lat_long();
-    "alert_link_same_cycle":    test_alert_link_same_cycle();
-    default: found = 1'b0;
-  endcase
-endtask
+`ILO_TEST("alert_read", test_alert_kind(CMD_RD))
+`ILO_TEST("alert_write", test_alert_kind(CMD_WR))
+`ILO_TEST("alert_refresh", test_alert_kind(CMD_REFPB))
+`ILO_TEST("alert_window", test_alert_window())
+`ILO_TEST("alert_clear_parity", test_alert_restart("clear"))
+`ILO_TEST("alert_clear_ref", test_alert_restart("clear_ref"))
+`ILO_TEST("alert_replayed", test_alert_restart("replay"))
+`ILO_TEST("alert_recovery", test_alert_restart("chain"))
+`ILO_TEST("alert_edge", test_alert_edge())
+`ILO_TEST("alert_reset", test_alert_reset())
+`ILO_TEST("fatal", test_fatal())
+`ILO_TEST("wpe_resend", test_wpe(1'b0))
+`ILO_TEST("wpe_exhaust", test_wpe(1'b1))
+`ILO_TEST("alert_ref_writes", test_alert_ref_writes())
+`ILO_TEST("alert_ref_before_clear", test_alert_ref_before_clear())
+`ILO_TEST("alert_ref_open_bank", test_alert_ref_open_bank())
+`ILO_TEST("hazard_retire_same_cycle", test_hazard_retire_same_cycle())
+`ILO_TEST("random_recovery", test_random_recovery())
+`ILO_TEST("alert_lat_long", test_alert_lat_long())
+`ILO_TEST("alert_link_same_cycle", test_alert_link_same_cycle())
