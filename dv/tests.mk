@@ -10,7 +10,7 @@ TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/i
 TB_DEPS    := $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
               -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # Builds. Every build leaves unreset state to +verilator+rand+reset, so the
 # random-initial-state runs (small_x) use the small build with random values.
@@ -83,7 +83,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
 	@mkdir -p $(@D)
 	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
 	  start=$$(date +%s); \
-	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 300;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
+	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 120;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
 	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
 	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \

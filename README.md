@@ -141,7 +141,7 @@ Failing tests:
   builds, and `small_x` seed 14): the scrubber reads lines out of the
   expected order and corrected lines are not seen written back once, so the
   corner case "a dead pin plus a new cell error during a scrub write-back" is
-  still open. `reset_scrub` on the large build also runs until the 300 s
+  still open. `reset_scrub` on the large build also runs until the 120 s
   time-out. `scrub_race` and `scrub_traffic` pass.
 - `errlog` and `alert_link_same_cycle` (both builds): `FIRST_ALERT` does not
   hold the slot, bank and column of the failing command as the register
