@@ -269,9 +269,15 @@ Test             Traffic and window                                       Target
                  to first R beat, median and worst of 8, PHY read delay 0 (12 + t_rcd + rl)
 ================ ======================================================== =================
 
-The worst idle read includes any read whose bank happens to be under a
-per-bank refresh when it arrives, which adds up to ``t_rfc_pb``. The median
-shows the latency of the pipeline itself.
+The eight reads of ``perf_latency`` are reads whose bank has no refresh
+under way at the AR handshake, as the interface specification defines the
+figure. The testbench knows this from the refreshes it has seen on the PHY
+(``t_rfc_pb`` after a REFPB of the bank, ``t_rfc_ab`` after a REFAB). A read
+that meets a refresh is left out of the figure and reported on a PERF line
+of its own, with their count, their worst latency and the worst part of it
+after the refresh ended. The test draws reads until it has eight without a
+refresh (at most 24), and it fails if the worst of the eight misses the
+target.
 
 Data errors
 -----------

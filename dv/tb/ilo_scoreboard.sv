@@ -395,13 +395,11 @@ class ilo_scoreboard;
     end
     fail_run[line] = run;
 
+    // Every try whose data arrived feeds the detector, retried tries too
+    if (!lost && copy.status == RS_CORRECTED && pin >= 0) dead_observe(pin, level, level_valid);
+
     if (copy.decoded) begin
-      if (lost) begin
-        copy.injected = RS_N;
-        dead_observe(-1, 0, 0);
-      end else if (copy.status != RS_CLEAN) begin
-        dead_observe(level_valid ? pin : -1, level, 1);
-      end
+      if (lost) copy.injected = RS_N;
       if (copy.status == RS_CORRECTED) copies_corrected++;
       if (copy.status == RS_UNCORRECTABLE) copies_uncorrectable++;
       if (copy.injected >= 3) begin
@@ -426,14 +424,16 @@ class ilo_scoreboard;
     return pin;
   endfunction
 
-  // Dead-pin detector as the interface specification gives it: a run of
-  // completed reads corrected on one pin at one level marks that pin
-  function void dead_observe(int pin, bit level, bit arrived);
+  // Dead-pin detector as the interface specification gives it. A try
+  // corrected on one pin alone is a pin read when that pin's 16 bits came in
+  // at one level, and a mixed-pin try otherwise, which ends the run. Clean,
+  // lost, uncorrectable and multi-pin tries leave the run alone.
+  function void dead_observe(int pin, bit level, bit level_valid);
     if (dead_mark || dead_threshold == 0) begin
       dead_run = 0;
       return;
     end
-    if (!arrived || pin < 0) begin
+    if (!level_valid) begin
       dead_run = 0;
       return;
     end

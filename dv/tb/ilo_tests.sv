@@ -957,32 +957,88 @@ task automatic measure(string name, int unsigned warmup, int unsigned length, re
   end
 endtask
 
-// Performance: idle read latency, AR handshake to first R beat
+// Refreshes on the PHY, for telling apart the idle reads that meet one
+longint unsigned refpb_cycle[NUM_PC][NUM_BANKS];
+longint unsigned refab_cycle[NUM_PC];
+bit              refpb_seen[NUM_PC][NUM_BANKS];
+bit              refab_seen[NUM_PC];
+
+always @(posedge clk) begin : refresh_log
+  for (int p = 0; p < NUM_PC; p++) begin
+    phy_cmd_t mnt;
+    mnt = phy_cmd[p][SLOT_MNT];
+    if (!rst_n) begin
+      refab_seen[p] = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) refpb_seen[p][bank] = 0;
+    end else if (mnt.valid && mnt.cmd == CMD_REFPB) begin
+      refpb_cycle[p][int'(mnt.bank) % NUM_BANKS] = cycle;
+      refpb_seen[p][int'(mnt.bank) % NUM_BANKS]  = 1;
+    end else if (mnt.valid && mnt.cmd == CMD_REFAB) begin
+      refab_cycle[p] = cycle;
+      refab_seen[p]  = 1;
+    end
+  end
+end
+
+// Cycles of refresh left on the bank of `addr` at cycle `at`, 0 if none is
+// under way there
+function automatic int unsigned refresh_left(int unsigned pc, longint unsigned addr, longint unsigned at,
+                                             timing_cfg_t timing);
+  int unsigned     bank = int'(stack_addr(pc, addr).bank) % NUM_BANKS;
+  longint unsigned busy_until = 0;
+  if (refpb_seen[pc][bank]) busy_until = refpb_cycle[pc][bank] + longint'(timing.t_rfc_pb);
+  if (refab_seen[pc] && refab_cycle[pc] + longint'(timing.t_rfc_ab) > busy_until)
+    busy_until = refab_cycle[pc] + longint'(timing.t_rfc_ab);
+  return busy_until > at ? int'(busy_until - at) : 0;
+endfunction
+
+// Performance: idle read latency, AR handshake to first R beat. The figure
+// is taken on eight reads whose bank has no refresh under way at the AR
+// handshake. Reads that met one are reported on a line of their own.
 task automatic test_perf_latency();
+  localparam int unsigned READS = 8;
+  localparam int unsigned MAX_TRIES = 24;
   timing_cfg_t timing = test_timing();
   real         target = 12.0 + real'(timing.t_rcd) + real'(timing.rl);
   wait_init();
   for (int p = 0; p < NUM_PC; p++) begin
     int unsigned worst = 0;
-    int unsigned sum = 0;
     int unsigned latencies[$];
+    int unsigned met_refresh = 0;
+    int unsigned met_worst = 0;
+    int unsigned met_beyond = 0;
+    int unsigned tries = 0;
     axi[p].set_shape(0, 0);
-    for (int i = 0; i < 8; i++) begin
-      ilo_axi_txn rd = line_read(axi_id_t'(i), 64'h0200_0000 + 64'h40 * rng.range(0, 1 << 20));
+    while (latencies.size() < READS && tries < MAX_TRIES) begin
+      ilo_axi_txn  rd = line_read(axi_id_t'(tries % 16), 64'h0200_0000 + 64'h40 * rng.range(0, 1 << 20));
+      int unsigned latency;
+      int unsigned left;
+      tries++;
       wait_cycles(200);
       axi[p].push(rd);
       wait_done(rd, 1000, "idle read");
-      begin
-        int unsigned latency = int'(rd.first_resp_cycle - rd.addr_cycle);
-        $display("PC%0d: idle read 0x%08h latency %0d cycles", p, rd.ax.addr, latency);
-        latencies.push_back(latency);
-        sum += latency;
-        if (latency > worst) worst = latency;
+      latency = int'(rd.first_resp_cycle - rd.addr_cycle);
+      left    = refresh_left(p, rd.ax.addr, rd.addr_cycle, timing);
+      if (left > 0) begin
+        $display("PC%0d: idle read 0x%08h latency %0d cycles, its bank refreshing for %0d more cycles", p,
+                 rd.ax.addr, latency, left);
+        met_refresh++;
+        if (latency > met_worst) met_worst = latency;
+        if (latency > left && latency - left > met_beyond) met_beyond = latency - left;
+        continue;
       end
+      $display("PC%0d: idle read 0x%08h latency %0d cycles", p, rd.ax.addr, latency);
+      latencies.push_back(latency);
+      if (latency > worst) worst = latency;
     end
+    require(latencies.size() == READS, $sformatf("%0d idle reads on banks without a refresh", READS));
+    if (latencies.size() != READS) continue;
     latencies.sort();
     perf("idle read latency (median of 8)", p, real'(latencies[3] + latencies[4]) / 2.0, "cycles", "<=", target);
     perf("idle read latency (worst of 8)", p, real'(worst), "cycles", "<=", target);
+    require(real'(worst) <= target, "idle read latency within 12 + t_rcd + rl on banks without a refresh");
+    $display("PERF %s idle reads that met a refresh of their bank pc%0d %0d reads, worst %0d cycles, %0d after the refresh ended (reported, no target)",
+             BUILD, p, met_refresh, met_worst, met_beyond);
   end
 endtask
 

@@ -1002,10 +1002,12 @@ task automatic scrub_setup(bit enable, int unsigned interval);
   apb.write_ok(REG_SCRUB_CTRL, 32'(enable));
 endtask
 
-task automatic scrub_position(int unsigned pc, output longint unsigned line);
+// SCRUB_POS.LINE, and SCRUB_POS.VALID in `valid`
+task automatic scrub_position(int unsigned pc, output longint unsigned line, output bit valid);
   logic [31:0] value;
   apb.read_ok(errlog_reg(pc, REG_SCRUB_POS), value);
-  line = longint'(value);
+  line  = longint'(value[24:0]);
+  valid = value[31];
 endtask
 
 // Wait until the scrubber of every PC has taken line `last`
@@ -1013,11 +1015,14 @@ task automatic scrub_reach(longint unsigned last, int unsigned limit);
   longint unsigned start = cycle;
   for (int p = 0; p < NUM_PC; p++) begin
     longint unsigned pos;
+    bit              valid;
     do begin
       wait_cycles(32);
-      scrub_position(p, pos);
-    end while (pos < last && cycle - start < limit);
-    if (pos < last) tb_error($sformatf("PC%0d: scrubber at line %0d, not %0d, after %0d cycles", p, pos, last, limit));
+      scrub_position(p, pos, valid);
+    end while (!(valid && pos >= last) && cycle - start < limit);
+    if (!(valid && pos >= last))
+      tb_error($sformatf("PC%0d: scrubber at line %0d (valid %0d), not %0d, after %0d cycles", p, pos, valid, last,
+                         limit));
   end
 endtask
 
@@ -1042,24 +1047,33 @@ task automatic test_scrub_walk();
     wait_cycles(200);
     for (int p = 0; p < NUM_PC; p++) begin
       longint unsigned pos;
+      bit              pos_valid;
       int unsigned     reads = 0;
       bit              in_order = 1;
       longint unsigned first_cycle = 0;
+      longint unsigned lines[$];
+      // The scheduler may put a read whose bank is refreshing behind the
+      // next one, so the reads are checked as a set of consecutive lines
       foreach (line_log[p][i]) begin
         if (line_log[p][i].cmd != CMD_RD) continue;
         if (reads == 0) first_cycle = line_log[p][i].cycle;
-        if (line_log[p][i].line != next_line[p] && in_order) begin
-          tb_error($sformatf("PC%0d: scrub read of line %0d where line %0d was next", p, line_log[p][i].line,
-                             next_line[p]));
-          in_order = 0;
-        end
-        next_line[p] = line_log[p][i].line + 1;
+        lines.push_back(line_log[p][i].line);
         reads++;
       end
-      scrub_position(p, pos);
+      lines.sort();
+      foreach (lines[i]) begin
+        if (lines[i] != next_line[p] + i && in_order) begin
+          tb_error($sformatf("PC%0d: scrub reads of the window hold line %0d where line %0d was next", p, lines[i],
+                             next_line[p] + i));
+          in_order = 0;
+        end
+      end
+      next_line[p] += reads;
+      scrub_position(p, pos, pos_valid);
       $display("PC%0d: interval %0d, %0d scrub reads in %0d cycles, first %0d cycles after the enable, SCRUB_POS %0d",
                p, interval, reads, window, first_cycle - start, pos);
-      require(in_order, "scrub reads walk the lines in order");
+      require(pos_valid, "SCRUB_POS.VALID set once a request was taken");
+      require(in_order, "scrub reads walk consecutive lines, each once");
       require(logged(p, CMD_WR, 0) == 0 && commands_in_log(p, CMD_WR) == 0, "no write on a clean line");
       require(reads >= window / interval - 2 && reads <= window / interval + 1, "one scrub read per INTERVAL");
       require(first_cycle >= start + interval, "first scrub request INTERVAL cycles after the start");
@@ -1088,9 +1102,9 @@ task automatic test_scrub_walk();
   apb.write_ok(REG_SCRUB_CTRL, 32'h0);
   wait_cycles(200);
   for (int p = 0; p < NUM_PC; p++) begin
-    int first = -1;
-    foreach (line_log[p][i]) if (line_log[p][i].cmd == CMD_RD && first < 0) first = i;
-    require(first >= 0 && line_log[p][first].line == next_line[p], "scrub resumes with the next line");
+    longint unsigned lowest = PC_LINES;
+    foreach (line_log[p][i]) if (line_log[p][i].cmd == CMD_RD && line_log[p][i].line < lowest) lowest = line_log[p][i].line;
+    require(lowest == next_line[p], "scrub resumes with the next line");
   end
   line_log_on = 0;
 endtask
@@ -1221,7 +1235,8 @@ task automatic test_scrub_race();
   while (cycle - start < LINES * INTERVAL) begin
     for (int p = 0; p < NUM_PC; p++) begin
       longint unsigned pos;
-      scrub_position(p, pos);
+      bit              valid;
+      scrub_position(p, pos, valid);
       if (axi[p].aw_queue.size() < 2) begin
         ilo_axi_txn wr = line_write(axi_id_t'(rng.range(0, 15)), 64 * (pos + rng.range(0, 2)));
         axi[p].push(wr);
@@ -1269,6 +1284,8 @@ task automatic test_scrub_traffic();
   ilo_traffic_t    shape = default_shape();
   longint unsigned pos0[NUM_PC];
   longint unsigned pos1[NUM_PC];
+  bit              valid0[NUM_PC];
+  bit              valid1[NUM_PC];
   longint unsigned fixed = 0;
   line_data_t      good_data[NUM_PC];
   check_t          good_check[NUM_PC];
@@ -1295,15 +1312,16 @@ task automatic test_scrub_traffic();
   end
   wait_cycles(1000);
   scrub_setup(1'b1, INTERVAL);
-  for (int p = 0; p < NUM_PC; p++) scrub_position(p, pos0[p]);
+  for (int p = 0; p < NUM_PC; p++) scrub_position(p, pos0[p], valid0[p]);
   wait_cycles(WINDOW);
-  for (int p = 0; p < NUM_PC; p++) scrub_position(p, pos1[p]);
+  for (int p = 0; p < NUM_PC; p++) scrub_position(p, pos1[p], valid1[p]);
   scrub_setup(1'b0, INTERVAL);
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
   wait_idle();
 
   for (int p = 0; p < NUM_PC; p++) begin
-    longint unsigned taken = pos1[p] - pos0[p];
+    // Requests taken in the window, counted from line 0 if none was before it
+    longint unsigned taken = !valid1[p] ? 0 : valid0[p] ? pos1[p] - pos0[p] : pos1[p] + 1;
     line_data_t      data;
     check_t          check;
     logic [31:0]     value;
@@ -1477,9 +1495,11 @@ task automatic test_reset_scrub();
   wait_cycles(200);
   line_log_on = 0;
   for (int p = 0; p < NUM_PC; p++) begin
+    // Line 0 may come a little later than line 1 when its bank is refreshing
     int first_rd = -1;
-    foreach (line_log[p][i]) if (line_log[p][i].cmd == CMD_RD && first_rd < 0) first_rd = i;
-    require(first_rd >= 0 && line_log[p][first_rd].line == 0, "the scrubber starts again at line 0");
+    foreach (line_log[p][i])
+      if (line_log[p][i].cmd == CMD_RD && line_log[p][i].line == 0 && first_rd < 0) first_rd = i;
+    require(first_rd >= 0 && first_rd < 4, "the scrubber starts again at line 0");
     for (int l = 0; l < 256; l++) axi[p].push(line_read(axi_id_t'(l % 8), 64 * l));
   end
   wait_idle();

@@ -1140,6 +1140,7 @@ task automatic test_alert_lat_long();
         if (round == 1) require(executed == 2, "the lost read is read again");
       end
     end
+    collect_latency(p, rec_base[p]);
   end
   recovery_finish("alert_replay_long");
 endtask
@@ -1160,7 +1161,9 @@ task automatic test_alert_link_same_cycle();
       int unsigned retries;
       int unsigned alerts;
       ilo_axi_txn  rd;
+      // Each step clears the log, so the end check counts from here
       log_clear(p);
+      alert_base[p] = stk_alerts(p);
       inject_link(p, 1);
       stk_fault(p, SLOT_COL, int'(CMD_RD), offset);
       rd = make_burst(1'b0, 5, base, SWEEP, 6, BURST_INCR);
