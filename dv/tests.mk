@@ -33,7 +33,7 @@ TB_ERR     := link_retry link_retry_order merge_link_fail
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
-                 alert_lat_long alert_link_same_cycle, \
+                 alert_lat_long alert_link_same_cycle alert_refresh_owed, \
                  large:$(t):1 small:$(t):1) \
                large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \

@@ -120,6 +120,14 @@ module ilo_stack_model
                                  target: HIT_BESIDE_COLUMN});
   endfunction
 
+  // The next command while the stack refreshes the bank of the oldest owed
+  // read or write (a refresh it executed between a recovery's PREA and the
+  // replay), so the next recovery starts with that bank busy
+  function automatic void owed_refresh_error(longint at = -1);
+    stack.cmd_faults.push_back('{at: at, slot: -1, cmd: -1, bank: -1, skip: 0,
+                                 target: HIT_OWED_REFRESH});
+  endfunction
+
   function automatic int unsigned faults_pending();
     return stack.cmd_faults.size();
   endfunction

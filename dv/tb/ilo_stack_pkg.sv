@@ -63,7 +63,8 @@ package ilo_stack_pkg;
     HIT_LIVE,
     HIT_CLEAR,
     HIT_REPLAY,
-    HIT_BESIDE_COLUMN
+    HIT_BESIDE_COLUMN,
+    HIT_OWED_REFRESH
   } fault_target_e;
 
   typedef struct {
@@ -922,6 +923,7 @@ package ilo_stack_pkg;
           HIT_CLEAR: if (!is_clear(c)) continue;
           HIT_REPLAY: if (in_error || owed_index(c, shadow_row[int'(c.bank)]) < 0) continue;
           HIT_BESIDE_COLUMN: if (in_error || column_cycle != cycle) continue;
+          HIT_OWED_REFRESH: if (in_error || !owed_bank_refreshing()) continue;
           default: ;
         endcase
         if (fault.skip > 0) begin
@@ -981,6 +983,17 @@ package ilo_stack_pkg;
     function int first_owed_column();
       foreach (owed[index]) if (owed[index].kind inside {CMD_RD, CMD_WR}) return index;
       return -1;
+    endfunction
+
+    // A per-bank refresh that the stack executed in an earlier cycle is still
+    // running on the bank of the oldest owed read or write
+    function bit owed_bank_refreshing();
+      int index = first_owed_column();
+      int bank;
+      if (index < 0) return 1'b0;
+      bank = owed[index].bank;
+      return last_ref[bank] != NEVER && last_ref[bank] < cycle &&
+          last_ref[bank] + longint'(timing.t_rfc_pb) > cycle;
     endfunction
 
     function void note_replay(bit column, int bank);

@@ -1184,6 +1184,93 @@ task automatic test_alert_link_same_cycle();
   recovery_finish("");
 endtask
 
+// Design review finding 10: an alert while the stack runs a per-bank
+// refresh of the bank of the oldest owed read. A read to the bank whose
+// refresh falls due next fails command parity just before the due cycle,
+// so that with REF_POSTPONE 1 the urgent refresh may take the bank between
+// the recovery's PREA and the replay. The stack hook then fails the next
+// command while that refresh runs. The first replay after this second alert
+// waits out t_rfc_pb, and must still come within 64 cycles of the alert.
+task automatic test_alert_refresh_owed();
+  localparam int unsigned ROUNDS = 16;
+  localparam int unsigned LEAD_STEP = 3;
+  timing_cfg_t timing = test_timing();
+  int unsigned reached[NUM_PC];
+  int          worst_reached[NUM_PC];
+  recovery_start(1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    reached[p]       = 0;
+    worst_reached[p] = -1;
+  end
+  // Every bank refreshed once, so the rotation can be read off the PHY
+  wait_cycles(int'(timing.t_refi) + 200);
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned     lead = LEAD_STEP * (round % 8);
+      int              bank = -1;
+      longint unsigned due = 0;
+      int unsigned     start = stk_recoveries(p);
+      ilo_axi_txn      rd;
+
+      // The bank whose refresh falls due soonest after a short setup time
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        longint unsigned next;
+        if (!refpb_seen[p][b]) continue;
+        next = refpb_cycle[p][b] + longint'(timing.t_refi);
+        while (next < cycle + 40 + lead) next += longint'(timing.t_refi);
+        if (bank < 0 || next < due) begin
+          bank = b;
+          due  = next;
+        end
+      end
+      if (bank < 0) begin
+        tb_error($sformatf("PC%0d: no per-bank refresh seen", p));
+        continue;
+      end
+      wait_cycles(int'(due - lead - cycle));
+
+      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
+      if (p == 0) u_stack0.owed_refresh_error();
+      else u_stack1.owed_refresh_error();
+      rd = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
+      axi[p].push(rd);
+      wait_done(rd, 3000, "read to the bank about to refresh");
+      wait_recovered(p, 3000);
+      wait_cycles(20);
+      stk_clear_faults(p);
+      require(rd.slverr_beats == 0, "the read answers OKAY");
+
+      // The hook fired: the second alert found the owed read's bank refreshing
+      if (stk_recoveries(p) >= start + 2) begin
+        bit waited;
+        int latency = recovery_latency(p, start + 1, waited);
+        $display("PC%0d round %0d: bank %0d, lead %0d, second alert while its refresh ran, first replay after %0d cycles%s",
+                 p, round, bank, lead, latency, waited ? " (its bank was refreshing)" : "");
+        require(waited, "the stack was refreshing the bank of the first replay");
+        require(latency >= 0, "a replay followed the second alert");
+        if (waited) begin
+          reached[p]++;
+          if (latency > worst_reached[p]) worst_reached[p] = latency;
+        end
+      end else begin
+        $display("PC%0d round %0d: bank %0d, lead %0d, %0d alerts, the replay went before any refresh of the bank",
+                 p, round, bank, lead, stk_recoveries(p) - start);
+      end
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    collect_latency(p, rec_base[p]);
+    $display("PC%0d: %0d of %0d rounds reached an alert with the owed read's bank refreshing", p, reached[p],
+             ROUNDS);
+    require(reached[p] > 0, "an alert came while the stack refreshed the bank of the oldest owed read");
+    if (reached[p] > 0)
+      perf("alert to first replay, owed bank refreshing", p, real'(worst_reached[p]), "cycles", "<=",
+           real'(ALERT_TARGET));
+    require(worst_reached[p] <= int'(ALERT_TARGET), "first replay within 64 cycles with the bank refreshing");
+  end
+  recovery_finish("alert_replay_refresh_owed");
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1207,6 +1294,7 @@ task automatic run_recovery_test(string name, output bit found);
     "random_recovery":          test_random_recovery();
     "alert_lat_long":           test_alert_lat_long();
     "alert_link_same_cycle":    test_alert_link_same_cycle();
+    "alert_refresh_owed":       test_alert_refresh_owed();
     default: found = 1'b0;
   endcase
 endtask
