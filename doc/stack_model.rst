@@ -147,6 +147,10 @@ Hook                                                     Effect
                                                          write or mode-register write
 ``beside_column_error(cmd, at)``                         the next slot-3 command in a cycle whose
                                                          slot-2 command the stack executed
+``owed_refresh_error(at)``                               the next command, outside the error state,
+                                                         while a REFPB that the stack executed in an
+                                                         earlier cycle still runs on the bank of the
+                                                         oldest owed read or write
 ``set_cmd_parity_rate(rate)``                            same, at random, never in the error state
 ``write_parity_error(group, symbol, bit_index, at)``     flip bit ``bit_index`` (0 to 3) of ``symbol``
                                                          in beat group ``group`` of the next write's

@@ -217,6 +217,11 @@ Test                         Stimulus                                           
                                                                                         runs once more, the lost one twice
 ``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
                              command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
+``alert_refresh_owed``       ``REF_POSTPONE`` 1, 16 rounds: a RD to the bank whose      the second alert reached in at least
+                             refresh falls due next is dropped by an alert (on itself   one round, its first replay waits
+                             or on a RD to another bank group just ahead of it), swept  behind the refresh and comes within
+                             over 8 lead times; the stack hook fails the next command   64 cycles, the read answers OKAY
+                             while a REFPB runs on the bank of the oldest owed read
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -239,7 +244,12 @@ cycles, the worst recovery of the test per PC. The interface specification
 holds the same bound when the stack is refreshing the bank of the oldest owed
 command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
 alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
-12 attempts waited behind a refresh. ``alert_window`` prints the time from
+12 attempts waited behind a refresh. ``alert_refresh_owed`` makes the case
+with the stack hook ``owed_refresh_error`` (stack model document, Fault
+injection): once the refresh manager has refreshed the bank of the oldest
+owed read during a recovery, the next command fails, so the new recovery
+starts with that bank busy for up to ``t_rfc_pb``. It prints ``PERF alert to
+first replay, owed bank refreshing`` and fails if no round reaches the case. ``alert_window`` prints the time from
 the alert to the last replayed command of a full window as ``PERF
 replay_window`` without a target, because the requirements give none.
 
@@ -382,9 +392,12 @@ same rule for the rest of the test. ``CNT_LINK_RETRY`` and
 ``CNT_LINK_EXHAUSTED`` must equal the retried and exhausted copies,
 ``CNT_CORRECTED`` the corrected copies (AXI and merge reads), and
 ``CNT_UNCORRECTABLE`` plus ``CNT_MERGE_UNCORRECTABLE`` the uncorrectable
-ones, with at least one count per SLVERR visit. The scoreboard also runs the dead-pin detector of the
-interface specification over the decoded copies, so it knows when a parity
-failure is accepted without a retry. In ``random_errors`` the pin is stuck
+ones, with at least one count per SLVERR visit. The scoreboard also runs the
+dead-pin detector of the interface specification over every copy that
+arrived, retried copies included, so it knows when a parity failure is
+accepted without a retry. A copy corrected on one pin is a pin read when the
+pin's 16 bits came in at one level and ends the run otherwise. Clean, lost,
+uncorrectable and multi-pin copies leave the run alone. In ``random_errors`` the pin is stuck
 inside the stack, where reads are corrected on it without parity failures,
 and in ``random_errors_link`` it is stuck on the link.
 
@@ -473,11 +486,11 @@ Test                What it checks                                          Requ
                     capture and its symbol bits, re-arming, each status
                     bit masked, enabled and cleared against ``irq_o`` and
                     ``INT_STATUS.PC``, and the log cleared by reset
-``scrub_walk``      scrub reads in line order from line 0 at three          reads at each interval
-                    intervals, one per interval, the first one interval
-                    after the start, ``SCRUB_POS``, no write on clean
-                    lines, stop with ``CTRL.ENABLE`` and resume with the
-                    next line
+``scrub_walk``      scrub reads of consecutive lines from line 0, each      reads at each interval
+                    once, at three intervals, one per interval, the first
+                    one interval after the start, ``SCRUB_POS`` (line and
+                    valid bit), no write on clean lines, stop with
+                    ``CTRL.ENABLE`` and resume with the next line
 ``scrub_correct``   one and two cell errors per codeword and a check        four write-backs
                     symbol error written back (store holds the good
                     codeword, one WR each), an uncorrectable line logged
@@ -519,4 +532,8 @@ Test                What it checks                                          Requ
 
 The wrap of the scrub walk at the last line of a PC is not reached, because
 even the small build has 2^23 lines. ``scrub_walk`` checks the walk over a
-window at the start.
+window at the start. The walk order is the order in which the channel takes
+the requests, which ``SCRUB_POS`` shows. On the PHY a scrub read whose bank
+is refreshing may come after the read of the next line (line 0 behind the
+REFPB of its bank right after initialization, for example), so the test
+checks the reads of a window as a set of consecutive lines.

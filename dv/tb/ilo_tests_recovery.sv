@@ -1186,7 +1186,7 @@ endtask
 
 // Design review finding 10: an alert while the stack runs a per-bank
 // refresh of the bank of the oldest owed read. A read to the bank whose
-// refresh falls due next fails command parity just before the due cycle,
+// refresh falls due next is dropped by an alert just before the due cycle,
 // so that with REF_POSTPONE 1 the urgent refresh may take the bank between
 // the recovery's PREA and the replay. The stack hook then fails the next
 // command while that refresh runs. The first replay after this second alert
@@ -1211,8 +1211,12 @@ task automatic test_alert_refresh_owed();
       longint unsigned due = 0;
       int unsigned     start = stk_recoveries(p);
       ilo_axi_txn      rd;
+      ilo_axi_txn      ahead;
 
       // The bank whose refresh falls due soonest after a short setup time
+      ahead = null;
+      bank  = -1;
+      due   = 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         longint unsigned next;
         if (!refpb_seen[p][b]) continue;
@@ -1229,12 +1233,23 @@ task automatic test_alert_refresh_owed();
       end
       wait_cycles(int'(due - lead - cycle));
 
-      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
+      // Even rounds fail the read to the bank itself. Odd rounds fail a read
+      // to another bank group just ahead of it, so that the read to the bank
+      // is dropped and becomes the oldest owed read once the first replays.
+      if (round % 2 == 0) begin
+        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
+      end else begin
+        int other = bank ^ (1 << BA_W);
+        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, other);
+        ahead = line_read(axi_id_t'(16 + round % 16), bank_line(other, rng.range(0, 4095), rng.range(0, 15)));
+        axi[p].push(ahead);
+      end
       if (p == 0) u_stack0.owed_refresh_error();
       else u_stack1.owed_refresh_error();
       rd = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
       axi[p].push(rd);
       wait_done(rd, 3000, "read to the bank about to refresh");
+      if (ahead != null) wait_done(ahead, 3000, "read ahead of it");
       wait_recovered(p, 3000);
       wait_cycles(20);
       stk_clear_faults(p);
