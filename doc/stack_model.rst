@@ -194,7 +194,12 @@ dropped in the error state) joins the list, keyed by command, bank, row and
 column, or by mode register. The row of a dropped RD or WR is the row of the
 last ACT the model received for that bank, executed or not, because that is
 the row the controller meant. A resend that is dropped again is the same
-entry. When the model later executes a command that matches an entry, the
+entry. The list is kept in command-window order. A dropped command joins at
+the end, except a write-parity resend (a WR to a line whose last write took a
+write-parity error and has not yet been stored cleanly or given up after its
+fourth error), which takes the place of that write's first WR. For example,
+when WR A takes a write-parity error, WR B fails command parity and A's
+resend is dropped behind it, A is still owed ahead of B. When the model later executes a command that matches an entry, the
 entry leaves the list and counts as a replay. A replayed RD or WR that is not
 the oldest owed RD or WR is counted in ``replay_order_errors()`` and printed,
 because the interface specification requires replay in the original order.

@@ -89,6 +89,12 @@ class ilo_scoreboard;
   int unsigned     dead_run_pin = 0;
   bit              dead_run_level = 0;
   int unsigned     dead_marks = 0;
+  // Copies accepted under a hardware mark that came within MARK_FLIGHT
+  // cycles of it. The controller may still have retried them, because a
+  // read in flight across a change of the mark may see either mark.
+  localparam longint MARK_FLIGHT = 32;
+  longint          dead_mark_cycle = -1;
+  int unsigned     copies_across_mark = 0;
 
   // +TRACE_AXI prints every accepted burst and every response
   bit              trace;
@@ -380,6 +386,8 @@ class ilo_scoreboard;
     end
 
     accepted = !lost && (parity_ok || (dead_mark && pin >= 0 && pin == int'(dead_pin)));
+    if (accepted && !parity_ok && dead_mark_cycle >= 0 && longint'(cycle) <= dead_mark_cycle + MARK_FLIGHT)
+      copies_across_mark++;
     if (accepted) begin
       copy.decoded = 1;
       run = 0;
@@ -396,7 +404,7 @@ class ilo_scoreboard;
     fail_run[line] = run;
 
     // Every try whose data arrived feeds the detector, retried tries too
-    if (!lost && copy.status == RS_CORRECTED && pin >= 0) dead_observe(pin, level, level_valid);
+    if (!lost && copy.status == RS_CORRECTED && pin >= 0) dead_observe(pin, level, level_valid, cycle);
 
     if (copy.decoded) begin
       if (lost) copy.injected = RS_N;
@@ -428,7 +436,7 @@ class ilo_scoreboard;
   // corrected on one pin alone is a pin read when that pin's 16 bits came in
   // at one level, and a mixed-pin try otherwise, which ends the run. Clean,
   // lost, uncorrectable and multi-pin tries leave the run alone.
-  function void dead_observe(int pin, bit level, bit level_valid);
+  function void dead_observe(int pin, bit level, bit level_valid, longint unsigned cycle);
     if (dead_mark || dead_threshold == 0) begin
       dead_run = 0;
       return;
@@ -449,6 +457,7 @@ class ilo_scoreboard;
       dead_level = dead_run_level;
       dead_marks++;
       dead_run   = 0;
+      dead_mark_cycle = longint'(cycle);
       $display("NOTE %s: model marks pin %0d at level %0d", name, dead_pin, dead_level);
     end
   endfunction

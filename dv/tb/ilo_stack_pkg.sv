@@ -84,6 +84,7 @@ package ilo_stack_pkg;
     col_t     col;
     mr_addr_t mr_addr;
     longint   drop_cycle;
+    longint   window_cycle;
   } owed_cmd_t;
 
   // One alert and the first commands that made good on it
@@ -359,6 +360,10 @@ package ilo_stack_pkg;
     // Owed commands and recoveries, seen from the stack
     row_t shadow_row[STACK_BANKS];
     owed_cmd_t owed[$];
+    // Writes that took a write-parity error and are not yet stored cleanly
+    // or given up: the cycle of their first WR and their error count
+    longint wpe_first[int unsigned];
+    int unsigned wpe_errors[int unsigned];
     int ref_owed[STACK_BANKS];
     int refab_owed = 0;
     recovery_t recoveries[$];
@@ -976,8 +981,22 @@ package ilo_stack_pkg;
       if (c.cmd == CMD_REFPB) ref_owed[bank]++;
       if (c.cmd == CMD_REFAB) refab_owed++;
       if (!owes_replay(c.cmd) || is_clear(c) || owed_index(c, shadow_row[bank]) >= 0) return;
-      owed.push_back('{kind: c.cmd, bank: bank, row: shadow_row[bank], col: c.col,
-                       mr_addr: c.mr_addr, drop_cycle: cycle});
+      begin
+        // A dropped write-parity resend keeps the place of its first WR in
+        // the command window, so it goes ahead of younger owed commands
+        int unsigned key = bank_key(bank, shadow_row[bank], c.col);
+        longint place = (c.cmd == CMD_WR && wpe_first.exists(key)) ? wpe_first[key] : cycle;
+        int at = owed.size();
+        owed_cmd_t entry = '{kind: c.cmd, bank: bank, row: shadow_row[bank], col: c.col,
+                             mr_addr: c.mr_addr, drop_cycle: cycle, window_cycle: place};
+        foreach (owed[index]) begin
+          if (owed[index].window_cycle > place) begin
+            at = index;
+            break;
+          end
+        end
+        owed.insert(at, entry);
+      end
     endfunction
 
     function int first_owed_column();
@@ -1059,6 +1078,8 @@ package ilo_stack_pkg;
     // After a controller reset nothing dropped before it is owed any more
     function void forget_owed();
       owed.delete();
+      wpe_first.delete();
+      wpe_errors.delete();
       foreach (ref_owed[bank]) ref_owed[bank] = 0;
       refab_owed = 0;
     endfunction
@@ -1175,6 +1196,19 @@ package ilo_stack_pkg;
         if (when <= cycle) when = cycle + 1;
         wpe_due[when] = 1'b1;
         wpe_count++;
+        // The fourth error ends the resends, and the write is confirmed
+        if (!wpe_first.exists(due.key)) begin
+          wpe_first[due.key]  = due.cmd_cycle;
+          wpe_errors[due.key] = 0;
+        end
+        wpe_errors[due.key]++;
+        if (wpe_errors[due.key] >= 4) begin
+          wpe_first.delete(due.key);
+          wpe_errors.delete(due.key);
+        end
+      end else if (wpe_first.exists(due.key)) begin
+        wpe_first.delete(due.key);
+        wpe_errors.delete(due.key);
       end
       store[due.key] = force_pins(received, cycle, 1'b0);
       writes_stored++;

@@ -661,10 +661,20 @@ task automatic test_random_errors(bit pin_on_link);
     require(stack_injected(p, "link") > 0 && stack_injected(p, "read_loss") > 0 && stack_injected(p, "cell") > 0,
             "link, loss and cell errors injected");
     require(stack_injected(p, "stuck_pin") == 1, "one stuck pin");
-    require(log[p].link_retry == sb[p].copies_retried, "CNT_LINK_RETRY matches the copies that failed");
-    require(log[p].link_exhausted == sb[p].copies_exhausted, "CNT_LINK_EXHAUSTED matches four failures in a row");
-    require(log[p].corrected == sb[p].copies_corrected && log[p].corrected > 0,
-            "CNT_CORRECTED matches the corrected copies");
+    // A read in flight across the hardware mark may take one link retry
+    // more than the model gave it, and its copy then counts as retried
+    // instead of corrected (interface specification, Data layout, dead pin)
+    begin
+      int unsigned across = log[p].link_retry - sb[p].copies_retried;
+      $display("PC%0d: %0d copies accepted under the mark within %0d cycles of it, %0d of them retried by the controller",
+               p, sb[p].copies_across_mark, sb[p].MARK_FLIGHT, log[p].link_retry - sb[p].copies_retried);
+      require(log[p].link_retry >= sb[p].copies_retried &&
+              log[p].link_retry <= sb[p].copies_retried + sb[p].copies_across_mark,
+              "CNT_LINK_RETRY matches the copies that failed, give or take reads across the mark");
+      require(log[p].link_exhausted == sb[p].copies_exhausted, "CNT_LINK_EXHAUSTED matches four failures in a row");
+      require(log[p].link_retry >= sb[p].copies_retried && log[p].corrected + across == sb[p].copies_corrected &&
+              log[p].corrected > 0, "CNT_CORRECTED matches the corrected copies");
+    end
     require(log[p].uncorrectable + log[p].merge_uncorrectable == sb[p].copies_uncorrectable &&
             log[p].uncorrectable >= sb[p].cov_slverr, "CNT_UNCORRECTABLE matches the uncorrectable copies");
   end
