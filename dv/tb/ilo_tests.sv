@@ -1205,6 +1205,9 @@ task automatic write_lines(int unsigned pc, longint unsigned addr[$]);
   foreach (addr[i]) axi[pc].push(line_write(1, addr[i]));
   wait_idle();
   wait_written(pc, target, 2000);
+  // The data of the last WR reaches the stack WL cycles after the command
+  // (WL at most 31), and tests peek at the stack right after this task
+  wait_cycles(40);
 endtask
 
 function automatic int first_read_after(int unsigned pc, int unsigned from);

@@ -1417,6 +1417,13 @@ task automatic test_scrub_dead_pin();
       ilo_stack_pkg::line_t word;
       void'(stack_peek(p, l, word.data, word.check));
       require(logged(p, CMD_WR, l) == 1, $sformatf("line %0d with a dead pin and a cell error written back once", l));
+      if (word != expected[p][l]) begin
+        for (int cw = 0; cw < NUM_CW; cw++)
+          for (int i = 0; i < RS_N; i++)
+            if (ilo_stack_pkg::symbol_of(word, cw, i) != ilo_stack_pkg::symbol_of(expected[p][l], cw, i))
+              $display("PC%0d: line %0d codeword %0d symbol %0d stored 0x%02h, expected 0x%02h", p, l, cw, i,
+                       ilo_stack_pkg::symbol_of(word, cw, i), ilo_stack_pkg::symbol_of(expected[p][l], cw, i));
+      end
       require(word == expected[p][l], $sformatf("line %0d stored corrected, the late error replaced", l));
     end
     require(seen[CNT_UNCORRECTABLE] == 0, "no line uncorrectable");
@@ -1500,6 +1507,9 @@ task automatic test_reset_scrub();
     foreach (line_log[p][i])
       if (line_log[p][i].cmd == CMD_RD && line_log[p][i].line == 0 && first_rd < 0) first_rd = i;
     require(first_rd >= 0 && first_rd < 4, "the scrubber starts again at line 0");
+    // The read from the first cycle after reset may have met its line before
+    // the write did and counted a correction, so the count starts here
+    apb.write_ok(errlog_reg(p, REG_CNT_CORRECTED), 32'h0);
     for (int l = 0; l < 256; l++) axi[p].push(line_read(axi_id_t'(l % 8), 64 * l));
   end
   wait_idle();

@@ -1192,7 +1192,7 @@ endtask
 // command while that refresh runs. The first replay after this second alert
 // waits out t_rfc_pb, and must still come within 64 cycles of the alert.
 task automatic test_alert_refresh_owed();
-  localparam int unsigned ROUNDS = 16;
+  localparam int unsigned ROUNDS = 24;
   localparam int unsigned LEAD_STEP = 3;
   timing_cfg_t timing = test_timing();
   int unsigned reached[NUM_PC];
@@ -1206,15 +1206,17 @@ task automatic test_alert_refresh_owed();
   wait_cycles(int'(timing.t_refi) + 200);
   for (int round = 0; round < ROUNDS; round++) begin
     for (int p = 0; p < NUM_PC; p++) begin
-      int unsigned     lead = LEAD_STEP * (round % 8);
+      int unsigned     lead = LEAD_STEP * ((round / 3) % 8);
       int              bank = -1;
       longint unsigned due = 0;
       int unsigned     start = stk_recoveries(p);
       ilo_axi_txn      rd;
       ilo_axi_txn      ahead;
+      ilo_axi_txn      between;
 
       // The bank whose refresh falls due soonest after a short setup time
-      ahead = null;
+      ahead   = null;
+      between = null;
       bank  = -1;
       due   = 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1233,16 +1235,22 @@ task automatic test_alert_refresh_owed();
       end
       wait_cycles(int'(due - lead - cycle));
 
-      // Even rounds fail the read to the bank itself. Odd rounds fail a read
-      // to another bank group just ahead of it, so that the read to the bank
-      // is dropped and becomes the oldest owed read once the first replays.
-      if (round % 2 == 0) begin
+      // Shape 0 fails the read to the bank itself. Shapes 1 and 2 fail a
+      // read to another bank group just ahead of it (and one more read to a
+      // third bank group in between for shape 2), so that the read to the
+      // bank is dropped and becomes the oldest owed read once those replay.
+      if (round % 3 == 0) begin
         stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
       end else begin
-        int other = bank ^ (1 << BA_W);
-        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, other);
-        ahead = line_read(axi_id_t'(16 + round % 16), bank_line(other, rng.range(0, 4095), rng.range(0, 15)));
+        int first = bank ^ (1 << BA_W);
+        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, first);
+        ahead = line_read(axi_id_t'(16 + round % 16), bank_line(first, rng.range(0, 4095), rng.range(0, 15)));
         axi[p].push(ahead);
+        if (round % 3 == 2) begin
+          between = line_read(axi_id_t'(32 + round % 16), bank_line(bank ^ (2 << BA_W), rng.range(0, 4095),
+                                                                    rng.range(0, 15)));
+          axi[p].push(between);
+        end
       end
       if (p == 0) u_stack0.owed_refresh_error();
       else u_stack1.owed_refresh_error();
@@ -1250,6 +1258,7 @@ task automatic test_alert_refresh_owed();
       axi[p].push(rd);
       wait_done(rd, 3000, "read to the bank about to refresh");
       if (ahead != null) wait_done(ahead, 3000, "read ahead of it");
+      if (between != null) wait_done(between, 3000, "read between");
       wait_recovered(p, 3000);
       wait_cycles(20);
       stk_clear_faults(p);
