@@ -30,7 +30,7 @@ TB_ERR     := link_retry link_retry_order merge_link_fail
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
-                 alert_lat_long alert_link_same_cycle, \
+                 alert_lat_long alert_link_same_cycle alert_refresh_owed, \
                  large:$(t):1 small:$(t):1) \
                large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
@@ -49,10 +49,9 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream errlog scrub_correct \
-                   scrub_dead_pin scrub_walk train_traffic reset_scrub,large:$(t):1 small:$(t):1) \
-                 small_x:reset_scrub:14 small:random_errors_link:4 \
-                 large:random_recovery:1 large:random_recovery:2
+TB_KNOWN_FAIL := $(foreach t,alert_link_same_cycle errlog scrub_dead_pin train_traffic reset_scrub \
+                   alert_refresh_owed,large:$(t):1 small:$(t):1) \
+                 small_x:reset_scrub:14
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

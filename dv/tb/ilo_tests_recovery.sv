@@ -1140,6 +1140,7 @@ task automatic test_alert_lat_long();
         if (round == 1) require(executed == 2, "the lost read is read again");
       end
     end
+    collect_latency(p, rec_base[p]);
   end
   recovery_finish("alert_replay_long");
 endtask
@@ -1160,7 +1161,9 @@ task automatic test_alert_link_same_cycle();
       int unsigned retries;
       int unsigned alerts;
       ilo_axi_txn  rd;
+      // Each step clears the log, so the end check counts from here
       log_clear(p);
+      alert_base[p] = stk_alerts(p);
       inject_link(p, 1);
       stk_fault(p, SLOT_COL, int'(CMD_RD), offset);
       rd = make_burst(1'b0, 5, base, SWEEP, 6, BURST_INCR);
@@ -1179,6 +1182,117 @@ task automatic test_alert_link_same_cycle();
     end
   end
   recovery_finish("");
+endtask
+
+// Design review finding 10: an alert while the stack runs a per-bank
+// refresh of the bank of the oldest owed read. A read to the bank whose
+// refresh falls due next is dropped by an alert just before the due cycle,
+// so that with REF_POSTPONE 1 the urgent refresh may take the bank between
+// the recovery's PREA and the replay. The stack hook then fails the next
+// command while that refresh runs. The first replay after this second alert
+// waits out t_rfc_pb, and must still come within 64 cycles of the alert.
+task automatic test_alert_refresh_owed();
+  localparam int unsigned ROUNDS = 24;
+  localparam int unsigned LEAD_STEP = 3;
+  timing_cfg_t timing = test_timing();
+  int unsigned reached[NUM_PC];
+  int          worst_reached[NUM_PC];
+  recovery_start(1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    reached[p]       = 0;
+    worst_reached[p] = -1;
+  end
+  // Every bank refreshed once, so the rotation can be read off the PHY
+  wait_cycles(int'(timing.t_refi) + 200);
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned     lead = LEAD_STEP * ((round / 3) % 8);
+      int              bank = -1;
+      longint unsigned due = 0;
+      int unsigned     start = stk_recoveries(p);
+      ilo_axi_txn      rd;
+      ilo_axi_txn      ahead;
+      ilo_axi_txn      between;
+
+      // The bank whose refresh falls due soonest after a short setup time
+      ahead   = null;
+      between = null;
+      bank  = -1;
+      due   = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        longint unsigned next;
+        if (!refpb_seen[p][b]) continue;
+        next = refpb_cycle[p][b] + longint'(timing.t_refi);
+        while (next < cycle + 40 + lead) next += longint'(timing.t_refi);
+        if (bank < 0 || next < due) begin
+          bank = b;
+          due  = next;
+        end
+      end
+      if (bank < 0) begin
+        tb_error($sformatf("PC%0d: no per-bank refresh seen", p));
+        continue;
+      end
+      wait_cycles(int'(due - lead - cycle));
+
+      // Shape 0 fails the read to the bank itself. Shapes 1 and 2 fail a
+      // read to another bank group just ahead of it (and one more read to a
+      // third bank group in between for shape 2), so that the read to the
+      // bank is dropped and becomes the oldest owed read once those replay.
+      if (round % 3 == 0) begin
+        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
+      end else begin
+        int first = bank ^ (1 << BA_W);
+        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, first);
+        ahead = line_read(axi_id_t'(16 + round % 16), bank_line(first, rng.range(0, 4095), rng.range(0, 15)));
+        axi[p].push(ahead);
+        if (round % 3 == 2) begin
+          between = line_read(axi_id_t'(32 + round % 16), bank_line(bank ^ (2 << BA_W), rng.range(0, 4095),
+                                                                    rng.range(0, 15)));
+          axi[p].push(between);
+        end
+      end
+      if (p == 0) u_stack0.owed_refresh_error();
+      else u_stack1.owed_refresh_error();
+      rd = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
+      axi[p].push(rd);
+      wait_done(rd, 3000, "read to the bank about to refresh");
+      if (ahead != null) wait_done(ahead, 3000, "read ahead of it");
+      if (between != null) wait_done(between, 3000, "read between");
+      wait_recovered(p, 3000);
+      wait_cycles(20);
+      stk_clear_faults(p);
+      require(rd.slverr_beats == 0, "the read answers OKAY");
+
+      // The hook fired: the second alert found the owed read's bank refreshing
+      if (stk_recoveries(p) >= start + 2) begin
+        bit waited;
+        int latency = recovery_latency(p, start + 1, waited);
+        $display("PC%0d round %0d: bank %0d, lead %0d, second alert while its refresh ran, first replay after %0d cycles%s",
+                 p, round, bank, lead, latency, waited ? " (its bank was refreshing)" : "");
+        require(waited, "the stack was refreshing the bank of the first replay");
+        require(latency >= 0, "a replay followed the second alert");
+        if (waited) begin
+          reached[p]++;
+          if (latency > worst_reached[p]) worst_reached[p] = latency;
+        end
+      end else begin
+        $display("PC%0d round %0d: bank %0d, lead %0d, %0d alerts, the replay went before any refresh of the bank",
+                 p, round, bank, lead, stk_recoveries(p) - start);
+      end
+    end
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    collect_latency(p, rec_base[p]);
+    $display("PC%0d: %0d of %0d rounds reached an alert with the owed read's bank refreshing", p, reached[p],
+             ROUNDS);
+    require(reached[p] > 0, "an alert came while the stack refreshed the bank of the oldest owed read");
+    if (reached[p] > 0)
+      perf("alert to first replay, owed bank refreshing", p, real'(worst_reached[p]), "cycles", "<=",
+           real'(ALERT_TARGET));
+    require(worst_reached[p] <= int'(ALERT_TARGET), "first replay within 64 cycles with the bank refreshing");
+  end
+  recovery_finish("alert_replay_refresh_owed");
 endtask
 
 `ILO_TEST("alert_read", test_alert_kind(CMD_RD))
@@ -1201,3 +1315,4 @@ endtask
 `ILO_TEST("random_recovery", test_random_recovery())
 `ILO_TEST("alert_lat_long", test_alert_lat_long())
 `ILO_TEST("alert_link_same_cycle", test_alert_link_same_cycle())
+`ILO_TEST("alert_refresh_owed", test_alert_refresh_owed())
