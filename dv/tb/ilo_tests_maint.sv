@@ -1460,8 +1460,10 @@ task automatic test_reset_scrub();
     for (int l = 0; l < 256; l += 3) stack_cell_error(p, l, rng.range(0, 1), rng.range(0, RS_N - 1), 8'h42);
     sb[p].model.track_reset = 1;
     feed_shape[p] = shape;
-    feed_on[p]    = 1;
   end
+  // The feeds start once every PC is loaded, because write_lines waits for
+  // all AXI work to finish
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 1;
   scrub_setup(1'b1, SCRUB_MIN_INTERVAL);
   wait_cycles(rng.range(400, 2400));
 
