@@ -429,8 +429,8 @@ The tests above inject no error other than the uncorrectable lines of
 ``poison`` and the link errors of the three link tests. Alerts, write-parity
 errors, stuck pins, cell errors and lost reads are injected by the recovery
 and data-error groups below, and retraining and the scrubber are exercised by
-the maintenance group. Single mode-register writes (``CMD.MRW``) are not
-exercised at the top level. Every beat of a narrow read is compared over the
+the maintenance group. A single mode-register write (``CMD.MRW``) is
+exercised once, by ``reg_header``. Every beat of a narrow read is compared over the
 whole line, as the interface specification requires, not only over its own
 lanes.
 
@@ -458,6 +458,30 @@ real PHY would after training. It counts commands on the PHY from the rise of
 ``phy_train_req_o`` up to and including the first cycle after its fall,
 records the stack's largest refresh debt at each rise, and records how long
 before the rise the last RD was on the PHY.
+
+The register and sequencer requirements map to these tests:
+
+=========================================== ==========================================
+Requirement                                 Test
+=========================================== ==========================================
+reset value and access type of every        ``reg_header`` (RO, RW, RWL, WC, W1C, W1S,
+register over APB                           RWA, unmapped words, byte strobes)
+PHY read delays 0 to 7 found by alignment   ``train_align`` (every delay, random order)
+reset in mid-training                       ``train_reset`` (request high, alignment)
+interrupt set, mask and write-one-to-clear  ``errlog`` (every ``PC_INT_STATUS`` bit it
+                                            raises, ``INT_STATUS.INIT_DONE``), training
+                                            tests (``TRAIN_DONE``, ``TRAIN_TIMEOUT``,
+                                            ``ALIGN_FAIL``), ``reg_header``
+                                            (``MRW_DONE``)
+every error-log counter and first capture   ``errlog`` (nine counters, ``FIRST_CE_*``,
+                                            ``FIRST_UE_*``, ``FIRST_ALERT``),
+                                            ``scrub_correct`` (``CNT_SCRUB_CORRECTED``)
+=========================================== ==========================================
+
+Counter saturation at 0xFFFF, an event in the cycle of a clearing write and
+``SEQ_TIMEOUT`` are checked by the register unit test only, because the top
+level cannot raise 65,535 events or hold a command back for 16,384 cycles in
+a run of reasonable length.
 
 Scrub tests read the lines that the scrubber touches from the PHY. A monitor
 keeps the row of every bank from its ACT and turns each RD and WR into a line
