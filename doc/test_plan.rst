@@ -478,10 +478,11 @@ every error-log counter and first capture   ``errlog`` (nine counters, ``FIRST_C
                                             ``scrub_correct`` (``CNT_SCRUB_CORRECTED``)
 =========================================== ==========================================
 
-Counter saturation at 0xFFFF, an event in the cycle of a clearing write and
-``SEQ_TIMEOUT`` are checked by the register unit test only, because the top
-level cannot raise 65,535 events or hold a command back for 16,384 cycles in
-a run of reasonable length.
+Counter saturation at 0xFFFF and an event in the cycle of a clearing write
+are checked by the register unit test only, and ``SEQ_TIMEOUT`` by the
+sequencer unit test only, because the top level cannot raise 65,535 events,
+hit one exact cycle from APB or hold a command back for 16,384 cycles in a
+run of reasonable length.
 
 Scrub tests read the lines that the scrubber touches from the PHY. A monitor
 keeps the row of every bank from its ACT and turns each RD and WR into a line
