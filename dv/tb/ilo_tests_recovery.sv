@@ -1236,19 +1236,21 @@ task automatic test_alert_refresh_owed();
       wait_cycles(int'(due - lead - cycle));
 
       // Shape 0 fails the read to the bank itself. Shapes 1 and 2 fail a
-      // read to another bank group just ahead of it (and one more read to a
-      // third bank group in between for shape 2), so that the read to the
-      // bank is dropped and becomes the oldest owed read once those replay.
+      // read to another bank just ahead of it (and one more read in between
+      // for shape 2), so that the read to the bank is dropped and becomes the
+      // oldest owed read once those replay. The other reads go to another
+      // stack ID where there is one, so that their activates do not hold
+      // the bank's refresh back by t_rrefd.
       if (round % 3 == 0) begin
         stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
       end else begin
-        int first = bank ^ (1 << BA_W);
+        int first = (NUM_SID > 1) ? bank ^ (1 << (BA_W + BG_W)) : bank ^ (1 << BA_W);
+        int second = first ^ (2 << BA_W);
         stk_fault(p, SLOT_COL, int'(CMD_RD), 0, first);
         ahead = line_read(axi_id_t'(16 + round % 16), bank_line(first, rng.range(0, 4095), rng.range(0, 15)));
         axi[p].push(ahead);
         if (round % 3 == 2) begin
-          between = line_read(axi_id_t'(32 + round % 16), bank_line(bank ^ (2 << BA_W), rng.range(0, 4095),
-                                                                    rng.range(0, 15)));
+          between = line_read(axi_id_t'(32 + round % 16), bank_line(second, rng.range(0, 4095), rng.range(0, 15)));
           axi[p].push(between);
         end
       end
