@@ -219,10 +219,11 @@ Test                         Stimulus                                           
                              command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
 ``alert_refresh_owed``       ``REF_POSTPONE`` 1, 24 rounds: a RD to the bank whose      the second alert reached in at least
                              refresh falls due next is dropped by an alert (on itself,  one round, its first replay waits
-                             or on a RD to another bank group just ahead of it, with or behind the refresh and comes within
-                             without a RD to a third bank group between), swept over 8  64 cycles, the read answers OKAY
-                             lead times; the stack hook fails the next command while a
-                             REFPB runs on the bank of the oldest owed read
+                             or on a RD to another bank just ahead of it, with or       behind the refresh and comes within
+                             without one more RD between, in another stack ID on the    64 cycles, the read answers OKAY
+                             large build), swept over 8 lead times; the stack hook
+                             fails the next command while a REFPB runs on the bank of
+                             the oldest owed read
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
