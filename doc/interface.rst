@@ -281,9 +281,9 @@ path latency given in the data path document. ``E`` is zero whenever
 ``ALERT_LAT`` 20, for example, ``P`` is 22, ``E`` is 19, and an idle read
 takes 19 cycles longer.
 
-An idle read takes at most 12 cycles plus ``t_rcd`` plus ``RL`` from its AR
-handshake to its first R beat, with ``PHY_RD_DELAY`` 0, a closed bank and no
-other request in the PC. The figure holds for reads whose bank has no
+An idle read takes at most 12 cycles plus ``t_rcd`` plus ``RL`` (plus ``E``
+where it is not zero) from its AR handshake to its first R beat, with
+``PHY_RD_DELAY`` 0, a closed bank and no other request in the PC. The figure holds for reads whose bank has no
 refresh under way at the AR handshake. A read that meets a per-bank or
 all-bank refresh of its bank waits for that refresh first, which no
 controller can shorten, so such a read is not an idle read in this sense.
