@@ -281,6 +281,8 @@ module ilo_retry
   logic                       next_valid_q;
   bank_addr_t                 next_bank_q;
   row_t                       next_row_q;
+  ptr_t                       next_ptr_q;
+  logic                       next_any_q;
   logic                       gnt_replay;
   logic                       mark_pending_q;
 
@@ -331,6 +333,94 @@ module ilo_retry
     end
     next_bank_q <= rows_q[second_ptr].col_cmd.bank;
     next_row_q  <= rows_q[second_ptr].col_row;
+    next_ptr_q  <= second_ptr;
+    next_any_q  <= second_any;
+  end
+
+  // Deeper look-ahead. Past the second pick, owed column commands are
+  // found one per cycle from the head, checked against every older owed
+  // column command for their bank, and held until the engine has a free
+  // cycle to open their bank. Each stage takes registered inputs only.
+  // An entry is searched once per recovery (its scanned bit), and the
+  // pipeline is flushed whenever the owed set may have grown older.
+  logic       [WIN_DEPTH-1:0] scanned_q;
+  logic       [WIN_DEPTH-1:0] scan_owed;
+  logic                       scan_any;
+  ptr_t                       scan_ptr;
+  logic                       chk_valid_q;
+  ptr_t                       chk_ptr_q;
+  bank_addr_t                 chk_bank_q;
+  row_t                       chk_row_q;
+  logic       [WIN_DEPTH-1:0] chk_older;
+  logic                       chk_clash;
+  logic                       far_valid_q;
+  ptr_t                       far_ptr_q;
+  bank_addr_t                 far_bank_q;
+  row_t                       far_row_q;
+  bank_idx_t                  far_bank;
+  logic                       far_drop;
+  logic                       far_free;
+  logic                       far_gnt;
+  logic                       chk_move;
+  logic                       ahead_flush;
+
+  always_comb begin
+    scan_owed = row_valid_q & col_valid_q & col_owed_q & ~scanned_q;
+    if (cur_valid_q) scan_owed[cur_ptr_q] = 1'b0;
+    if (next_any_q) scan_owed[next_ptr_q] = 1'b0;
+    if (chk_valid_q) scan_owed[chk_ptr_q] = 1'b0;
+    if (far_valid_q) scan_owed[far_ptr_q] = 1'b0;
+  end
+
+  assign scan_any = (scan_owed != '0);
+  assign scan_ptr = first_from(scan_owed, head_q);
+
+  // Older owed column commands to the bank of the checked one
+  for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_chk
+    logic older;
+    assign older = (head_q <= chk_ptr_q) ? (ptr_t'(i) >= head_q) && (ptr_t'(i) < chk_ptr_q) :
+                                           (ptr_t'(i) >= head_q) || (ptr_t'(i) < chk_ptr_q);
+    assign chk_older[i] = older && row_valid_q[i] && col_valid_q[i] && col_owed_q[i] &&
+                          (rows_q[i].col_cmd.bank == chk_bank_q);
+  end
+
+  assign chk_clash = (chk_older != '0);
+  assign far_bank = far_bank_q[BankIdxW-1:0];
+  assign far_drop = !col_owed_q[far_ptr_q] || bank_open_i[far_bank];
+  assign far_free = !far_valid_q || far_drop || far_gnt;
+  assign chk_move = chk_valid_q && !chk_clash && far_free;
+  assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q ||
+                       (wpe_mark != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scanned_q   <= '0;
+      chk_valid_q <= 1'b0;
+      far_valid_q <= 1'b0;
+    end else if (ahead_flush) begin
+      if (state_q != RTY_REPLAY) scanned_q <= '0;
+      chk_valid_q <= 1'b0;
+      far_valid_q <= 1'b0;
+    end else begin
+      if (far_valid_q && (far_drop || far_gnt)) scanned_q[far_ptr_q] <= 1'b1;
+      if (chk_valid_q && chk_clash) scanned_q[chk_ptr_q] <= 1'b1;
+      if (chk_move) far_valid_q <= 1'b1;
+      else if (far_free) far_valid_q <= 1'b0;
+      if (!chk_valid_q || chk_clash || chk_move) chk_valid_q <= scan_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!chk_valid_q || chk_clash || chk_move) begin
+      chk_ptr_q  <= scan_ptr;
+      chk_bank_q <= rows_q[scan_ptr].col_cmd.bank;
+      chk_row_q  <= rows_q[scan_ptr].col_row;
+    end
+    if (chk_move) begin
+      far_ptr_q  <= chk_ptr_q;
+      far_bank_q <= chk_bank_q;
+      far_row_q  <= chk_row_q;
+    end
   end
 
   // Recovery sequence
@@ -355,6 +445,7 @@ module ilo_retry
   bank_idx_t next_bank;
   logic      cur_col_legal;
   logic      look_ahead;
+  logic      look_far;
 
   assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
   assign cur_open = bank_open_i[cur_bank];
@@ -366,6 +457,10 @@ module ilo_retry
   // next one is opened, if it is closed and another bank
   assign look_ahead = cur_col_q && cur_hit && !cur_col_legal && next_valid_q &&
                       (next_bank != cur_bank) && !bank_open_i[next_bank] && act_legal_i[next_bank];
+
+  // Failing that, the bank of a later owed command is opened
+  assign look_far = (state_q == RTY_REPLAY) && cur_col_q && cur_hit && !cur_col_legal &&
+                    !look_ahead && far_valid_q && !far_drop && act_legal_i[far_bank];
 
   // Owed entries go out in recovery, and write-parity resends in normal issue.
   // A write-parity mark taken in the cycle before may be older than the pick.
@@ -394,6 +489,8 @@ module ilo_retry
           req_cmd = '0;
         end else if (look_ahead) begin
           req_cmd = make_cmd(CMD_ACT, next_bank_q, next_row_q);
+        end else if (look_far) begin
+          req_cmd = make_cmd(CMD_ACT, far_bank_q, far_row_q);
         end else if (cur_col_q) begin
           if (cur_hit) begin
             req_cmd       = cur_cmd_q;
@@ -420,6 +517,7 @@ module ilo_retry
   assign rty_cmd_o   = req_cmd;
   assign rty_col_o   = (req_is_replay && cur_col_q) ? cur_tag_q : '0;
   assign gnt_replay  = rty_gnt_i && req_is_replay;
+  assign far_gnt     = rty_gnt_i && req_replay && look_far && !alert_q.valid;
 
   always_comb begin
     state_d = state_q;
@@ -752,6 +850,8 @@ module ilo_retry
   `ILO_ASSERT(rty_gnt_requested, rty_gnt_i |-> rty_valid_o)
   `ILO_ASSERT_ONEHOT0(wpe_one_row, wpe_mark | wpe_spent)
   `ILO_ASSERT(look_ahead_other_bank, look_ahead |-> next_bank != cur_bank)
+  `ILO_ASSERT(look_far_other_bank, look_far |-> far_bank != cur_bank)
+  `ILO_ASSERT(look_far_owed, far_valid_q |-> row_valid_q[far_ptr_q] && col_valid_q[far_ptr_q])
   `ILO_ASSERT(rty_no_replay_when_fatal, fatal_q |-> !gnt_replay)
   `ILO_ASSERT(refresh_blocked, $past(recovery_block_o) |-> !(slots_i[SLOT_MNT].valid && is_refresh(
                                slots_i[SLOT_MNT])))
@@ -763,5 +863,6 @@ module ilo_retry
   `ILO_COVER(cover_wpe_spent, wpe_spent != '0)
   `ILO_COVER(cover_back_to_back, gnt_replay && $past(gnt_replay))
   `ILO_COVER(cover_look_ahead, look_ahead && rty_gnt_i)
+  `ILO_COVER(cover_look_far, far_gnt)
 
 endmodule
