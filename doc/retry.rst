@@ -84,6 +84,19 @@ from the current one, so the activate overlaps the wait. The engine takes
 the legality of activates and column commands from the channel timers for
 this choice.
 
+When the second part's bank needs nothing, or its activate is not legal
+yet, the engine can open a bank further ahead during a replay. A small
+pipeline walks the owed column parts past the second pick, one per cycle.
+The first stage finds the oldest owed part from the head that is not the
+current or second pick, not already in the pipeline and not yet looked at
+in this recovery. The second stage drops the part if any older owed column
+part uses the same bank, so the look-ahead never opens a bank that an older
+owed command needs. The third stage holds the part until the engine has a
+waiting cycle and the activate is legal, or drops it once its bank is open
+or it is no longer owed. Each stage takes registered inputs only. The
+pipeline is emptied on an alert, on a write-parity mark and outside
+``REPLAY``, and the look-at marks are cleared outside ``REPLAY``.
+
 Dropped refreshes leave the window one per cycle. Each goes back to the
 refresh manager on ``owed_back`` with its timer cleared in the same cycle
 (``ref_cancel`` for a per-bank refresh, ``refab_cancel`` for an all-bank
@@ -204,7 +217,12 @@ confirmation, and that confirmations come in issue order. Every executed
 read must get exactly one result from the read data path, in order, at its
 decision point plus two cycles, a link failure exactly when its data was
 lost (the testbench then reads it again) and a clean result otherwise, and a
-dropped read none. Every ``cmd_event_o`` flag is checked against the
+dropped read none. The testbench also checks the replay order: every read
+and write is keyed by the cycle its picker sent it, a replay or resend keeps
+that key, and an owed command that the stack executes must have the
+smallest key of all owed ones. That is window order, which differs from the
+order in which the stack dropped the commands when a write-parity resend is
+dropped behind younger commands. Every ``cmd_event_o`` flag is checked against the
 stack's own record of the alert (slot and address of the failing command)
 or the write-parity error (the write's line), three cycles after the return.
 
@@ -230,9 +248,15 @@ Test               Stimulus
                    commands are owed at once
 ``alert_refresh``  design review finding 10: the recovery restarts while the
                    stack runs a per-bank refresh of the bank of the oldest
-                   owed command (sent from the sequencer port during the
-                   replay), and the first replay must still come within 64
-                   cycles
+                   owed command, and the first replay must still come within
+                   64 cycles. The refresh goes to the bank of the youngest
+                   owed command from the sequencer port as the replay
+                   starts, and once that command is the oldest owed one a
+                   precharge of another open bank fails command parity.
+``alert_wpe``      a write fails write parity and a column command between
+                   it and its resend fails command parity, so the resend is
+                   dropped behind younger owed commands and must replay
+                   first (window order)
 ================== ==========================================================
 
 The directed alert tests require the first replayed read or write within 64

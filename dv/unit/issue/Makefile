@@ -35,11 +35,12 @@ RUNS := large:random:1:8 large:random:2:2 large:random:3:1 large:allbank:1:8 \
         small:alert_ref:1:8 small:alert_ref:2:4 small:wpe:1:8:3 small:fatal:1:8 \
         small:recover:1:4 small:recover:2:8 \
         large:alert_late:1:8 large:alert_late:2:8 small:alert_late:1:8 large:recover_late:1:8 \
-        small:recover_late:2:4 large:replay_full:1:8 large:alert_refresh:1:8
+        small:recover_late:2:4 large:replay_full:1:8 large:alert_refresh:1:8 \
+        large:alert_wpe:1:8 large:alert_wpe:2:8 small:alert_wpe:1:8
 
 # Runs that fail on the design as it stands: reported KNOWN, and FIXED once
 # they pass (then take them off this list)
-KNOWN := large:alert_refresh:1:8
+KNOWN :=
 
 .PHONY: test build
 

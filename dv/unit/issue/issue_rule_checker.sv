@@ -77,6 +77,18 @@ module issue_rule_checker
   longint      wr_last_ok        [wr_tag_t];
   bit          rd_dropped_at     [longint];
   real         wpe_rate = 0.0;
+
+  // Replay order. Each read and write is known by its tag and keyed by the
+  // cycle its picker sent it (a replay or resend keeps the key). The stack
+  // owes every dropped one until it executes, and an owed command that
+  // executes must have the smallest key of all owed ones. Window order and
+  // drop order differ for a resend dropped behind younger commands.
+  longint      order_key         [int];
+  longint      owed_key          [int];
+  longint      owed_drop         [int];
+  int unsigned order_checked = 0;
+  int unsigned order_errors = 0;
+  int unsigned order_split = 0;
   int unsigned wpe_injected = 0;
 
   // Read data on the link: every executed read returns the all-zero
@@ -180,6 +192,39 @@ module issue_rule_checker
     return 0;
   endfunction
 
+  function automatic int tag_id(col_issue_t tag);
+    return tag.write ? (1 << 16) | int'(tag.wr) : int'(tag.rd.entry);
+  endfunction
+
+  task automatic note_order(bit drop, longint t);
+    int id;
+    bit split;
+    id = tag_id(col_issue_i);
+    if (!order_key.exists(id)) order_key[id] = t;
+    if (drop) begin
+      if (!owed_key.exists(id)) begin
+        owed_key[id]  = order_key[id];
+        owed_drop[id] = t;
+      end
+      return;
+    end
+    if (!owed_key.exists(id)) return;
+    split = 0;
+    foreach (owed_key[o]) begin
+      if (o == id) continue;
+      if (owed_key[o] < owed_key[id]) begin
+        order_errors++;
+        $display("ERROR: cycle %0d: %s of tag %0h (sent at %0d) replayed ahead of tag %0h (sent at %0d)",
+                 t, col_issue_i.write ? "write" : "read", id, owed_key[id], o, owed_key[o]);
+      end
+      if (owed_drop[o] < owed_drop[id]) split = 1;
+    end
+    if (split) order_split++;
+    order_checked++;
+    owed_key.delete(id);
+    owed_drop.delete(id);
+  endtask
+
   // What the stack does with a command: drop it, or execute it under the rules
   task automatic take_slot(int slot, phy_cmd_t cmd);
     bit fault;
@@ -223,6 +268,7 @@ module issue_rule_checker
       end
       in_error = 1;
     end
+    if (slot == SLOT_COL && col_issue_i.valid) note_order(fault || in_error, t);
     if (fault || (in_error && !is_clear(cmd))) begin
       dropped[cmd.cmd]++;
       if (first_drop < 0) first_drop = t;

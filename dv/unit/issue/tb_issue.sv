@@ -525,6 +525,30 @@ module tb_issue
   int unsigned alert_events = 0;
   int unsigned fatal_events = 0;
 
+  // +TRACE prints every command on the PHY with the engine's state
+  bit trace_on = 0;
+
+  initial trace_on = $test$plusargs("TRACE");
+
+  always @(posedge clk) begin
+    if (trace_on && rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slots[s].valid)
+          $display("PHY @%0d %-9s bank %0d row %h col %0d%s", cycle, slots[s].cmd.name(),
+                   int'(slots[s].bank) % NumBanks, slots[s].row, slots[s].col,
+                   (s == SLOT_COL && u_retry.rep_col_q) ? " replay" : "");
+      end
+      if (phy_alert.valid) $display("PHY @%0d alert slot %0d", cycle, phy_alert.slot);
+      if (phy_wpe) $display("PHY @%0d write-parity error", cycle);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (trace_on && rst_n && u_cmd_issue.gnt != '0)
+      $display("GNT @%0d sources %b legal %b pre bank %0d", cycle, u_cmd_issue.gnt,
+               u_cmd_issue.req_legal, int'(pre_pick.bank) % NumBanks);
+  end
+
   task automatic tb_fail(string msg);
     errors++;
     $display("ERROR: cycle %0d: %s", cycle, msg);
@@ -544,6 +568,9 @@ module tb_issue
       u_checker.rd_lost.delete();
       u_checker.rd_results.delete();
       u_checker.cmd_expect.delete();
+      u_checker.order_key.delete();
+      u_checker.owed_key.delete();
+      u_checker.owed_drop.delete();
       rd_retry_q.delete();
       for (int i = 0; i < WBUF_DEPTH; i++) wr_busy[i] = 0;
       wr_tag_q <= '0;
@@ -551,6 +578,9 @@ module tb_issue
     end else begin
       // Grants only for requests, and every granted pick on the PHY next cycle
       if (col_gnt && !col_pick.valid) tb_fail("column grant without a pick");
+      if (col_gnt)
+        u_checker.order_key.delete(col_pick.write ? (1 << 16) | int'(col_pick.wr) :
+                                                    int'(col_pick.rd.entry));
       if (col_gnt && col_pick.write) begin
         wr_busy[col_pick.wr] = 1;
         writes.push_back(col_pick.wr);
@@ -1154,6 +1184,14 @@ module tb_issue
         rst_n <= 1'b1;
         repeat (run_cycles / 2) @(posedge clk);
       end
+      "alert_wpe": begin
+        repeat (run_cycles / 10) @(posedge clk);
+        for (int i = 0; i < 20 && u_checker.order_split == 0; i++) begin
+          run_alert(test_name, 3);
+          repeat (200) @(posedge clk);
+        end
+        repeat (run_cycles / 4) @(posedge clk);
+      end
       "alert", "alert_clear", "alert_replay", "alert_edge", "alert_ref", "alert_late",
           "replay_full": begin
         repeat (run_cycles / 4) @(posedge clk);
@@ -1209,10 +1247,11 @@ module tb_issue
   longint      replay_at[$];
   int unsigned worst_replay = 0;
 
-  // Time from an alert on the pins to the first replayed read or write
+  // Time from an alert on the pins to the first replayed read or write. A
+  // write-parity resend granted in the alert cycle is not a replay.
   always @(posedge clk) begin
     if (phy_alert.valid) alert_at.push_back(cycle);
-    if (u_retry.rep_col_q && alert_at.size() != 0) begin
+    if (u_retry.rep_col_q && u_retry.state_q == 3'd3 && alert_at.size() != 0) begin
       int unsigned took;
       took = int'(cycle - alert_at[$]);
       replay_at.push_back(cycle);
@@ -1281,6 +1320,14 @@ module tb_issue
         do @(posedge clk); while (u_checker.reads_lost == lost_before);
         u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: int'(CMD_RD)});
       end
+      "alert_wpe": begin
+        // A write takes a write-parity error, and a column command between
+        // it and its resend fails command parity, so the resend is dropped
+        // behind younger owed commands and must still replay first
+        do @(posedge clk); while (!(col_gnt && col_pick.write && !rty_busy));
+        u_checker.wr_plan[col_pick.wr] = 1;
+        u_checker.faults.push_back('{at: cycle + 4, slot: SLOT_COL, cmd: -1});
+      end
       "alert_ref": begin
         // Either the refresh itself fails, or the column command after it
         do @(posedge clk); while (!(slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB));
@@ -1317,21 +1364,37 @@ module tb_issue
 
   // Design review finding 10: the stack is running a per-bank refresh of the
   // bank of the oldest owed command when an alert comes. A first alert makes
-  // column commands owed. During its replay the sequencer port sends a
-  // per-bank refresh to the closed bank of a younger owed command, and once
-  // that command is the oldest owed one, a precharge of a closed bank fails
-  // command parity, so the recovery restarts with the refresh still running.
+  // column commands owed. As its replay starts, the sequencer port sends a
+  // per-bank refresh to the closed bank of the youngest owed command, which
+  // no other owed command uses. Once that command is the oldest owed one and
+  // waits for its bank, a precharge of another open bank fails command
+  // parity, so the recovery restarts with the refresh still running.
+  // Sequencer requests change at the falling edge, away from the grants.
   int unsigned refresh_case_replay = 0;
   longint      refresh_case_gap = 0;
 
-  function automatic int owed_closed_bank(int other);
-    for (int i = 0; i < u_retry.WIN_DEPTH; i++) begin
-      int b;
+  function automatic int youngest_owed_bank();
+    int found;
+    found = -1;
+    for (int k = 0; k < u_retry.WIN_DEPTH; k++) begin
+      int i, b;
+      bit alone;
+      i = (int'(u_retry.head_q) + k) % u_retry.WIN_DEPTH;
       b = int'(u_retry.rows_q[i].col_cmd.bank) % NumBanks;
-      if (u_retry.row_valid_q[i] && u_retry.col_valid_q[i] && u_retry.col_owed_q[i] &&
-          b != other && !u_checker.open[b] && !bank_open[b])
-        return b;
+      if (!(u_retry.row_valid_q[i] && u_retry.col_valid_q[i] && u_retry.col_owed_q[i])) continue;
+      alone = 1;
+      for (int j = 0; j < u_retry.WIN_DEPTH; j++) begin
+        if (j != i && u_retry.row_valid_q[j] && u_retry.col_valid_q[j] && u_retry.col_owed_q[j] &&
+            int'(u_retry.rows_q[j].col_cmd.bank) % NumBanks == b)
+          alone = 0;
+      end
+      found = (alone && !u_checker.open[b] && !bank_open[b]) ? b : -1;
     end
+    return found;
+  endfunction
+
+  function automatic int open_bank_other(int other);
+    for (int b = 0; b < NumBanks; b++) if (b != other && u_checker.open[b] && bank_open[b]) return b;
     return -1;
   endfunction
 
@@ -1346,11 +1409,14 @@ module tb_issue
 
   task automatic run_alert_refresh();
     bit reached;
+    int attempts;
     reached = 0;
+    attempts = 0;
     for (int attempt = 0; attempt < 40 && !reached; attempt++) begin
       int target, victim;
       longint ref_at, limit;
       int unsigned alerts_before;
+      attempts++;
       alerts_before = u_checker.alerts;
       wait_column(CMD_WR);
       u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_COL, cmd: -1});
@@ -1358,27 +1424,26 @@ module tb_issue
       do @(posedge clk); while (u_checker.alerts == alerts_before && cycle < limit);
       limit = cycle + 200;
       do @(posedge clk); while (!(u_retry.state_q == 3'd3 && u_retry.cur_valid_q) && cycle < limit);
-      repeat (3) @(posedge clk);
-      target = owed_closed_bank(int'(u_retry.cur_cmd_q.bank) % NumBanks);
-      if (target >= 0) begin
+      @(negedge clk);
+      target = youngest_owed_bank();
+      if (target >= 0 && target != int'(u_retry.cur_cmd_q.bank) % NumBanks) begin
         init_list.push_back(make_refpb(target));
-        limit = cycle + 40;
+        limit = cycle + 60;
         do @(posedge clk);
         while (!(slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB &&
                  int'(slots[SLOT_MNT].bank) % NumBanks == target) && cycle < limit);
         ref_at = cycle;
-        if (cycle >= limit) begin
+        @(negedge clk);
+        if (ref_at >= limit) begin
           init_list.delete();
         end else begin
           // Wait until the refreshed bank's command is the oldest owed one
           limit = ref_at + longint'(timing.t_rfc_pb) - 24;
-          do @(posedge clk);
+          do @(negedge clk);
           while (!(u_retry.cur_valid_q && u_retry.cur_col_q && !seq_busy &&
                    int'(u_retry.cur_cmd_q.bank) % NumBanks == target) && cycle < limit);
-          if (cycle < limit) begin
-            victim = (target + 1) % NumBanks;
-            while (u_checker.open[victim] || bank_open[victim] || victim == target)
-              victim = (victim + 1) % NumBanks;
+          victim = open_bank_other(target);
+          if (cycle < limit && victim >= 0) begin
             init_list.push_back(make_pre(victim));
             u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_PRE, cmd: int'(CMD_PRE)});
             alerts_before = u_checker.alerts;
@@ -1386,16 +1451,19 @@ module tb_issue
             do @(posedge clk); while (u_checker.alerts == alerts_before && cycle < limit);
             if (u_checker.alerts != alerts_before) begin
               longint alert_cycle;
+              while (!phy_alert.valid) @(posedge clk);
               alert_cycle = cycle;
               refresh_case_gap = cycle - ref_at;
               limit = cycle + 400;
               do @(posedge clk); while (!u_retry.rep_col_q && cycle < limit);
               refresh_case_replay = int'(cycle - alert_cycle);
-              $display("  refresh case: refresh of bank %0d %0d cycles before the alert", target,
-                       refresh_case_gap);
+              $display("  refresh case: refresh of bank %0d %0d cycles before the alert, attempt %0d",
+                       target, refresh_case_gap, attempts);
               reached = 1;
             end else begin
+              @(negedge clk);
               init_list.delete();
+              u_checker.faults.delete();
             end
           end
         end
@@ -1404,7 +1472,7 @@ module tb_issue
       do @(posedge clk); while (rty_busy && cycle < limit);
       repeat (50) @(posedge clk);
     end
-    if (!reached) tb_fail("the refresh case was never reached");
+    if (!reached) tb_fail($sformatf("the refresh case was never reached in %0d attempts", attempts));
   endtask
 
   // A write that fails write parity a given number of times
@@ -1438,6 +1506,8 @@ module tb_issue
   // Traffic stops, and every write must then be confirmed and every read
   // have executed exactly once
   task automatic drain();
+    // At the falling edge, so that the picks do not change under the grant
+    @(negedge clk);
     draining = 1;
     repeat (400) @(posedge clk);
     if (rty_busy && fatal_cycle < 0) tb_fail("the retry engine is still busy after the drain");
@@ -1494,6 +1564,11 @@ module tb_issue
       if (refresh_case_replay > 64)
         tb_fail($sformatf("first replay %0d cycles after the alert, more than 64", refresh_case_replay));
     end
+    $display("  replay order: %0d owed commands executed, %0d out of window order, %0d with drop order different",
+             u_checker.order_checked, u_checker.order_errors, u_checker.order_split);
+    if (u_checker.order_errors != 0) tb_fail("owed commands replayed out of window order");
+    if (test_name == "alert_wpe" && u_checker.order_split == 0)
+      tb_fail("no dropped resend was replayed ahead of commands dropped before it");
     if (test_name inside {"alert_late", "recover_late"} && link_failures == 0)
       tb_fail("no read was lost on the link");
     if (test_name == "alert_late" && u_checker.dropped[CMD_RD] == 0)
@@ -1502,7 +1577,7 @@ module tb_issue
     // Recovery figures
     if (alert_events != u_checker.alerts) tb_fail("alert events do not match the alerts raised");
     if (fatal_events != (fatal_cycle >= 0 ? 1 : 0)) tb_fail("fatal event count");
-    if (test_name inside {"alert", "alert_clear", "alert_replay", "alert_edge", "alert_late"} &&
+    if (test_name inside {"alert", "alert_clear", "alert_replay", "alert_edge", "alert_late", "alert_wpe"} &&
         worst_replay > 64)
       tb_fail($sformatf("first replay %0d cycles after the alert, more than 64", worst_replay));
     if (test_name == "wpe" && wpe_fails > 3 && exhausted_events == 0)
