@@ -102,8 +102,8 @@ First review
      - issue-stage unit run ``alert_ref``; ``alert_refresh``,
        ``alert_ref_writes`` and every alert test report the first replay
        (21 to 32 cycles); the case where the stack really refreshes the
-       oldest owed bank is not reached yet (unit run ``alert_refresh``,
-       known)
+       oldest owed bank is reached by the issue-stage unit run
+       ``alert_refresh`` (45 cycles, refresh 25 cycles before the alert)
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.

@@ -128,17 +128,31 @@ in a state that the deadlock check reports.
 Results
 -------
 
-Measured with the models as committed, verifiers built with ``--threads 2``:
+Both models were last run with rumur 2025.02.02 (Debian package ``rumur``)
+after the back-to-back replay and the deeper bank look-ahead were added to
+the retry engine. The verifiers were built by ``make model`` (``--threads
+2``, C compiled with ``-O2 -mcx16``). The models themselves are unchanged
+since their first run and give the same state counts:
 
-=============== ============ ============ ======
-Model           States       Rules fired  Time
-=============== ============ ============ ======
-recovery_msg    6,750,674    23,792,765   192 s
-recovery_pipe   651,621      2,038,116    157 s
-=============== ============ ============ ======
+=============== ============ ============ ============= ==========
+Model           States       Rules fired  CPU time      Wall time
+=============== ============ ============ ============= ==========
+recovery_msg    6,750,674    23,792,765   392 s         843 s
+recovery_pipe   651,621      2,038,116    341 s         959 s
+=============== ============ ============ ============= ==========
 
-Both report no error. ``make model`` builds the verifiers without
-``--threads``, so they use every core of the machine and finish sooner.
+Both report no error. The machine was shared with other builds, so the wall
+times are more than twice the CPU times, and ``make model`` itself stopped
+``recovery_msg`` at its 300 s time-out after 3.2 million states. The figures
+above are from the same verifiers run to the end without the time-out. On
+an unloaded machine the earlier run took 192 s and 157 s.
+
+The cycle model replays one owed entry at a time behind its own activate.
+It does not model the back-to-back replay, the activate for the second owed
+command or the deeper look-ahead of the retry engine (retry engine
+document, Alert recovery). These change only which bank is opened in which
+cycle. The issue-stage unit testbench checks them against the stack rules
+and the replay order.
 
 Decisions
 ---------

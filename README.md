@@ -108,11 +108,14 @@ Figures from `make test` on the large build with the test timing set
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
 The replay of a full window of column commands is reported by
-`alert_window` (`replay_window` lines): 38 to 55 cycles for 6 to 8 commands
-when their rows must be opened again, with outliers of 100 and 173 cycles
-where a replay waits behind a refresh. The issue-stage unit test
-(`make unit-issue`, run `replay_full`) replays 33 owed column commands in 121
-cycles.
+`alert_window` (`replay_window` lines): 30 to 41 cycles for 6 to 8 commands
+when their rows must be opened again (large build, seed 1). Before the
+deeper bank look-ahead the same run gave 38 to 55 cycles, with outliers of
+100 and 173 cycles where a replay waited behind a refresh. The issue-stage unit test
+(`make unit-issue`, run `replay_full`) replays 33 owed column commands in 62
+cycles, and run `alert_refresh` measures 45 cycles from the alert to the
+first replay when the stack is refreshing the bank of the oldest owed
+command (refresh 25 cycles before the alert, target 64).
 
 ## Known issues
 
@@ -123,14 +126,6 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `random_recovery` (large, seeds 1 and 2): once per run a write is replayed
-  ahead of an older owed command, against the replay order of the interface
-  specification (Error recovery). In seed 1 an alert on a write came during
-  the recovery of an earlier alert, and the third owed write (bank 31) went
-  out before the two older ones (banks 27 and 32), which were replayed after
-  it. No data error followed, but the order rule is broken. The cause in the
-  retry engine is not found yet. The small build and the directed alert
-  tests, restarts included, keep the order.
 - `random_errors_link` (small seed 4): the error-log counters (link retries,
   link-exhausted reads, corrected reads) differ from the scoreboard's count
   of the copies the stack sent, under a pin stuck on the link.
@@ -146,23 +141,28 @@ Failing tests:
 - `errlog` and `alert_link_same_cycle` (both builds): `FIRST_ALERT` does not
   hold the slot, bank and column of the failing command as the register
   description gives them.
-- `alert_lat_long` (both builds): with ALERT_LAT above RL the test sees no
-  replayed read or write. The missing-read decision at the alert horizon
-  passes its unit runs (`make unit-issue`, runs `alert_late` and
-  `recover_late`, and the datapath unit test).
+- `alert_lat_long` (both builds): the test never collects the latency
+  records of its recoveries, so its end check "at least one recovery
+  replayed a read or write" cannot pass. Every per-round check passes, and
+  the dropped reads are replayed 21 cycles after their alerts.
 - `train_traffic` (both builds): after a retraining that moves the stack's
   PHY read delay from 0 to 3, a wrapped read waits for its last beat until
   the testbench's watchdog ends the run, so a retraining under traffic can
   still hang a read (design review finding 8 is therefore not closed at the
   top level). `train_align`, `train_reset`, `train_timeout` and
   `train_refresh` pass.
-- Issue-stage unit run `alert_refresh` (`make unit-issue`, KNOWN): the case
-  of design review finding 10 where the stack really refreshes the bank of
-  the oldest owed command is not reached, so its alert-to-replay figure is
-  not measured. The top-level alert tests did not reach it either.
 
 Targets and features:
 
+- The stack model of the top-level testbench orders owed commands by their
+  first drop, the interface specification (Error recovery) by their place
+  in the window. They differ for a write that failed write parity and whose
+  resend was dropped by an alert on a later command: the engine replays it
+  first, and the stack model reports it as replayed ahead of an older owed
+  command. `random_recovery` seed 3 (large, not in the regression list)
+  shows it three times per PC. Seeds 1 and 2 hit it before the bank
+  look-ahead changed the replay timing, and pass now. The issue-stage unit
+  run `alert_wpe` builds the case and checks window order.
 - The worst of the eight idle reads of `perf_latency` takes 76 cycles on one
   pseudo-channel against a target of 26. Its bank had started a per-bank
   refresh nine cycles earlier, so the read waits out t_rfc_pb (64 cycles).
@@ -194,9 +194,10 @@ Targets and features:
   the merge path parks decoded lines in a RAM of 32 x 512 bits. Neither is in
   the RAM table of the plan, and the hold RAM has not been through
   synthesis.
-- Replays to closed banks run well under the column rate (33 owed column
-  commands in 121 cycles in `make unit-issue`), because the retry engine's
-  look-ahead opens one bank ahead only.
+- Replays to closed banks run at about half the column rate (33 owed column
+  commands in 62 cycles in `make unit-issue`), because the retry engine has
+  one request per cycle at the issue stage, so each activate takes a cycle
+  from the column commands.
 - `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
   could run, six survived (see `doc/mutants.rst`), and the eight rows of the
   issue-stage unit have not run yet. Rows on lines changed since then have
@@ -204,10 +205,12 @@ Targets and features:
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
   yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
-  document) and were not rerun after the back-to-back replay change, which
-  changes only pipeline timing. The enqueue same-cycle retire case has no
-  directed test that forces that exact cycle (`hazard_retire_same_cycle`
-  sweeps the write over 24 cycles around it).
+  document). The cycle model does not contain the back-to-back replay or
+  the bank look-ahead of the retry engine, and on a loaded machine
+  `make model` stops the message model at its 300 s time-out (run to the
+  end it reports no error in 392 s of CPU time). The enqueue same-cycle
+  retire case has no directed test that forces that exact cycle
+  (`hazard_retire_same_cycle` sweeps the write over 24 cycles around it).
 - Several tests of the recovery, data-error and maintenance groups were
   written while their RTL was being built and ran first on the merged
   design. Their checks come from the specification and the models, but
