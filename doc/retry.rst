@@ -197,9 +197,9 @@ Assertions
 parts live only in valid rows, that the replayed row is the first owed one
 from the head, that a replayed command reaches the slots with the command
 and tag of its row, that no refresh follows a cycle with ``recovery_block``
-high, and that nothing is confirmed or replayed after a fatal error. The
-issue stage keeps its checks of slot classes, parity and legality for every
-source.
+high, that neither look-ahead opens the bank of the current pick, and that
+nothing is confirmed or replayed after a fatal error. The issue stage keeps
+its checks of slot classes, parity and legality for every source.
 
 Tests
 -----
@@ -266,9 +266,12 @@ replay comes 27 cycles after the alert (``make unit-issue``, ``alert``): the
 clearing write is on the PHY 3 cycles after the alert, the precharge-all
 waits for tRAS of the last activate before the freeze, and the first replay
 then needs tRP and tRCD. In ``replay_full`` 33 owed column commands replay in
-121 cycles. Replays to open rows go back to back, but nearly every owed
-command there needs its own activate after the precharge-all, and the
-engine sends one command per cycle.
+62 cycles (121 before the deeper look-ahead). Nearly every owed command
+there needs its own activate after the precharge-all, and the engine sends
+one command per cycle, so two cycles per command is the bound. In
+``alert_refresh`` the first replay comes 45 cycles after the alert, whose
+recovery restarted 25 cycles after the stack began refreshing the bank of
+the oldest owed command. That is tRFCpb plus tRCD from the refresh.
 
 Known limits
 ------------
@@ -280,6 +283,8 @@ Known limits
   window. With ``CTRL.ALERT_FATAL`` above 12 a longer chain of failing
   clearing writes waits for rows.
 - The engine has one request per cycle at the issue stage, so a replay that
-  needs an activate costs two cycles of the retry source, and the look-ahead
-  opens only the bank of the second owed command. A window of owed commands
-  to closed banks therefore replays at well under the column rate.
+  needs an activate costs two cycles of the retry source. A window of owed
+  commands to closed banks therefore replays at about half the column rate.
+- The look-ahead skips an owed command whose bank an older owed command
+  also uses, even with the same row, and opens banks only during
+  ``REPLAY``, not for write-parity resends in normal issue.
