@@ -337,6 +337,9 @@ module ilo_retry
     next_any_q  <= second_any;
   end
 
+  rty_state_e                 state_q;
+  rty_state_e                 state_d;
+
   // Deeper look-ahead. Past the second pick, owed column commands are
   // found one per cycle from the head, checked against every older owed
   // column command for their bank, and held until the engine has a free
@@ -424,8 +427,6 @@ module ilo_retry
   end
 
   // Recovery sequence
-  rty_state_e state_q;
-  rty_state_e state_d;
   logic [3:0] alerts_q;
   horizon_t quiet_q;
   logic [REFI_W-1:0] halt_wait_q;
