@@ -555,10 +555,13 @@ module ilo_regs
         cmd_mrw_q <= 1'b1;
       end
 
+      // An alignment also ends initialization, without a train_done
       if (train_done_i) begin
         cmd_train_q <= 1'b0;
         train_timeout_q <= train_timeout_i;
         align_fail_q <= align_fail_i;
+      end else if (align_fail_i) begin
+        align_fail_q <= 1'b1;
       end else if (cmd_wr && wr_ones[1]) begin
         cmd_train_q <= 1'b1;
         train_timeout_q <= 1'b0;
@@ -573,7 +576,7 @@ module ilo_regs
 
   assign int_events = {
     seq_timeout_i,
-    train_done_i && align_fail_i,
+    align_fail_i,
     train_done_i && train_timeout_i,
     train_done_i,
     mrw_done_i,

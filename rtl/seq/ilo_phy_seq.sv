@@ -1,9 +1,10 @@
 // PHY sequencer. After reset it starts the PHY, waits the settle time and
 // brings every pseudo-channel to a known state with the clearing write, a
-// precharge-all, a refresh catch-up and the mode-register table. Later it runs
-// software mode-register writes and retraining: we let reads drain, hold every
-// issue stage through the training handshake and then measure the PHY read
-// delay with one read of our own per pseudo-channel. Each pseudo-channel steps
+// precharge-all, a refresh catch-up and the mode-register table, and then
+// measures the PHY read delay with one read of our own per pseudo-channel.
+// Later it runs software mode-register writes and retraining: we let reads
+// drain, hold every issue stage through the training handshake and then
+// measure the delay again. Each pseudo-channel steps
 // through its own commands, which its issue stage grants when legal, and the
 // global state waits for the slowest.
 `include "ilo_assert.svh"
@@ -98,7 +99,8 @@ module ilo_phy_seq
     STEP_ACT,
     STEP_RD,
     STEP_REOPEN,
-    STEP_WAIT_DATA
+    STEP_WAIT_DATA,
+    STEP_CLOSE
   } step_e;
 
   typedef logic [GRANT_WAIT_W-1:0] grant_wait_t;
@@ -156,7 +158,7 @@ module ilo_phy_seq
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
       case (step_q[pc])
         STEP_CLEAR: seq_cmd_o[pc] = make_cmd(CMD_MRW, MR_CLEAR_ADDR, MR_CLEAR_DATA);
-        STEP_PREA: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
+        STEP_PREA, STEP_CLOSE: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
         STEP_REFAB: seq_cmd_o[pc] = make_cmd(CMD_REFAB, '0, '0);
         STEP_MR_TABLE:
         seq_cmd_o[pc] = make_cmd(CMD_MRW, mr_index_q[pc], mr_table_i[mr_index_q[pc]]);
@@ -258,7 +260,7 @@ module ilo_phy_seq
           if (fire[pc]) begin
             mr_index_d[pc] = mr_index_q[pc] + 1'b1;
             if (mr_index_q[pc] == mr_addr_t'(NUM_MR - 1)) begin
-              step_d[pc] = STEP_DONE;
+              step_d[pc] = STEP_ACT;
             end
           end
         end
@@ -282,21 +284,22 @@ module ilo_phy_seq
         STEP_WAIT_DATA: begin
           wait_d[pc] = wait_q[pc] + 1'b1;
           if (rd_data_valid_i[pc]) begin
-            step_d[pc] = STEP_PREA;
+            step_d[pc] = STEP_CLOSE;
             delay_d[pc] = RD_DELAY_W'(wait_q[pc] - WAIT_W'(timing_i.rl));
             aligned_d[pc] = wait_q[pc] >= WAIT_W'(timing_i.rl) &&
                 wait_q[pc] <= WAIT_W'(timing_i.rl) + WAIT_W'(MAX_RD_DELAY);
           end else if (wait_q[pc] == WAIT_W'(timing_i.rl) + ALIGN_WINDOW) begin
-            step_d[pc] = STEP_PREA;
+            step_d[pc] = STEP_CLOSE;
             aligned_d[pc] = 1'b0;
           end
         end
+        STEP_CLOSE: if (fire[pc]) step_d[pc] = STEP_DONE;
         STEP_DONE: ;
         default:   ;
       endcase
 
       // An alert may have dropped the alignment read or stands for a retried one
-      if (state_q == SEQ_ALIGN && phy_alert_i[pc].valid &&
+      if (state_q inside {SEQ_INIT, SEQ_ALIGN} && phy_alert_i[pc].valid &&
           step_q[pc] inside {STEP_ACT, STEP_RD, STEP_REOPEN, STEP_WAIT_DATA}) begin
         align_bad_d[pc] = 1'b1;
       end
@@ -306,6 +309,8 @@ module ilo_phy_seq
         step_d[pc] = STEP_CLEAR;
         refs_left_d[pc] = sched_cfg_i.ref_postpone;
         mr_index_d[pc] = '0;
+        aligned_d[pc] = 1'b0;
+        align_bad_d[pc] = 1'b0;
       end
       if (state_q == SEQ_READY && mrw_req_i) begin
         step_d[pc] = mrw_pc_mask_i[pc] ? STEP_PREA : STEP_DONE;
@@ -497,7 +502,8 @@ module ilo_phy_seq
   logic align_end;
   logic training;
 
-  assign align_end = state_q == SEQ_ALIGN && (&pc_done);
+  // Initialization ends with an alignment too, unless it was abandoned
+  assign align_end = state_q inside {SEQ_INIT, SEQ_ALIGN} && (&pc_done) && !grant_timeout;
   assign align_fail_o = (align_end && !(all_aligned && delays_agree)) ||
       (state_q == SEQ_ALIGN && grant_timeout);
   assign rd_delay_valid_o = align_end && all_aligned && delays_agree;
@@ -548,7 +554,9 @@ module ilo_phy_seq
   `ILO_ASSERT(init_start_held, phy_init_start_o && !phy_init_done_i |=> phy_init_start_o)
   `ILO_ASSERT(init_done_stays, init_done_o |=> init_done_o)
   `ILO_ASSERT(requests_after_init, mrw_req_i || train_req_i |-> init_done_o)
-  `ILO_ASSERT(delay_written_on_success, rd_delay_valid_o |-> train_done_o && !align_fail_o)
+  `ILO_ASSERT(delay_written_on_success,
+              rd_delay_valid_o |-> (train_done_o || init_done_d && !init_done_q) && !align_fail_o)
+  `ILO_ASSERT(init_ends_aligned, init_done_d && !init_done_q |-> rd_delay_valid_o || align_fail_o)
   `ILO_ASSERT_KNOWN(phy_control_known, {phy_init_start_o, phy_train_req_o, init_done_o, busy_o})
 
   `ILO_COVER(init_finished, init_done_o && !$past(init_done_o))

@@ -284,12 +284,38 @@ module ilo_phy_seq_tb;
     for (int pc = 0; pc < NUM_PC; pc++) cmd_log[pc].delete();
   endtask
 
+  // Clearing write, PREA, catch-up, mode registers, then the alignment
   function automatic phy_cmd_t init_expected(int index, int postpone);
+    int table_end = 2 + postpone + 1 + 16;
     if (index == 0) return make_cmd(CMD_MRW, 15, 1);
     if (index == 1) return make_cmd(CMD_PREA, 0, 0);
     if (index < 2 + postpone + 1) return make_cmd(CMD_REFAB, 0, 0);
-    return make_cmd(CMD_MRW, index - 3 - postpone, (index - 3 - postpone == 15) ? 1 : 0);
+    if (index < table_end)
+      return make_cmd(CMD_MRW, index - 3 - postpone, (index - 3 - postpone == 15) ? 1 : 0);
+    if (index == table_end) return make_cmd(CMD_ACT, 0, 0);
+    if (index == table_end + 1) return make_cmd(CMD_RD, 0, 0);
+    return make_cmd(CMD_PREA, 0, 0);
   endfunction
+
+  // Results seen in the cycle initialization ends
+  logic init_fail;
+  logic init_written;
+  logic init_train_done;
+  logic [2:0] init_delay;
+
+  always @(negedge clk) begin
+    if (init_done === 1'b0) begin
+      init_fail = 1'b0;
+      init_written = 1'b0;
+      init_train_done = 1'b0;
+    end
+    if (busy && !init_done && u_seq.init_done_d) begin
+      init_fail = align_fail;
+      init_written = rd_delay_valid;
+      init_delay = rd_delay;
+      init_train_done = train_done;
+    end
+  end
 
   // Reset released between clock edges, then the init sequence
   task automatic reset_and_init(string what);
@@ -310,11 +336,83 @@ module ilo_phy_seq_tb;
     wait_for(init_done, 2000, {what, ": init done"});
     for (int pc = 0; pc < NUM_PC; pc++) begin
       expected.delete();
-      for (int i = 0; i < 2 + 8 + 1 + 16; i++) expected.push_back(init_expected(i, 8));
+      for (int i = 0; i < 2 + 8 + 1 + 16 + 3; i++) expected.push_back(init_expected(i, 8));
       check_log(pc, expected, what);
     end
     check(init_settle_ok, $sformatf("%s: clearing write before the settle time", what));
     check(!busy && !seq_timeout, $sformatf("%s: ready", what));
+    check(!init_train_done, $sformatf("%s: no train_done at the end of initialization", what));
+  endtask
+
+  // Alignment at initialization: every delay found, and failures reported
+  // without a write while initialization still ends
+  task automatic test_init_alignment();
+    int order[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    order.shuffle();
+    foreach (order[i]) begin
+      rst_n = 1'b0;
+      wait_cycles(3);
+      for (int pc = 0; pc < NUM_PC; pc++) phy_delay[pc] = order[i];
+      clear_logs();
+      reset_and_init($sformatf("init at delay %0d", order[i]));
+      check(init_written && !init_fail && init_delay == 3'(order[i]), $sformatf(
+            "init at delay %0d: written %0d value %0d fail %0d", order[i], init_written,
+            init_delay, init_fail));
+    end
+
+    // No data: initialization ends with the failure and no delay
+    rst_n = 1'b0;
+    wait_cycles(3);
+    drop_reads = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_for(init_done, 3000, "init without alignment data ends");
+    drop_reads = 1'b0;
+    check(init_fail && !init_written, "init without alignment data fails its alignment");
+    wait_cycles(2);
+    check(!busy, "ready after a failed init alignment");
+
+    // Out of range
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int pc = 0; pc < NUM_PC; pc++) phy_delay[pc] = 9;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_for(init_done, 3000, "init at delay 9 ends");
+    check(init_fail && !init_written, "init at delay 9 fails its alignment");
+
+    // An alert while the read waits
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int pc = 0; pc < NUM_PC; pc++) phy_delay[pc] = 3;
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_for(init_done, 3000, "init with an alert ends");
+      end
+      begin
+        while (u_seq.step_q[NUM_PC-1].name() != "STEP_WAIT_DATA") @(negedge clk);
+        phy_alert[NUM_PC-1].valid = 1'b1;
+        @(posedge clk);
+        #1;
+        phy_alert[NUM_PC-1].valid = 1'b0;
+      end
+    join
+    check(init_fail && !init_written, "alert in the init alignment fails it");
+
+    // A retraining after a failed init alignment finds the delay
+    retrain(2000);
+    check(!end_fail && end_written && end_delay == 3'd3, "retraining after a failed init alignment");
+    clear_logs();
+
+    // Leave the delay at 0 for the tests that follow
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int pc = 0; pc < NUM_PC; pc++) phy_delay[pc] = 0;
+    clear_logs();
+    reset_and_init("init at delay 0");
+    check(init_written && !init_fail && init_delay == 3'd0, "init at delay 0");
   endtask
 
   // Earliest cycle of the clearing write against the settle wait
@@ -649,6 +747,7 @@ module ilo_phy_seq_tb;
     wait_cycles(3);
     #3;
     reset_and_init("init");
+    test_init_alignment();
     test_alignment_delays();
     test_alignment_failures();
     test_alignment_reopen();
