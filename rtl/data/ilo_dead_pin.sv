@@ -3,7 +3,9 @@
 // corrected on one pin alone, all reading that pin at one level, and mark the
 // pin once the run reaches the programmed threshold. A correction on one pin
 // whose bits differ ends the run. Clean reads, corrections on several pins
-// and uncorrectable lines leave it alone.
+// and uncorrectable lines leave it alone. The data paths take the mark's next
+// value, so a hardware mark applies to the read result right after the one
+// that completed the run.
 `include "ilo_assert.svh"
 
 module ilo_dead_pin
@@ -14,6 +16,7 @@ module ilo_dead_pin
     input  dead_pin_cfg_t cfg_i,
     input  pin_obs_t      obs_i,
     output dead_pin_t     dead_pin_o,
+    output dead_pin_t     mark_next_o,
     output logic          mark_event_o
 );
 
@@ -84,6 +87,7 @@ module ilo_dead_pin
   end
 
   assign dead_pin_o   = mark_q;
+  assign mark_next_o  = mark_d;
   assign mark_event_o = event_q;
 
   `ILO_ASSERT(dp_set_or_clear, !(cfg_i.set && cfg_i.clear))

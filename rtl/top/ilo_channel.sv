@@ -176,6 +176,7 @@ module ilo_channel
   wr_confirm_t wr_confirm;
   logic        wr_pick_hold;
   pin_obs_t    pin_obs;
+  dead_pin_t   dead_pin_next;
 
   // Command window and recovery
   logic                rty_valid;
@@ -480,7 +481,7 @@ module ilo_channel
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .merge_data_i  (merge_data),
-      .dead_pin_i    (dead_pin_o),
+      .dead_pin_i    (dead_pin_next),
       .phy_wdata_o   (phy_wdata_o),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -492,7 +493,7 @@ module ilo_channel
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .phy_rdata_i   (phy_rdata_i),
-      .dead_pin_i    (dead_pin_o),
+      .dead_pin_i    (dead_pin_next),
       .owed_query_o  (owed_query),
       .owed_hit_i    (owed_hit),
       .rob_wr_o      (rob_wr),
@@ -509,6 +510,7 @@ module ilo_channel
       .cfg_i       (dead_pin_cfg_i),
       .obs_i       (pin_obs),
       .dead_pin_o  (dead_pin_o),
+      .mark_next_o (dead_pin_next),
       .mark_event_o(dead_pin_mark_o)
   );
 

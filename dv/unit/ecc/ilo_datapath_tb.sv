@@ -147,6 +147,7 @@ module ilo_datapath_tb;
   dead_pin_cfg_t dp_cfg;
   pin_obs_t      dp_obs;
   dead_pin_t     dp_mark;
+  dead_pin_t     dp_mark_next;
   logic          dp_event;
 
   ilo_dead_pin u_dead_pin (
@@ -155,6 +156,7 @@ module ilo_datapath_tb;
       .cfg_i       (dp_cfg),
       .obs_i       (dp_obs),
       .dead_pin_o  (dp_mark),
+      .mark_next_o (dp_mark_next),
       .mark_event_o(dp_event)
   );
 
@@ -856,6 +858,13 @@ module ilo_datapath_tb;
       model_step(dp_cfg, dp_obs);
       want_mark  = model_mark;
       want_event = model_event;
+      // The data paths see the new mark in the cycle of its observation or pulse
+      #0.1;
+      if (dp_mark_next !== want_mark) begin
+        fail($sformatf("next mark %0d pin %0d level %0d, expected %0d pin %0d level %0d",
+                       dp_mark_next.valid, dp_mark_next.pin, dp_mark_next.level, want_mark.valid,
+                       want_mark.pin, want_mark.level));
+      end
     end
     @(negedge clk);
     dp_cfg = '0;
