@@ -4,7 +4,8 @@
 // one read port. Both go through one delay line of buffer indexes, fed from
 // the registered column command, and a merge enters it only in a cycle after
 // wr_pick_hold kept the picker from granting a write, so the two never meet
-// at the port.
+// at the port. Write parity leaves the marked dead pin out, or keeps it in
+// once write-parity errors show that the stack checks the pin as driven.
 `include "ilo_assert.svh"
 
 module ilo_wr_data
@@ -24,6 +25,7 @@ module ilo_wr_data
     input  timing_cfg_t timing_i,
     input  merge_data_t merge_data_i,
     input  dead_pin_t   dead_pin_i,
+    input  logic        phy_wpe_i,
     output phy_data_t   phy_wdata_o,
     output merge_done_t merge_done_o,
     output logic        wr_pick_hold_o
@@ -272,16 +274,85 @@ module ilo_wr_data
   end
 
   // Parity leaves out the marked pin, whose four bits per beat group reach
-  // the stack at one level and so add nothing to its parity. The pin mask is
-  // registered here to keep its fan-out off the parity path.
+  // the stack at one level and so add nothing to its parity. A pin stuck
+  // inside the stack is marked the same way, but there the stack checks the
+  // bits we drive, so parity must keep the pin. The two choices differ only
+  // for a word whose marked pin has odd parity in some beat group, and such
+  // a word failing write parity under the current choice tells us to switch.
+  // The pin masks are registered here to keep their fan-out off the parity
+  // path.
+  localparam int unsigned WpeHist = 1 << LAT_W;
+  localparam int unsigned WpeTapW = LAT_W;
+
+  // A word is judged only under the mark it was sent with, which the
+  // generation bit tells apart
+  typedef struct packed {
+    logic odd;
+    logic full;
+    logic generation;
+  } sent_t;
+
+  dead_pin_t           mark_seen_q;
+  logic                full_parity_q;
+  logic                full_parity_d;
   logic [NUM_PINS-1:0] pin_keep_q;
+  logic [NUM_PINS-1:0] pin_hot_q;
+  logic                full_used_q;
+  logic                generation_q;
+  logic                generation_d;
+  logic                generation_used_q;
+  logic                wpe_tap_ok_q;
+  logic [ WpeTapW-1:0] wpe_tap_q;
+  sent_t [WpeHist-1:0] sent_q;
+  sent_t               blamed;
+  logic                mark_changed;
+  logic                switch_parity;
+
+  // The word blamed by a write-parity error went out WPE_LAT - WL cycles ago
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wpe_tap_ok_q <= 1'b0;
+      wpe_tap_q    <= '0;
+    end else begin
+      wpe_tap_ok_q <= timing_i.wpe_lat > timing_i.wl;
+      wpe_tap_q    <= WpeTapW'(timing_i.wpe_lat - timing_i.wl - 1'b1);
+    end
+  end
+
+  assign blamed        = sent_q[wpe_tap_q];
+  assign mark_changed  = dead_pin_i != mark_seen_q;
+  assign switch_parity = phy_wpe_i && wpe_tap_ok_q && blamed.odd &&
+      (blamed.full == full_parity_q) && (blamed.generation == generation_q);
+
+  always_comb begin
+    full_parity_d = full_parity_q;
+    generation_d  = generation_q;
+    if (mark_changed) begin
+      full_parity_d = 1'b0;
+      generation_d  = !generation_q;
+    end else if (switch_parity) begin
+      full_parity_d = !full_parity_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pin_keep_q <= '1;
+      mark_seen_q       <= '0;
+      full_parity_q     <= 1'b0;
+      generation_q      <= 1'b0;
+      pin_keep_q        <= '1;
+      pin_hot_q         <= '0;
+      full_used_q       <= 1'b0;
+      generation_used_q <= 1'b0;
     end else begin
+      mark_seen_q       <= dead_pin_i;
+      full_parity_q     <= full_parity_d;
+      generation_q      <= generation_d;
+      full_used_q       <= full_parity_d;
+      generation_used_q <= generation_d;
       for (int unsigned p = 0; p < NUM_PINS; p++) begin
-        pin_keep_q[p] <= !(dead_pin_i.valid && dead_pin_i.pin == pin_t'(p));
+        pin_hot_q[p]  <= dead_pin_i.valid && dead_pin_i.pin == pin_t'(p);
+        pin_keep_q[p] <= !(dead_pin_i.valid && dead_pin_i.pin == pin_t'(p) && !full_parity_d);
       end
     end
   end
@@ -301,6 +372,20 @@ module ilo_wr_data
 
   assign out_check = read_q.poison ? (enc_check ^ POISON_CHECK) : enc_check;
 
+  // Beat groups in which the marked pin carries odd parity
+  logic [BEAT_GROUPS-1:0] hot_odd;
+
+  always_comb begin
+    hot_odd = '0;
+    for (int unsigned g = 0; g < BEAT_GROUPS; g++) begin
+      for (int unsigned p = 0; p < NUM_PINS; p++) begin
+        symbol_t sym;
+        sym = rs_symbol(buf_rdata.data, out_check, g / 2, p);
+        hot_odd[g] = hot_odd[g] ^ (pin_hot_q[p] && (^sym[4*(g%2)+:4]));
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < LINE_BYTES; b++) begin
       keep_data[8*b+:8] = pin_keep_q[b%RS_K] ? buf_rdata.data[8*b+:8] : '0;
@@ -315,6 +400,9 @@ module ilo_wr_data
 
   logic       out_valid;
   logic       out_valid_q;
+  logic       out_odd_q;
+  logic       out_full_q;
+  logic       out_generation_q;
   line_data_t out_data_q;
   check_t     out_check_q;
   beat_par_t  out_par_q;
@@ -322,8 +410,22 @@ module ilo_wr_data
   assign out_valid = read_q.valid && !read_q.merge;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_valid_q <= 1'b0;
-    else out_valid_q <= out_valid;
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_odd_q   <= 1'b0;
+      out_full_q  <= 1'b0;
+      out_generation_q <= 1'b0;
+      sent_q      <= '0;
+    end else begin
+      out_valid_q <= out_valid;
+      out_odd_q   <= out_valid && (hot_odd != '0);
+      out_full_q  <= full_used_q;
+      out_generation_q <= generation_used_q;
+      sent_q <= {
+        sent_q[WpeHist-2:0],
+        sent_t'{odd: out_odd_q, full: out_full_q, generation: out_generation_q}
+      };
+    end
   end
 
   // Data bits are held at zero between writes to keep the pins quiet
@@ -362,6 +464,10 @@ module ilo_wr_data
   `ILO_ASSERT(wr_cancel_only_scrub, !merge_done_o.cancel || merge_done_o.valid)
   `ILO_ASSERT(wr_cancel_not_poison, !(merge_done_o.cancel && merge_done_o.poison))
   `ILO_ASSERT(wr_dead_pin_range, !dead_pin_i.valid || 32'(dead_pin_i.pin) < NUM_PINS)
+  `ILO_ASSERT(wr_full_parity_needs_mark, !full_parity_q || mark_seen_q.valid)
+  `ILO_ASSERT(wr_odd_needs_mark, !out_odd_q || out_valid_q)
+  `ILO_COVER(wr_parity_switched_on, switch_parity && !full_parity_q)
+  `ILO_COVER(wr_parity_switched_back, switch_parity && full_parity_q)
   `ILO_ASSERT_KNOWN(wr_hold_known, wr_pick_hold_o)
   `ILO_ASSERT_KNOWN(wr_fill_ready_known, fill_ready_o)
   `ILO_ASSERT_KNOWN(wr_phy_valid_known, phy_wdata_o.valid)

@@ -482,6 +482,7 @@ module ilo_channel
       .timing_i      (timing_i),
       .merge_data_i  (merge_data),
       .dead_pin_i    (dead_pin_next),
+      .phy_wpe_i     (phy_wpe_i),
       .phy_wdata_o   (phy_wdata_o),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)

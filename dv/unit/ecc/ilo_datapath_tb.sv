@@ -91,6 +91,7 @@ module ilo_datapath_tb;
   col_issue_t col_issue;
   merge_data_t merge_data;
   dead_pin_t wr_dead_pin;
+  logic phy_wpe;
   phy_data_t phy_wdata;
   merge_done_t merge_done;
   logic wr_pick_hold;
@@ -121,6 +122,7 @@ module ilo_datapath_tb;
       .timing_i      (timing),
       .merge_data_i  (merge_data),
       .dead_pin_i    (wr_dead_pin),
+      .phy_wpe_i     (phy_wpe),
       .phy_wdata_o   (phy_wdata),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -282,6 +284,42 @@ module ilo_datapath_tb;
   dead_pin_t wr_dead_pin_next;
   dead_pin_t dead_pin_hist[int unsigned];
 
+  // The stack's write-parity check: a pin stuck on the link reaches the
+  // stack at its level, a pin stuck inside the stack is checked as driven.
+  // Parity for the marked pin is left out or kept in as the rules say: a
+  // write-parity error on a word sent under the current choice and mark,
+  // whose marked pin has odd parity in a beat group, switches the choice,
+  // and a new mark starts with the pin left out. Words in cycle X use the
+  // choice after the errors and mark changes up to cycle X - 2.
+  typedef enum int unsigned {
+    WR_PIN_NONE,
+    WR_PIN_LINK,
+    WR_PIN_INSIDE
+  } wr_pin_e;
+
+  typedef struct {
+    bit          odd;
+    bit          full;
+    int unsigned generation;
+  } wpe_blame_t;
+
+  wr_pin_e     wr_pin_kind;
+  bit          model_full;
+  int unsigned model_generation;
+  bit          model_full_hist[int unsigned];
+  int unsigned model_generation_hist[int unsigned];
+  wpe_blame_t  wpe_due[int unsigned];
+  string       wpe_keys[] = '{
+      "switch to the pin kept in",
+      "switch back to the pin left out",
+      "words with the marked pin kept in",
+      "words, inside pin marked",
+      "words, link pin marked",
+      "errors, inside pin marked"
+  };
+  dead_pin_t   last_wr_mark;
+  int unsigned wpe_count[string];
+
   // Drive inputs at the falling edge for the cycle that follows
   issue_info_t no_issue;
 
@@ -306,6 +344,7 @@ module ilo_datapath_tb;
       phy_rdata   = '0;
       issue_q     = no_issue;
       wr_dead_pin = '0;
+      phy_wpe     = 1'b0;
     end else begin
       // col_issue is col_now of the cycle before
       col_issue = col_now;
@@ -313,6 +352,31 @@ module ilo_datapath_tb;
       wr_dead_pin = wr_dead_pin_next;
       dead_pin_hist[cycle] = wr_dead_pin;
       if (dead_pin_hist.exists(cycle - 8)) dead_pin_hist.delete(cycle - 8);
+
+      // Parity choice for the marked pin: a new mark first, then an error
+      phy_wpe = 1'b0;
+      if (wr_dead_pin != last_wr_mark) begin
+        model_full = 1'b0;
+        model_generation++;
+      end else if (wpe_due.exists(cycle)) begin
+        wpe_blame_t blame;
+        blame = wpe_due[cycle];
+        if (blame.odd && blame.full == model_full && blame.generation == model_generation) begin
+          wpe_count[model_full ? "switch back to the pin left out" : "switch to the pin kept in"]++;
+          model_full = !model_full;
+        end
+      end
+      if (wpe_due.exists(cycle)) begin
+        phy_wpe = 1'b1;
+        wpe_due.delete(cycle);
+      end
+      last_wr_mark = wr_dead_pin;
+      model_full_hist[cycle] = model_full;
+      model_generation_hist[cycle] = model_generation;
+      if (model_full_hist.exists(cycle - 8)) begin
+        model_full_hist.delete(cycle - 8);
+        model_generation_hist.delete(cycle - 8);
+      end
 
       // Stack: write commands and reads on the PHY this cycle
       if (col_issue.valid && col_issue.write) begin
@@ -397,16 +461,44 @@ module ilo_datapath_tb;
         if (!phy_wdata.valid) begin
           fail("write data missing");
         end else begin
-          dead_pin_t mark;
-          beat_par_t want_par;
+          dead_pin_t  mark;
+          beat_par_t  want_par;
+          beat_par_t  seen_par;
+          bit         full;
+          wpe_blame_t blame;
           mark = dead_pin_hist.exists(cycle - 2) ? dead_pin_hist[cycle-2] : '0;
-          want_par = tb_parity_stuck(phy_wdata.data, phy_wdata.check, mark);
+          full = model_full_hist.exists(cycle - 2) ? model_full_hist[cycle-2] : 1'b0;
+          want_par = full ? tb_parity(phy_wdata.data, phy_wdata.check) :
+              tb_parity_stuck(phy_wdata.data, phy_wdata.check, mark);
           if (phy_wdata.par != want_par) begin
-            fail($sformatf("write parity %b, expected %b with mark %0d pin %0d level %0d",
-                           phy_wdata.par, want_par, mark.valid, mark.pin, mark.level));
+            fail($sformatf("write parity %b, expected %b with mark %0d pin %0d level %0d, pin kept %0d",
+                           phy_wdata.par, want_par, mark.valid, mark.pin, mark.level, full));
           end
           if (mark.valid) stuck_writes++;
+          if (mark.valid && full) wpe_count["words with the marked pin kept in"]++;
           if (want_par != tb_parity(phy_wdata.data, phy_wdata.check)) stuck_parity_changes++;
+
+          // What the stack checks, and the error it raises
+          case (wr_pin_kind)
+            WR_PIN_LINK:
+            seen_par = tb_parity_stuck(phy_wdata.data, phy_wdata.check,
+                                       '{valid: 1'b1, pin: pin_t'(stuck_pin), level: stuck_level});
+            default: seen_par = tb_parity(phy_wdata.data, phy_wdata.check);
+          endcase
+          blame.odd = mark.valid && (tb_parity(phy_wdata.data, phy_wdata.check) !=
+                                     tb_parity_stuck(phy_wdata.data, phy_wdata.check, mark));
+          blame.full = full;
+          blame.generation = model_generation_hist.exists(cycle - 2) ?
+              model_generation_hist[cycle-2] : 0;
+          if (seen_par != phy_wdata.par && timing.wpe_lat > timing.wl) begin
+            wpe_due[cycle+32'(timing.wpe_lat)-32'(timing.wl)] = blame;
+            if (mark.valid && 32'(mark.pin) == stuck_pin && wr_pin_kind != WR_PIN_NONE)
+              wpe_count[wr_pin_kind == WR_PIN_LINK ? "errors, link pin marked" :
+                        "errors, inside pin marked"]++;
+          end
+          if (mark.valid && 32'(mark.pin) == stuck_pin && wr_pin_kind != WR_PIN_NONE)
+            wpe_count[wr_pin_kind == WR_PIN_LINK ? "words, link pin marked" :
+                      "words, inside pin marked"]++;
           if (info.poison) begin
             if (!tb_is_codeword(phy_wdata.data, phy_wdata.check ^ POISON_CHECK)) begin
               fail("poison write is not a codeword under the poison pattern");
@@ -881,8 +973,10 @@ module ilo_datapath_tb;
     timing.rl = lat_t'(rl);
     timing.phy_rd_delay = 3'(rd_delay);
     timing.alert_lat = lat_t'(alert_lat);
+    timing.wpe_lat = lat_t'((wl + 3 > 31) ? 31 : wl + 3);
     stuck_pin = $urandom_range(NUM_PINS - 1);
     stuck_level = 1'($urandom_range(1));
+    wr_pin_kind = wr_pin_e'($urandom_range(2));
     dead_pin = '{valid: mark_reads, pin: pin_t'(stuck_pin), level: stuck_level};
     repeat (4) @(posedge clk);
     ops_done = 0;
@@ -897,7 +991,8 @@ module ilo_datapath_tb;
       if ($urandom_range(299) == 0) begin
         dead_pin_t mark;
         mark.valid = ($urandom_range(3) != 0);
-        mark.pin   = mark.valid ? pin_t'($urandom_range(Pins - 1)) : '0;
+        mark.pin   = !mark.valid ? '0 : ($urandom_range(3) != 0) ? pin_t'(stuck_pin) :
+            pin_t'($urandom_range(Pins - 1));
         mark.level = mark.valid ? 1'($urandom_range(1)) : 1'b0;
         wr_dead_pin_next = mark;
       end
@@ -906,8 +1001,8 @@ module ilo_datapath_tb;
     if (col_reqs.size() != 0 || wdata_due.num() != 0 || rdata_due.num() != 0) begin
       fail("requests left over");
     end
-    $display("timing WL %0d RL %0d delay %0d alert %0d, dead pin %0d marked %0d: %0d operations",
-             wl, rl, rd_delay, alert_lat, stuck_pin, mark_reads, ops_done);
+    $display("timing WL %0d RL %0d delay %0d alert %0d, dead pin %0d marked %0d, write side %s: %0d operations",
+             wl, rl, rd_delay, alert_lat, stuck_pin, mark_reads, wr_pin_kind.name(), ops_done);
   endtask
 
   initial begin
@@ -925,6 +1020,10 @@ module ilo_datapath_tb;
     scrub_cancels = 0;
     scrub_write_backs = 0;
     wr_dead_pin_next = '0;
+    last_wr_mark = '0;
+    model_full = 1'b0;
+    model_generation = 0;
+    wr_pin_kind = WR_PIN_NONE;
     next_req_id = 0;
     no_issue = '{
         valid: 1'b0,
@@ -985,6 +1084,14 @@ module ilo_datapath_tb;
     $display("  writes under a dead-pin mark: %0d, with parity changed by it: %0d", stuck_writes,
              stuck_parity_changes);
     if (stuck_parity_changes == 0) fail("no write parity changed by a dead-pin mark");
+    foreach (wpe_count[key]) $display("  write parity, %s: %0d", key, wpe_count[key]);
+    foreach (wpe_keys[i]) if (!wpe_count.exists(wpe_keys[i])) fail({"write parity: never ", wpe_keys[i]});
+    // With the pin kept in, a pin stuck inside the stack stops failing, so
+    // errors are rare against the words; on the link the pin is left out
+    if (wpe_count["errors, inside pin marked"] * 8 > wpe_count["words, inside pin marked"])
+      fail("writes with a marked pin stuck inside the stack still fail write parity often");
+    if (wpe_count["errors, link pin marked"] * 8 > wpe_count["words, link pin marked"])
+      fail("writes with a marked pin stuck on the link fail write parity often");
     $display("  scrubs cancelled: %0d, written back: %0d", scrub_cancels, scrub_write_backs);
     if (scrub_cancels == 0 || scrub_write_backs == 0) fail("scrub cancel or write-back not seen");
     if (errors != 0) begin
