@@ -25,7 +25,10 @@ Port                Dir    Meaning
                            register of the issue stage
 ``timing_i``        in     ``wl`` is used
 ``merge_data_i``    in     decoded old line of a merge or scrub read
-``dead_pin_i``      in     the dead-pin mark, for write parity
+``dead_pin_i``      in     the next value of the dead-pin mark, for write
+                           parity
+``phy_wpe_i``       in     write-parity error of the PHY, for the parity
+                           choice of the marked pin
 ``phy_wdata_o``     out    write data, check bits and beat-group parity
 ``merge_done_o``    out    the merged line of entry ``entry`` is in the buffer,
                            ``poison`` makes it a poison write, ``cancel``
@@ -68,10 +71,11 @@ T+3     data on the PHY, WL = 3 cycles after the command
 ======= ===================================================================
 
 While a dead pin is marked, the parity leaves out the four bits that the pin
-carries in each beat group (see the interface specification, Data layout, and
-the dead-pin document). The mark is registered once more as a one-hot pin
-mask, so a new mark applies from the second cycle after ``dead_pin_i``
-changes.
+carries in each beat group, or keeps them once write-parity errors have shown
+that the stack checks the pin as driven (see the interface specification,
+Data layout, and the dead-pin document). The mark is registered once more as
+a one-hot pin mask, so a new mark applies from the second cycle after
+``dead_pin_i`` changes.
 
 Between writes the data, check and parity bits of ``phy_wdata_o`` are held
 at zero.
@@ -128,7 +132,7 @@ Port                Dir    Meaning
 ``col_issue_i``     in     reads on the PHY now, with their tags
 ``timing_i``        in     ``rl``, ``phy_rd_delay`` and ``alert_lat`` are used
 ``phy_rdata_i``     in     read data, check bits and beat-group parity
-``dead_pin_i``      in     dead-pin mark of the PC
+``dead_pin_i``      in     next value of the dead-pin mark of the PC
 ``owed_query_o``,   out,   was this missing read dropped by the stack, asked one
 ``owed_hit_i``      in     cycle before its decision, answered registered
 ``rob_wr_o``        out    decoded line of a ``DEST_AXI`` read
@@ -274,7 +278,14 @@ comparison of what was sent with the stored codeword, not from the decoder.
 The dead-pin mark of the write path changes at random times, also under
 writes in flight, and the expected parity is computed from the pin and beat
 view of the word with the marked pin forced to its level, using the mark
-driven two cycles before the data. Every scrub result is checked for
+driven two cycles before the data. Each timing set also picks a write-side
+stuck pin (none, on the link or inside the stack). The testbench's stack
+checks every word as it would receive it, raises ``phy_wpe_i`` ``WPE_LAT -
+WL`` cycles after the data on a mismatch, and keeps its own copy of the
+parity choice of the marked pin. The run fails if the choice never switched
+both ways, if no word was sent with the pin kept in, or if more than one
+word in eight with the stuck pin marked failed write parity (inside the
+stack the measured rate is 5 of 198 words, on the link 0 of 195). Every scrub result is checked for
 ``cancel`` against the read's expected status (cancelled unless corrected),
 only corrected scrubs are written back, and a partial-write merge must never
 be cancelled. The run fails if no write parity was changed by a mark, or if

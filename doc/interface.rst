@@ -183,6 +183,23 @@ itself. While the mark is set, two things change:
 Without a mark, write parity covers the data as sent and every parity
 failure is retried.
 
+A pin stuck inside the stack, behind its receivers, is marked like a link pin,
+because its reads are corrected on that pin (with good parity). The stack then
+checks write parity on the value driven on the pin, so each PC keeps a parity
+choice for the marked pin: left out as above, or kept in like any other pin.
+The choice is "left out" whenever the mark changes. A write data word is odd
+when the four bits of the marked pin have odd parity in at least one beat
+group, which is exactly when the two choices give different ``par``. A
+``phy_wpe_i`` switches the choice if the word on ``phy_wdata_o``
+``WPE_LAT - WL`` cycles earlier was odd and was sent under the current choice
+and the current mark. The new choice applies to write data on the PHY from
+the second cycle after ``phy_wpe_i``. For example, with a pin stuck inside the
+stack and marked, the first odd write fails and is resent, and every later
+write carries the pin's parity and passes. With a pin stuck on the link the
+choice stays "left out", and a write-parity error on another pin that switches
+it costs one more resend, after which the next odd write switches it back.
+With ``WPE_LAT`` at most ``WL`` the choice never switches.
+
 The hardware marks a pin after a run of reads corrected on that pin alone.
 Every read try whose data arrived counts, including tries that fail link
 parity and are read again, and AXI, merge and scrub reads alike. A try is

@@ -294,8 +294,9 @@ Bits   Field        Access Reset Meaning
 2:0    ``DELAY``    RWL    0     extra read delay of the PHY, added to ``RL``
 ====== ============ ====== ===== ==============================================
 
-Read-data alignment writes the measured delay here at the end of a
-retraining. Software may also write it while quiesced.
+Read-data alignment writes the measured delay here at the end of
+initialization and of a retraining. Software may also write it while
+quiesced.
 
 Scheduler
 ~~~~~~~~~
@@ -635,16 +636,21 @@ Initialization. For ``REF_POSTPONE`` of 8 the sequence after reset is:
 #. Nine REFAB (``REF_POSTPONE + 1``, the value of ``CTRL`` when the settle
    wait ends).
 #. MRW of mode registers 0 to 15 in order, from ``MR_TABLE``.
+#. Read-data alignment as in a retraining (see Retraining, Alignment): ACT of
+   row 0 of bank 0, RD of column 0, the measurement, PREA.
 #. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are set once every PC has
-   finished, and the AXI ports open if ``CTRL.ENABLE`` is set.
+   finished, and the AXI ports open if ``CTRL.ENABLE`` is set. In the same
+   cycle the measured delay is written to ``PHY_RD_DELAY`` if every PC
+   succeeded and all agree. Otherwise ``PHY_RD_DELAY`` stays 0 and
+   ``STATUS.ALIGN_FAIL`` and ``INT_STATUS.ALIGN_FAIL`` are set, and software
+   can retrain.
 
 The PCs run these steps independently, and the sequencer waits for the slowest.
-Initialization contains no training, and ``PHY_RD_DELAY`` resets to 0. With a
-PHY whose read delay is not 0, software retrains before it sends traffic: it
-waits for ``STATUS.INIT_DONE``, clears ``CTRL.ENABLE``, waits for
-``STATUS.QUIESCED``, sets ``CMD.RETRAIN``, waits until that bit reads 0, checks
-``STATUS.TRAIN_TIMEOUT`` and ``STATUS.ALIGN_FAIL`` and sets ``CTRL.ENABLE``
-again.
+Initialization has no training handshake. It assumes that the PHY trained
+itself before ``phy_init_done_i`` and measures the read delay that the PHY
+then has, 0 to 7, so traffic can start at once with any such delay. The
+alignment fails for the same reasons as in a retraining (a delay outside 0 to
+7, no data by ``K = RL + 15``, an alert on the PC while the read waits).
 
 Mode-register write. ``CMD.MRW`` sends a PREA and then the MRW on each PC in
 ``MRW_ARG.PC_MASK``, because an MRW needs every bank closed. A PREA with no
@@ -760,7 +766,7 @@ waiting for a clock edge, and stay low while ``rst_ni`` is low. A PHY whose
 request falls before its acknowledge must abandon the training. After reset
 the initialization above runs normally, whatever ``phy_train_ack_i`` does, and
 a later retraining waits for the acknowledge to be low. ``PHY_RD_DELAY`` is 0
-again. The refresh catch-up of initialization pays for the refreshes that the
+again until the alignment of initialization writes it. The refresh catch-up of initialization pays for the refreshes that the
 stack missed during the cut-off training, so the stack rules hold across the
 reset.
 
@@ -774,13 +780,15 @@ Bit                             Meaning for the sequencer
 ``STATUS.SEQ_BUSY``             an operation runs or initialization is unfinished
 ``STATUS.TRAIN_BUSY``           a retraining runs, clear again when ``CMD.RETRAIN`` is
 ``STATUS.TRAIN_TIMEOUT``        the last retraining timed out in its handshake
-``STATUS.ALIGN_FAIL``           the last retraining failed or abandoned alignment
+``STATUS.ALIGN_FAIL``           the alignment of the last retraining, or of
+                                initialization, failed or was abandoned
 ``STATUS.SEQ_TIMEOUT``          the last operation was abandoned, a command was
                                 not granted
 ``INT_STATUS.INIT_DONE``        set when initialization finishes
 ``INT_STATUS.MRW_DONE``         set when a ``CMD.MRW`` ends, abandoned or not
 ``INT_STATUS.TRAIN_DONE``       set when a ``CMD.RETRAIN`` ends, whichever way
 ``INT_STATUS.TRAIN_TIMEOUT``    set with ``STATUS.TRAIN_TIMEOUT``
-``INT_STATUS.ALIGN_FAIL``       set with ``STATUS.ALIGN_FAIL``
+``INT_STATUS.ALIGN_FAIL``       set when an alignment fails, at the end of a
+                                retraining or of initialization
 ``INT_STATUS.SEQ_TIMEOUT``      set with ``STATUS.SEQ_TIMEOUT``
 =============================== ===================================================

@@ -19,14 +19,15 @@ Global state        What happens
 ``SEQ_RESET``       one cycle after reset
 ``SEQ_PHY_INIT``    ``phy_init_start_o`` high until ``phy_init_done_i``
 ``SEQ_SETTLE``      count down ``INIT_SETTLE``
-``SEQ_INIT``        steps: clearing write, PREA, REFAB catch-up, MR table
+``SEQ_INIT``        steps: clearing write, PREA, REFAB catch-up, MR table,
+                    then the alignment steps ACT, RD, wait for data, PREA
 ``SEQ_READY``       idle, takes ``CMD.MRW`` first, then ``CMD.RETRAIN``
 ``SEQ_MRW``         steps: PREA, MRW on the PCs of the mask
 ``SEQ_TRAIN_CLOSE`` steps: PREA on every PC
 ``SEQ_TRAIN_WAIT``  wait for acknowledge low, no refresh owed, no read due
 ``SEQ_TRAIN_HOLD``  issue stages held, conditions checked again
 ``SEQ_TRAIN_REQ``   ``phy_train_req_o`` high, budget counting
-``SEQ_ALIGN``       steps: ACT, RD, wait for data, PREA
+``SEQ_ALIGN``       steps: ACT, RD, wait for data, PREA (``STEP_CLOSE``)
 ``SEQ_HALT``        initialization abandoned, stays until reset
 =================== ======================================================
 
@@ -115,6 +116,17 @@ Two things can disturb a PC's alignment:
 
 The delay is written only if every PC has a good result and all agree.
 
+Initialization runs the same steps after the mode-register table, so the
+delay that the PHY has after its own start-up (0 to 7) is in ``PHY_RD_DELAY``
+before the AXI ports open. There is no handshake at that point, no read is in
+flight and refreshes are held, so nothing else can close bank 0 except an
+urgent refresh, which the re-activation covers. The end of initialization
+writes the delay (``rd_delay_valid_o``) or raises ``align_fail_o``, in the
+cycle ``init_done_o`` rises and without ``train_done_o``. A failed alignment
+does not stop initialization. ``STATUS.ALIGN_FAIL`` tells software to retrain.
+The closing PREA of an alignment has its own step (``STEP_CLOSE``), because
+``STEP_PREA`` in ``SEQ_INIT`` leads to the refresh catch-up.
+
 Grant time-out
 --------------
 
@@ -142,6 +154,10 @@ on both builds:
 
 - the initialization command sequence, the settle wait and the edge on which
   ``phy_init_start_o`` rises,
+- alignment at initialization for every delay from 0 to 7 in random order,
+  with a reset before each, and its failure for missing data, a delay of 9
+  and an alert while the read waits, each still ending initialization,
+  followed by a retraining that finds the delay,
 - alignment for every delay from 0 to 7, and failure for a delay of 9, for
   missing data, for PCs that disagree and for an alert in the measurement,
 - the re-activation after a precharge of bank 0 between ACT and RD,

@@ -142,6 +142,7 @@ module ilo_channel
 
   // Refresh
   logic [NumBanks-1:0] ref_block;
+  logic [NumBanks-1:0] ref_block_sched;
   logic [NumBanks-1:0] ref_claim;
   logic [NumBanks-1:0] bank_pending;
   logic                ref_pre_valid;
@@ -310,7 +311,7 @@ module ilo_channel
       .pre_ok_now_i     (pre_ok_now),
       .rd_ok_now_i      (rd_ok_now),
       .wr_ok_now_i      (wr_ok_now),
-      .ref_block_i      (ref_block),
+      .ref_block_i      (ref_block_sched),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
       .col_pick_o       (col_pick),
@@ -427,6 +428,11 @@ module ilo_channel
       .ref_cmd_o       (ref_cmd),
       .ref_gnt_i       (ref_gnt)
   );
+
+  // A locked write holds the non-urgent refreshes until the channel drains,
+  // so a read waiting on such a refresh would never drain. Its bank is let
+  // open while the hold lasts; urgent refreshes still claim their banks.
+  assign ref_block_sched = ref_hold_i ? '0 : ref_block;
 
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
