@@ -421,10 +421,8 @@ module ilo_wr_data
       out_odd_q   <= out_valid && (hot_odd != '0);
       out_full_q  <= full_used_q;
       out_generation_q <= generation_used_q;
-      sent_q <= {
-        sent_q[WpeHist-2:0],
-        sent_t'{odd: out_odd_q, full: out_full_q, generation: out_generation_q}
-      };
+      for (int unsigned i = WpeHist - 1; i > 0; i--) sent_q[i] <= sent_q[i-1];
+      sent_q[0] <= '{odd: out_odd_q, full: out_full_q, generation: out_generation_q};
     end
   end
 

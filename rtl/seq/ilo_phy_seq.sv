@@ -555,7 +555,7 @@ module ilo_phy_seq
   `ILO_ASSERT(init_done_stays, init_done_o |=> init_done_o)
   `ILO_ASSERT(requests_after_init, mrw_req_i || train_req_i |-> init_done_o)
   `ILO_ASSERT(delay_written_on_success,
-              rd_delay_valid_o |-> (train_done_o || init_done_d && !init_done_q) && !align_fail_o)
+              rd_delay_valid_o |-> (train_done_o || (init_done_d && !init_done_q)) && !align_fail_o)
   `ILO_ASSERT(init_ends_aligned, init_done_d && !init_done_q |-> rd_delay_valid_o || align_fail_o)
   `ILO_ASSERT_KNOWN(phy_control_known, {phy_init_start_o, phy_train_req_o, init_done_o, busy_o})
 
