@@ -375,6 +375,13 @@ traffic can only delay a scrub until an entry of its own kind retires, never
 block it. On an idle channel the requests are therefore taken exactly
 ``INTERVAL`` cycles apart, and each shows on the PHY as one read of the line.
 
+The walk order is the order of the requests, which ``SCRUB_POS`` shows. Once
+taken, a scrub read is scheduled like any other read, so the reads of
+different lines may reach the PHY in another order. For example, with an
+``INTERVAL`` of 16 and a per-bank refresh of bank 0 on the PHY just before
+line 0 is taken, the read of line 0 waits ``t_rfc_pb`` (64 cycles) while
+the reads of lines 1 and 2, in other bank groups, go ahead.
+
 The scrub read is checked like any read (link parity, up to three link
 retries, then ECC) and then decides the write:
 

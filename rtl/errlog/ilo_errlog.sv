@@ -244,6 +244,17 @@ module ilo_errlog
   assign ue_clear    = reg_wr_i && reg_addr_i == RegFirstUeAddr;
   assign alert_clear = reg_wr_i && reg_addr_i == RegFirstAlert;
 
+  // The event names the open row of a column command, but the register
+  // shows only what the command carries, so only an activate keeps a row
+  // and only a column command a column
+  dram_addr_t alert_record;
+
+  always_comb begin
+    alert_record = cmd_event_i.alert_addr;
+    if (32'(cmd_event_i.alert_slot) != SLOT_ACT) alert_record.row = '0;
+    if (32'(cmd_event_i.alert_slot) != SLOT_COL) alert_record.col = '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ce_valid_q <= 1'b0;
@@ -283,7 +294,7 @@ module ilo_errlog
       alert_slot_q  <= '0;
     end else if (cmd_event_i.alert && (!alert_valid_q || alert_clear)) begin
       alert_valid_q <= 1'b1;
-      alert_addr_q  <= cmd_event_i.alert_addr;
+      alert_addr_q  <= alert_record;
       alert_slot_q  <= cmd_event_i.alert_slot;
     end else if (alert_clear) begin
       alert_valid_q <= 1'b0;
@@ -350,6 +361,8 @@ module ilo_errlog
   `ILO_ASSERT_ONEHOT0(errlog_pin_one_action, {dead_pin_cfg_o.set, dead_pin_cfg_o.clear})
   `ILO_ASSERT(errlog_pin_exists, dead_pin_cfg_o.set |-> dead_pin_cfg_o.pin < PIN_W'(NUM_PINS))
   `ILO_ASSERT(errlog_ce_kept, ce_valid_q && !ce_clear |=> ce_valid_q && $stable(ce_line_q))
+  `ILO_ASSERT(errlog_alert_row_act, alert_slot_q != 2'(SLOT_ACT) |-> alert_addr_q.row == '0)
+  `ILO_ASSERT(errlog_alert_col_rdwr, alert_slot_q != 2'(SLOT_COL) |-> alert_addr_q.col == '0)
   `ILO_ASSERT(errlog_ue_kept, ue_valid_q && !ue_clear |=> ue_valid_q && $stable(ue_line_q))
   `ILO_ASSERT_ONEHOT0(errlog_one_read_outcome, {rd_event_i.corrected, rd_event_i.uncorrectable,
                                                 rd_event_i.scrub_corrected,

@@ -718,10 +718,13 @@ module ilo_regs_tb;
     join
   endtask
 
+  // FIRST_ALERT of an event. The event carries the open row of a column
+  // command, which the register drops: ROW is kept for an ACT (slot 1) only
+  // and COLUMN for a RD or WR (slot 2) only.
   function automatic logic [31:0] alert_word(dram_addr_t addr, logic [1:0] slot);
     return 32'h8000_0000 | (32'(slot) << 28) | (32'(addr.bank.sid) << 24) |
-        (32'(addr.bank.bg) << 22) | (32'(addr.bank.ba) << 20) | (32'(addr.col) << 16) |
-        32'(addr.row);
+        (32'(addr.bank.bg) << 22) | (32'(addr.bank.ba) << 20) |
+        ((slot == 2'd2) ? (32'(addr.col) << 16) : 32'h0) | ((slot == 2'd1) ? 32'(addr.row) : 32'h0);
   endfunction
 
   task automatic test_error_log();
@@ -898,12 +901,20 @@ module ilo_regs_tb;
       expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, "FIRST_ALERT empty");
       pulse_alert(pc, alert_a, 2'd2);
       pulse_alert(pc, alert_b, 2'd3);
-      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'hA27A_1234, "FIRST_ALERT of the first alert");
-      check(alert_word(alert_a, 2'd2) == 32'hA27A_1234, "alert word layout");
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'hA27A_0000,
+                  "FIRST_ALERT of a failing RD: slot, bank and column, row zero");
+      check(alert_word(alert_a, 2'd2) == 32'hA27A_0000, "alert word layout");
       expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'hFFFF_FFFF, 1'b0, "clear FIRST_ALERT");
       expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, "FIRST_ALERT cleared");
       pulse_alert(pc, alert_b, 2'd1);
-      expect_read(pc_reg(pc, OFF_FIRST_ALERT), alert_word(alert_b, 2'd1), "FIRST_ALERT rearmed");
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h9300_7FFF, "FIRST_ALERT of an ACT keeps its row");
+      expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, 1'b0, "clear FIRST_ALERT");
+      // Precharge and maintenance slots carry no row either
+      pulse_alert(pc, alert_a, 2'd0);
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'h8270_0000, "FIRST_ALERT of slot 0, bank only");
+      expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, 1'b0, "clear FIRST_ALERT");
+      pulse_alert(pc, alert_b, 2'd3);
+      expect_read(pc_reg(pc, OFF_FIRST_ALERT), 32'hB300_0000, "FIRST_ALERT of slot 3, bank only");
       expect_write(pc_reg(pc, OFF_FIRST_ALERT), 32'h0, 1'b0, "clear FIRST_ALERT");
       expect_write(pc_reg(pc, OFF_INT_STATUS), 32'hFFFF_FFFF, 1'b0, "clear all");
 
