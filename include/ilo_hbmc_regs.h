@@ -87,6 +87,7 @@
 #define ILO_STATUS_TRAIN_BUSY             (1u << 3)
 #define ILO_STATUS_TRAIN_TIMEOUT          (1u << 4)
 #define ILO_STATUS_ALIGN_FAIL             (1u << 5)
+#define ILO_STATUS_SEQ_TIMEOUT            (1u << 6)
 #define ILO_STATUS_FATAL_SHIFT            8
 #define ILO_STATUS_FATAL_MASK             ILO_FIELD(8, 2)
 #define ILO_STATUS_ERROR_UNHANDLED_SHIFT  12
@@ -216,6 +217,7 @@
 #define ILO_INT_TRAIN_DONE     (1u << 2)
 #define ILO_INT_TRAIN_TIMEOUT  (1u << 3)
 #define ILO_INT_ALIGN_FAIL     (1u << 4)
+#define ILO_INT_SEQ_TIMEOUT    (1u << 5)
 #define ILO_INT_PC_SHIFT       16
 #define ILO_INT_PC_MASK        ILO_FIELD(16, 2)
 

@@ -1145,6 +1145,138 @@ module ilo_regs_tb;
     check(scrub_interval == 24'd4096 && !scrub_enable, "scrub outputs at reset");
   endtask
 
+  // Access rules across the map: every locked register and CMD request
+  // refused at once while enabled, the scrub registers live at any time, the
+  // common interrupt bits masked and cleared bit by bit, a sequencer time-out
+  // reported and cleared, and the read-only and unmapped error-log offsets
+  task automatic test_access_rules();
+    logic [11:0] locked[13] = '{
+        12'h014,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h038,
+        12'h03C,
+        12'h050,
+        12'h054,
+        12'h058,
+        12'h05C
+    };
+    logic [31:0] ctrl;
+    logic [31:0] held_value;
+    logic [31:0] data;
+    bit err;
+
+    // Enabled: refused without wait states, nothing changes
+    rd(12'h008, ctrl, err);
+    check(!err, "read refused");
+    expect_write(12'h008, ctrl | 32'h1, 1'b0, "set enable");
+    set_idle(1'b1);
+    foreach (locked[i]) begin
+      rd(locked[i], held_value, err);
+      check(!err, "read refused");
+      expect_write(locked[i], ~held_value, 1'b1, "locked register while enabled");
+      check(last_wait == 0, $sformatf("0x%03h refused without wait states", locked[i]));
+      expect_read(locked[i], held_value, "locked register unchanged after a refused write");
+    end
+    expect_write(12'h010, 32'h1, 1'b1, "CMD.MRW while enabled");
+    check(last_wait == 0 && !mrw_req, "CMD.MRW refused at once, no request");
+    expect_write(12'h010, 32'h2, 1'b1, "CMD.RETRAIN while enabled");
+    check(last_wait == 0 && !train_req, "CMD.RETRAIN refused at once, no request");
+    expect_write(12'h010, 32'h0, 1'b0, "CMD written with zeros is not locked");
+    expect_read(12'h010, 32'h0, "no request pending");
+
+    // Scrub registers take effect while enabled
+    expect_write(12'h064, 32'hFF12_3456, 1'b0, "SCRUB_RATE while enabled");
+    expect_read(12'h064, 32'h0012_3456, "SCRUB_RATE bits 31:24 reserved");
+    check(scrub_interval == 24'h12_3456, "scrub interval output follows SCRUB_RATE");
+    expect_write(12'h060, 32'hFFFF_FFFF, 1'b0, "SCRUB_CTRL while enabled");
+    expect_read(12'h060, 32'h1, "SCRUB_CTRL has one bit");
+    check(scrub_enable, "scrub enable output follows SCRUB_CTRL");
+    wr(12'h060, 32'h0, 4'b1110, err);
+    check(!err && scrub_enable, "SCRUB_CTRL keeps ENABLE when byte lane 0 is not strobed");
+    expect_write(12'h060, 32'h0, 1'b0, "SCRUB_CTRL off");
+    check(!scrub_enable, "scrub enable output off");
+    expect_write(12'h064, 32'h0000_1000, 1'b0, "SCRUB_RATE restore");
+
+    // A CMD.MRW whose commands are never granted times out. STATUS still
+    // shows the training result of an earlier test, so only QUIESCED is checked.
+    expect_write(12'h008, ctrl & ~32'h1, 1'b0, "clear enable");
+    rd(12'h00C, data, err);
+    check(!err && data[1], "quiesced");
+    expect_write(12'h070, 32'h3F, 1'b0, "clear interrupts");
+    expect_write(12'h074, 32'h0, 1'b0, "interrupts off");
+    grants_on = 1'b0;
+    expect_write(12'h010, 32'h1, 1'b0, "CMD.MRW never granted");
+    `WAIT_FOR(!mrw_req, 17000, "abandoned CMD.MRW ends")
+    grants_on = 1'b1;
+    wait_cycles(2);
+    for (int pc = 0; pc < NUM_PC; pc++) check_log(pc, '{}, "abandoned MRW sends nothing");
+    expect_read(12'h010, 32'h0, "CMD.MRW clear after the time-out");
+    rd(12'h00C, data, err);
+    check(!err && data[6], "STATUS.SEQ_TIMEOUT set");
+    expect_read(12'h070, 32'h22, "INT_STATUS SEQ_TIMEOUT and MRW_DONE");
+    check(!irq, "irq low with every interrupt disabled");
+
+    // Per-bit enables, registered irq
+    expect_write(12'h074, 32'h1, 1'b0, "enable INIT_DONE only");
+    wait_cycles(2);
+    check(!irq, "irq low with only a masked bit set");
+    expect_write(12'h074, 32'h20, 1'b0, "enable SEQ_TIMEOUT");
+    wait_cycles(2);
+    check(irq, "irq on enabled SEQ_TIMEOUT");
+
+    // W1C honours pstrb, and the PC summary bits are read-only
+    wr(12'h070, 32'hFFFF_FFFF, 4'b1110, err);
+    check(!err, "strobed INT_STATUS write");
+    expect_read(12'h070, 32'h22, "W1C bits keep their value without their strobe");
+    expect_write(pc_reg(0, OFF_INT_ENABLE), 32'h4, 1'b0, "enable LINK_RETRY of PC0");
+    pulse_event(0, 2, '0, '0);
+    expect_read(12'h070, 32'h0001_0022, "INT_STATUS.PC0 with an enabled PC bit");
+    expect_write(12'h070, 32'h0003_0000, 1'b0, "write ones to INT_STATUS.PC");
+    expect_read(12'h070, 32'h0001_0022, "INT_STATUS.PC is read-only");
+    expect_write(12'h070, 32'h20, 1'b0, "clear SEQ_TIMEOUT alone");
+    expect_read(12'h070, 32'h0001_0002, "SEQ_TIMEOUT cleared, MRW_DONE kept");
+    wait_cycles(2);
+    check(irq, "irq from the PC summary, which INT_ENABLE does not mask");
+    expect_write(pc_reg(0, OFF_INT_STATUS), 32'h4, 1'b0, "clear LINK_RETRY of PC0");
+    expect_read(12'h070, 32'h2, "INT_STATUS.PC0 clear");
+    wait_cycles(2);
+    check(!irq, "irq low once no enabled bit is set");
+    expect_write(pc_reg(0, OFF_INT_ENABLE), 32'h0, 1'b0, "PC0 interrupts off");
+    expect_write(pc_reg(0, 'h08), 32'h0, 1'b0, "clear CNT_LINK_RETRY");
+
+    // The next CMD request clears STATUS.SEQ_TIMEOUT
+    expect_write(12'h010, 32'h1, 1'b0, "CMD.MRW after the time-out");
+    rd(12'h00C, data, err);
+    check(!err && !data[6], "STATUS.SEQ_TIMEOUT cleared by the next request");
+    `WAIT_FOR(!mrw_req, 400, "CMD.MRW done")
+    wait_cycles(2);
+    for (int pc = 0; pc < NUM_PC; pc++) cmd_log[pc].delete();
+    expect_write(12'h070, 32'h3F, 1'b0, "clear interrupts");
+    expect_write(12'h074, 32'h0, 1'b0, "interrupts off");
+
+    // Error-log offsets without a writable field, holes and missing PCs
+    for (int pc = 0; pc < NUM_PC; pc++) begin
+      expect_write(pc_reg(pc, 'h3C), 32'h1, 1'b1, "FIRST_CE_SYMC write");
+      expect_write(pc_reg(pc, 'h48), 32'h1, 1'b1, "FIRST_UE_SYM1 write");
+      expect_write(pc_reg(pc, 'h2C), 32'h1, 1'b1, "error-log hole write");
+      for (int offset = 'h60; offset < 'h80; offset += 4) begin
+        expect_write(pc_reg(pc, offset), 32'hFFFF_FFFF, 1'b1, "error-log hole write");
+      end
+    end
+    for (int pc = NUM_PC; pc < 2; pc++) begin
+      for (int offset = 0; offset < 'h80; offset += 4) begin
+        expect_read_err(pc_reg(pc, offset), "block of a PC the build does not have");
+        expect_write(pc_reg(pc, offset), 32'hFFFF_FFFF, 1'b1, "block of a PC the build does not have");
+      end
+    end
+    expect_write(12'h008, ctrl | 32'h1, 1'b0, "CTRL restore");
+  endtask
+
   // Reset in mid-access: nothing is accepted in reset, an access started in
   // the first cycle after reset completes normally
   task automatic test_reset_mid_access();
@@ -1227,6 +1359,7 @@ module ilo_regs_tb;
     test_dead_pin();
     test_lock_wait();
     test_status_inputs();
+    test_access_rules();
     test_reset_mid_access();
 
     if (errors == 0 && checks > 0) begin
