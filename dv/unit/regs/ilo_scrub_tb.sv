@@ -210,6 +210,31 @@ module ilo_scrub_tb;
     end
   endtask
 
+  // SCRUB_POS changes in the cycle after each take and keeps VALID, as in
+  // the register-map example with INTERVAL 100
+  task automatic test_position_timing();
+    int unsigned started;
+    line_addr_t  first_line;
+    run = 1'b0;
+    ready_big = 1'b1;
+    interval = 24'd100;
+    wait_cycles(5);
+    first_line = line_big;
+    takes_big.delete();
+    start(started);
+    @(negedge clk);
+    while (!valid_big) @(negedge clk);
+    check(cyc == started + 100, "first take 100 cycles after the start");
+    check(pos_valid_big && pos_big == first_line - 1, "SCRUB_POS unchanged in the cycle of the take");
+    @(negedge clk);
+    check(pos_valid_big && pos_big == first_line, "SCRUB_POS shows the line from the next cycle");
+    while (!valid_big) @(negedge clk);
+    check(cyc == started + 200 && line_big == first_line + 1, "second take 100 cycles later, next line");
+    check(pos_big == first_line, "SCRUB_POS unchanged in the cycle of the second take");
+    @(negedge clk);
+    check(pos_valid_big && pos_big == first_line + 1, "SCRUB_POS follows the second take");
+  endtask
+
   // A shorter INTERVAL applies to the request being timed
   task automatic test_interval_change();
     int unsigned changed;
@@ -238,6 +263,7 @@ module ilo_scrub_tb;
     test_floor();
     test_backpressure();
     test_stop_and_resume();
+    test_position_timing();
     test_interval_change();
 
     // Reset restarts the walk at line 0
