@@ -71,9 +71,10 @@ unit-stack:
 unit-seq:
 	$(MAKE) -C dv/unit/seq test BUILD=$(UNIT_BUILD)/seq
 
-test: unit-test
-
+# The top-level builds take longest, so they go ahead of the unit tests
 include dv/tests.mk
+
+test: unit-test
 include dv/mutants/mutants.mk
 include syn/synth.mk
 include dv/formal/formal.mk
