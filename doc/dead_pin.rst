@@ -162,10 +162,12 @@ driven by the testbench's own copy of the parity choice, whose stack raises
 write-parity errors for a pin stuck on the link or inside the stack (data
 path document, Verification).
 
-The top-level runs of the dead-pin tests were not repeated after these
-changes, because the scoreboard's detector counts only decoded tries while
-the specification counts every try whose data arrived. With the scoreboard
-changed as the specification reads (in a scratch copy), ``dead_pin_stream``
-small seed 1 passes and ``random_errors_link`` small seed 4 was off by one
-read, the read right after the completing one, which ``mark_next_o`` now
-covers.
+At the top level (small build) ``dead_pin_mixed``, ``dead_pin_cells``,
+``dead_pin_sw`` and ``dead_pin_nomark`` pass. ``dead_pin_stream`` seed 1 and
+``random_errors_link`` seed 4 still fail, because the scoreboard's detector
+counts only the tries that went to the decoder, while the interface
+specification counts every try whose data arrived. With the scoreboard's
+detector changed as the specification reads, both pass, and the error-log
+counters of ``random_errors_link`` (147 link retries, 9 exhausted, 1,338
+corrected) equal the model's. Before ``mark_next_o`` they differed by the
+one read that came right after the completing one.
