@@ -180,6 +180,13 @@ With ``REF_POSTPONE`` at 0 every due refresh is urgent. All-bank mode works
 the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
+While a locked register write waits for the channel to drain (``ref_hold``
+from the register block), non-urgent refreshes are held, so ``ilo_channel``
+gives the scheduler no ``ref_block`` in that time. Otherwise a read to a bank
+that owes a refresh could neither activate nor see its refresh, the channel
+would never drain, and software retrying the write would keep the hold up
+for good. Urgent refreshes still claim their banks.
+
 The candidates are registered, arbitrated round robin, and the request
 leaves a second register, one for slot 0 and one for slot 3. Neither
 register shows a granted command yet, so the grant is registered and masks
