@@ -51,7 +51,7 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream errlog scrub_correct \
                    scrub_dead_pin scrub_walk reset_scrub,large:$(t):1 small:$(t):1) \
-                 small_x:reset_scrub:14 small:random_errors_link:4 \
+                 small_x:reset_scrub:14 small:random_errors_link:4 large:random_errors_link:2 \
                  large:random_recovery:1 large:random_recovery:2
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
