@@ -109,11 +109,15 @@ Figures from `make test` on the large build with the test timing set
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
 The replay of a full window of column commands is reported by
-`alert_window` (`replay_window` lines): 38 to 55 cycles for 6 to 8 commands
-when their rows must be opened again, with outliers of 100 and 173 cycles
-where a replay waits behind a refresh. The issue-stage unit test
-(`make unit-issue`, run `replay_full`) replays 33 owed column commands in 121
-cycles.
+`alert_window` (`replay_window` lines): 30 to 41 cycles for 6 to 8 commands
+when their rows must be opened again (large build, seed 1). Before the
+deeper bank look-ahead of the retry engine the same run gave 38 to 55
+cycles, with outliers of 100 and 173 cycles where a replay waited behind a
+refresh. The issue-stage unit test (`make unit-issue`, run `replay_full`)
+replays 33 owed column commands in 62 cycles, and its run `alert_refresh`
+measures 45 cycles from the alert to the first replay when the stack is
+refreshing the bank of the oldest owed command (refresh 25 cycles before
+the alert, target 64).
 
 ## Known issues
 
@@ -146,9 +150,6 @@ Failing tests:
   read before the refresh manager took its bank, so the stack hook never had
   a refresh to fail a command behind. Its alerts otherwise recover within
   26 cycles.
-- Issue-stage unit run `alert_refresh` (`make unit-issue`, KNOWN): the same
-  case of design review finding 10 is not reached in the unit either, so its
-  alert-to-replay figure is not measured.
 
 Targets and features:
 
@@ -179,9 +180,10 @@ Targets and features:
   the merge path parks decoded lines in a RAM of 32 x 512 bits. Neither is in
   the RAM table of the plan, and the hold RAM has not been through
   synthesis.
-- Replays to closed banks run well under the column rate (33 owed column
-  commands in 121 cycles in `make unit-issue`), because the retry engine's
-  look-ahead opens one bank ahead only.
+- Replays to closed banks run at about half the column rate (33 owed column
+  commands in 62 cycles in `make unit-issue`), because the retry engine has
+  one request per cycle at the issue stage, so each activate takes a cycle
+  from the column commands.
 - `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
   could run, six survived (see `doc/mutants.rst`), and the eight rows of the
   issue-stage unit have not run yet. Rows on lines changed since then have
@@ -189,10 +191,12 @@ Targets and features:
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
   yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
-  document) and were not rerun after the back-to-back replay change, which
-  changes only pipeline timing. The enqueue same-cycle retire case has no
-  directed test that forces that exact cycle (`hazard_retire_same_cycle`
-  sweeps the write over 24 cycles around it).
+  document). The cycle model does not contain the back-to-back replay or
+  the bank look-ahead of the retry engine, and on a loaded machine
+  `make model` stops the message model at its 300 s time-out (run to the
+  end it reports no error in 392 s of CPU time). The enqueue same-cycle
+  retire case has no directed test that forces that exact cycle
+  (`hazard_retire_same_cycle` sweeps the write over 24 cycles around it).
 - Several tests of the recovery, data-error and maintenance groups were
   written while their RTL was being built and ran first on the merged
   design. Their checks come from the specification and the models, but
