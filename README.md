@@ -109,7 +109,7 @@ Figures from `make test` on the large build with the test timing set
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
 The replay of a full window of column commands is reported by
-`alert_window` (`replay_window` lines): 30 to 41 cycles for 6 to 8 commands
+`alert_window` (`replay_window` lines): 31 to 38 cycles for 7 or 8 commands
 when their rows must be opened again (large build, seed 1). Before the
 deeper bank look-ahead of the retry engine the same run gave 38 to 55
 cycles, with outliers of 100 and 173 cycles where a replay waited behind a
