@@ -130,6 +130,34 @@ construction, because stage one and stage two have already applied ``ok`` and
 ``ok_now``. Grants go back to every source in the same cycle, and the granted
 commands are in the slot registers in the next cycle.
 
+Picks are granted as they come, without a clash check. Instead the issue
+stage tells stage two what the sources ahead of the pickers could take this
+cycle, and stage two leaves those banks out before the oldest-first pick.
+That keeps the picked bank and row, which come out of the widest multiplexer
+of the channel, off the path of the grants. The blocks are made from the
+requests alone, granted or not:
+
+=================================== ===========================================
+Request ahead of the pickers        Blocks
+=================================== ===========================================
+retry engine, any command           every pick (``col_block``, ``act_block``,
+                                    ``pre_block``)
+PHY sequencer, any command          every pick
+urgent PREA or REFAB                every pick
+urgent PRE                          precharge picks, and every pick to its bank
+urgent REFPB                        every pick to its bank, and activates in its
+                                    stack ID (``act_sid_block``)
+no room in the command window       column picks
+=================================== ===========================================
+
+Blocking on a request that is not yet legal costs a pick now and then, but
+only while recovery, a write-parity resend, the sequencer or an urgent
+refresh is active. The retry engine and the sequencer block every pick,
+because what their next command is depends on bank state late in the cycle.
+Assertions check that every pick keeps out of the blocks and that no granted
+pick clashes with a granted request ahead of it. Non-urgent refresh requests
+come after the picks and are still checked against them.
+
 Two commands clash when they:
 
 - want the same slot,
@@ -146,10 +174,10 @@ the sequencer has no tag, so the data paths ignore it.
 Column and maintenance commands are granted only while the command window
 has room (``win_room``), because each of them needs a row there.
 
-While an urgent per-bank refresh is requested, picked activates in its stack
-ID are refused. Otherwise a steady stream of activates restarts tRREFD every
-cycle and the refresh can wait forever. We found this case with the unit
-testbench on the small build.
+While an urgent per-bank refresh is requested, activates in its stack ID are
+blocked. Otherwise a steady stream of activates restarts tRREFD every cycle
+and the refresh can wait forever. We found this case with the unit testbench
+on the small build.
 
 Refresh
 -------
@@ -181,9 +209,11 @@ the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
 The candidates are registered, arbitrated round robin, and the request
-leaves a second register, one for slot 0 and one for slot 3. A grant clears
-both registers of its kind, because neither shows the granted command yet, so
-two cycles pass before the next request of that kind. The issue stage checks
+leaves a second register, one for slot 0 and one for slot 3. Neither
+register shows a granted command yet, so the grant is registered and masks
+the request and the arbiter input of its kind in the next cycle. Two cycles
+pass before the next request of that kind. The grant is not used to clear
+the registers in its own cycle, because it arrives late. The issue stage checks
 every request again when it arrives. ``ref_enable`` low stops the ticks and
 every request. ``hold`` stops non-urgent requests, so the sequencer and the
 retry engine keep the bus, and ``recovery_block`` stops every request (no
@@ -218,6 +248,7 @@ Signal                        From                 To
                                                    ``ilo_refresh``
 ``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler
 ``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
+``*_block``                   ``ilo_cmd_issue``    scheduler (stage two)
 ``busy``                      ``ilo_retry``        ``hold`` of the pickers
 ============================= ==================== =============================
 
@@ -254,7 +285,8 @@ hold it, and that the refresh manager's own count stays within
 
 A second issue stage in the same testbench takes random requests from every
 source, with random legality and window room, and a model of the grant rules
-of this document predicts every grant and every slot, parity included.
+of this document predicts every grant and every slot, parity included. Its
+random picks, like the picks of the scheduler model, keep out of the blocks.
 
 ============ ====================================================================
 Test         Stimulus

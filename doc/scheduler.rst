@@ -159,9 +159,13 @@ A bank in ``ref_claim`` drops all its candidates. The class of the current
 mode is AXI reads in read mode, and writes and merge reads in write mode.
 
 Stage two in cycle T + 1 keeps a candidate when its bank's ``*_ok_now`` bit
-is high and the slot registers hold no PRE, PREA, ACT, REFPB, REFAB or MRW
-for its bank. That second mask covers commands picked in cycle T, which
-stage one could not see, and commands of other sources. The oldest
+is high, the slot registers hold no PRE, PREA, ACT, REFPB, REFAB or MRW for
+its bank, and the issue stage does not block it. The first two masks cover
+commands picked in cycle T, which stage one could not see, and commands of
+other sources. The blocks (``col_block``, ``act_block``, ``pre_block``,
+``bank_block`` and ``act_sid_block``) keep the picks clear of requests that
+the issue stage takes ahead of them in the same cycle, so that every pick is
+granted as it comes (issue document, Issue stage). The oldest
 candidate of each kind wins, by an age matrix per queue that is written at
 allocation. Between the queues:
 
@@ -268,6 +272,9 @@ Port                    Dir   Type                   Meaning
 ``ref_block_i``         in    [NUM_BANKS]            refresh due, no new activate
 ``ref_claim_i``         in    [NUM_BANKS]            refresh takes the bank, drop candidates
 ``bank_pending_o``      out   [NUM_BANKS]            some queued entry targets the bank
+``*_block_i``           in    logic                  no column, activate or precharge pick
+``bank_block_i``        in    [NUM_BANKS]            no pick to these banks
+``act_sid_block_i``     in    [NUM_SID]              no activate in these stack IDs
 ``col_pick_o``          out   ``col_pick_t``         column pick with its tag
 ``act_pick_o``          out   ``act_pick_t``         activate pick
 ``pre_pick_o``          out   ``pre_pick_t``         precharge pick

@@ -3,7 +3,8 @@
 // and the slot registers are loaded. Requests are granted in a fixed order
 // (retry, urgent refresh, sequencer, pickers, non-urgent refresh), each one
 // only if its slot is free and it clashes with nothing granted before it in
-// the same cycle. Picks arrive already legal from the two-stage check, and
+// the same cycle. Picks arrive legal and clear of the sources ahead of them,
+// because the pick block outputs already kept them out of stage two, and
 // every other source is granted only when its command is legal next cycle.
 `include "ilo_assert.svh"
 
@@ -55,6 +56,12 @@ module ilo_cmd_issue
     input  logic                          refab_legal_i,
     input  logic                          mrw_legal_i,
     input  logic                          clear_legal_i,
+    // Banks, stack IDs and slots the pickers must leave to the sources ahead
+    output logic                          col_block_o,
+    output logic                          act_block_o,
+    output logic                          pre_block_o,
+    output logic           [NumBanks-1:0] bank_block_o,
+    output logic           [ NUM_SID-1:0] act_sid_block_o,
     // Slot registers and the column command tags
     output phy_cmd_slots_t                slots_o,
     output col_issue_t                    col_now_o,
@@ -160,7 +167,6 @@ module ilo_cmd_issue
   // Requests as commands
   req_cmd_t [NumReq-1:0] req_cmd;
   logic     [NumReq-1:0] req_valid;
-  logic     [NumReq-1:0] req_checked;
   logic     [NumReq-1:0] req_ready;
   logic     [NumReq-1:0] gnt;
 
@@ -197,10 +203,11 @@ module ilo_cmd_issue
 
   // An urgent per-bank refresh keeps picked activates out of its stack ID,
   // because a steady stream of them would hold it off through tRREFD forever
+  logic urgent_refpb;
   logic act_held;
 
-  assign act_held = ref_valid_i && ref_urgent_i && (ref_cmd_i.cmd == CMD_REFPB) &&
-                    (act_pick_i.bank.sid == ref_cmd_i.bank.sid);
+  assign urgent_refpb = ref_valid_i && ref_urgent_i && (ref_cmd_i.cmd == CMD_REFPB);
+  assign act_held = urgent_refpb && (act_pick_i.bank.sid == ref_cmd_i.bank.sid);
 
   // Legal next cycle against every command up to now
   logic      [NumReq-1:0] req_legal;
@@ -238,23 +245,69 @@ module ilo_cmd_issue
   // clearing writes use rows held in reserve.
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     if ((r == ReqCol) || (r == ReqAct) || (r == ReqPre)) begin : g_pick
-      assign req_checked[r] = 1'b1;
+      assign req_ready[r] = req_valid[r];
     end else begin : g_checked
-      assign req_checked[r] = is_command(req_cmd[r].cmd) && req_legal[r];
-    end
+      logic room;
 
-    assign req_ready[r] = req_valid[r] && req_checked[r] && !(act_held && (r == ReqAct)) &&
-                          (win_room_i || (req_slot[r] < slot_idx_t'(SLOT_COL)) || (r == ReqRetry));
+      assign room = win_room_i || (req_slot[r] < slot_idx_t'(SLOT_COL)) || (r == ReqRetry);
+      assign req_ready[r] = req_valid[r] && is_command(req_cmd[r].cmd) && req_legal[r] && room;
+    end
   end
 
-  // Grant in order against everything granted before
+  // Pick blocks. A source ahead of the pickers that requests anything blocks
+  // what it could clash with, whether or not it is granted. The retry engine
+  // and the sequencer block every pick, because their next command depends on
+  // late bank state. That keeps the payload of the picks out of their own
+  // grants, which are on the longest path of the channel.
+  logic                all_block;
+  logic                urgent_pre;
+  logic                urgent_ref;
+  logic                urgent_all;
+  logic [NumBanks-1:0] bank_block;
+  logic [ NUM_SID-1:0] sid_block;
+
+  assign urgent_pre = ref_pre_valid_i && ref_pre_urgent_i;
+  assign urgent_ref = ref_valid_i && ref_urgent_i;
+  assign urgent_all = (urgent_pre && (ref_pre_i.cmd == CMD_PREA)) ||
+                      (urgent_ref && (ref_cmd_i.cmd == CMD_REFAB));
+  assign all_block = rty_valid_i || seq_valid_i || urgent_all;
+
+  always_comb begin
+    bank_block = '0;
+    sid_block  = '0;
+    if (urgent_pre) bank_block[ref_pre_i.bank[BankIdxW-1:0]] = 1'b1;
+    if (urgent_ref) bank_block[ref_cmd_i.bank[BankIdxW-1:0]] = 1'b1;
+    if (urgent_refpb) sid_block = NUM_SID'(1) << ref_cmd_i.bank.sid;
+  end
+
+  assign col_block_o     = all_block || !win_room_i;
+  assign act_block_o     = all_block;
+  assign pre_block_o     = all_block || urgent_pre;
+  assign bank_block_o    = bank_block;
+  assign act_sid_block_o = sid_block;
+
+  // Clashes between every pair of requests
+  logic [NumReq-1:0][NumReq-1:0] clashes;
+
+  always_comb begin
+    clashes = '0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      for (int unsigned q = 0; q < r; q++) begin
+        clashes[r][q] = clash(req_cmd[r].cmd, req_cmd[r].bank, req_cmd[q].cmd, req_cmd[q].bank);
+      end
+    end
+  end
+
+  // Grant in order against everything granted before. Picks skip the clash
+  // check, which the blocks make redundant, and the assertions below hold
+  // them to it.
   always_comb begin
     gnt = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
       gnt[r] = req_ready[r];
-      for (int unsigned q = 0; q < r; q++) begin
-        if (gnt[q] && clash(req_cmd[r].cmd, req_cmd[r].bank, req_cmd[q].cmd, req_cmd[q].bank)) begin
-          gnt[r] = 1'b0;
+      if ((r != ReqCol) && (r != ReqAct) && (r != ReqPre)) begin
+        for (int unsigned q = 0; q < r; q++) begin
+          if (gnt[q] && clashes[r][q]) gnt[r] = 1'b0;
         end
       end
     end
@@ -347,6 +400,27 @@ module ilo_cmd_issue
       `ILO_ASSERT(slots_compatible, both_valid |-> compatible)
     end
   end
+
+  // Picks honour the blocks and meet no granted request ahead of them
+  logic [NumReq-1:0] pick_clash;
+
+  always_comb begin
+    pick_clash = '0;
+    for (int unsigned r = ReqCol; r <= ReqPre; r++) begin
+      for (int unsigned q = 0; q < r; q++) begin
+        if (gnt[r] && gnt[q] && clashes[r][q]) pick_clash[r] = 1'b1;
+      end
+    end
+  end
+
+  `ILO_ASSERT(picks_clash_free, pick_clash == '0)
+  `ILO_ASSERT(col_pick_unblocked,
+              col_pick_i.valid |-> !col_block_o && !bank_block_o[col_pick_i.bank[BankIdxW-1:0]])
+  `ILO_ASSERT(
+      act_pick_unblocked,
+      act_pick_i.valid |-> !act_block_o && !bank_block_o[act_pick_i.bank[BankIdxW-1:0]] && !act_held)
+  `ILO_ASSERT(pre_pick_unblocked,
+              pre_pick_i.valid |-> !pre_block_o && !bank_block_o[pre_pick_i.bank[BankIdxW-1:0]])
 
   `ILO_ASSERT(col_issue_aligned, col_issue_q.valid |-> slots_q[SLOT_COL].valid)
   `ILO_ASSERT(col_issue_kind,

@@ -48,6 +48,13 @@ module ilo_sched
     input  logic [NumBanks-1:0] ref_claim_i,
     output logic [NumBanks-1:0] bank_pending_o,
 
+    // What the issue stage keeps for sources ahead of the pickers this cycle
+    input logic                col_block_i,
+    input logic                act_block_i,
+    input logic                pre_block_i,
+    input logic [NumBanks-1:0] bank_block_i,
+    input logic [ NUM_SID-1:0] act_sid_block_i,
+
     // Picks and same-cycle grants
     output col_pick_t col_pick_o,
     input  logic      col_gnt_i,
@@ -280,16 +287,24 @@ module ilo_sched
 
   assign bank_pending_o = bank_pending_q;
 
-  // Stage-two terms per bank
+  // Stage-two terms per bank, with the blocks of the issue stage, so that
+  // every pick is granted as it comes
   logic [NumBanks-1:0] col_now_rd;
   logic [NumBanks-1:0] col_now_wr;
   logic [NumBanks-1:0] act_now;
   logic [NumBanks-1:0] pre_now;
+  logic [NumBanks-1:0] free_now;
+  logic [NumBanks-1:0] sid_free;
 
-  assign col_now_rd = rd_ok_now_i & ~busy_now;
-  assign col_now_wr = wr_ok_now_i & ~busy_now;
-  assign act_now    = act_ok_now_i & ~busy_now;
-  assign pre_now    = pre_ok_now_i & ~busy_now;
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sid_free
+    assign sid_free[b] = !act_sid_block_i[b/BANKS_PER_SID];
+  end
+
+  assign free_now   = ~busy_now & ~bank_block_i;
+  assign col_now_rd = rd_ok_now_i & free_now & {NumBanks{!col_block_i}};
+  assign col_now_wr = wr_ok_now_i & free_now & {NumBanks{!col_block_i}};
+  assign act_now    = act_ok_now_i & free_now & sid_free & {NumBanks{!act_block_i}};
+  assign pre_now    = pre_ok_now_i & free_now & {NumBanks{!pre_block_i}};
 
   // Queues
   col_pick_t rd_col_pick;

@@ -157,6 +157,11 @@ module ilo_channel
   pre_pick_t      pre_pick;
   logic           pre_gnt;
   phy_cmd_slots_t slots;
+  logic           col_block;
+  logic           act_block;
+  logic           pre_block;
+  logic [NumBanks-1:0] bank_block;
+  logic [NUM_SID-1:0]  act_sid_block;
   // The data paths start from the registered col_issue, so the same-cycle
   // grant is not used in the channel
   /* verilator lint_off UNUSEDSIGNAL */
@@ -306,6 +311,11 @@ module ilo_channel
       .ref_block_i      (ref_block),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
+      .col_block_i      (col_block),
+      .act_block_i      (act_block),
+      .pre_block_i      (pre_block),
+      .bank_block_i     (bank_block),
+      .act_sid_block_i  (act_sid_block),
       .col_pick_o       (col_pick),
       .col_gnt_i        (col_gnt),
       .act_pick_o       (act_pick),
@@ -454,6 +464,11 @@ module ilo_channel
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
+      .col_block_o     (col_block),
+      .act_block_o     (act_block),
+      .pre_block_o     (pre_block),
+      .bank_block_o    (bank_block),
+      .act_sid_block_o (act_sid_block),
       .slots_o         (slots),
       .col_now_o       (col_now),
       .col_issue_o     (col_issue)

@@ -62,6 +62,11 @@ module tb_issue
   col_pick_t   col_pick;
   act_pick_t   act_pick;
   pre_pick_t   pre_pick;
+  logic        col_block;
+  logic        act_block;
+  logic        pre_block;
+  logic [NumBanks-1:0] bank_block;
+  logic [NUM_SID-1:0] act_sid_block;
   logic col_gnt, act_gnt, pre_gnt;
   logic hold;
   logic seq_busy;
@@ -197,6 +202,11 @@ module tb_issue
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
+      .col_block_o     (col_block),
+      .act_block_o     (act_block),
+      .pre_block_o     (pre_block),
+      .bank_block_o    (bank_block),
+      .act_sid_block_o (act_sid_block),
       .slots_o         (slots),
       .col_now_o       (col_now),
       .col_issue_o     (col_issue)
@@ -361,16 +371,28 @@ module tb_issue
 
   int col_bank, act_bank, pre_bank;
   logic [NumBanks-1:0] col_cand;
+  logic [NumBanks-1:0] act_free;
+
+  // The issue stage grants every pick, so stage two leaves out what it blocks
+  function automatic logic [NumBanks-1:0] sid_free(logic [NUM_SID-1:0] block);
+    logic [NumBanks-1:0] free;
+    for (int b = 0; b < NumBanks; b++) free[b] = !block[b/16];
+    return free;
+  endfunction
 
   // Reads carry a running entry number, so that every read is known by its tag
   rd_tag_t rd_tag_q;
   bit      draining = 0;
 
   always_comb begin
-    col_cand = (elig_rd_q & rd_ok_now) | (elig_wr_q & wr_ok_now);
+    col_cand = ((elig_rd_q & rd_ok_now) | (elig_wr_q & wr_ok_now)) & ~bank_block &
+        {NumBanks{!col_block}};
+    act_free = ~bank_block & sid_free(act_sid_block) & {NumBanks{!act_block}};
     col_bank = (hold || draining) ? -1 : pick_from(col_cand, pick_start_q);
-    act_bank = (hold || draining) ? -1 : pick_from(elig_act_q & act_ok_now, pick_start_q + 7);
-    pre_bank = hold ? -1 : pick_from(elig_pre_q & pre_ok_now, pick_start_q + 13);
+    act_bank = (hold || draining) ? -1 : pick_from(elig_act_q & act_ok_now & act_free,
+                                                   pick_start_q + 7);
+    pre_bank = hold ? -1 : pick_from(elig_pre_q & pre_ok_now & ~bank_block &
+                                     {NumBanks{!pre_block}}, pick_start_q + 13);
 
     col_pick = '0;
     if (col_bank >= 0) begin
@@ -603,6 +625,12 @@ module tb_issue
   col_pick_t r_col_pick;
   act_pick_t r_act_pick;
   pre_pick_t r_pre_pick;
+  col_pick_t r_col_pick_raw;
+  act_pick_t r_act_pick_raw;
+  pre_pick_t r_pre_pick_raw;
+  logic r_col_block, r_act_block, r_pre_block;
+  logic [NumBanks-1:0] r_bank_block;
+  logic [NUM_SID-1:0] r_act_sid_block;
   logic r_col_gnt, r_act_gnt, r_pre_gnt;
   logic r_ref_pre_valid, r_ref_pre_urgent, r_ref_pre_gnt;
   logic r_ref_valid, r_ref_urgent, r_ref_gnt;
@@ -651,10 +679,29 @@ module tb_issue
       .refab_legal_i   (r_refab_legal),
       .mrw_legal_i     (r_mrw_legal),
       .clear_legal_i   (r_clear_legal),
+      .col_block_o     (r_col_block),
+      .act_block_o     (r_act_block),
+      .pre_block_o     (r_pre_block),
+      .bank_block_o    (r_bank_block),
+      .act_sid_block_o (r_act_sid_block),
       .slots_o         (r_slots),
       .col_now_o       (r_col_now),
       .col_issue_o     (r_col_issue)
   );
+
+  // Random picks keep out of the blocks, as stage two does
+  always_comb begin
+    int cb, ab, pb;
+    cb = int'(r_col_pick_raw.bank) % NumBanks;
+    ab = int'(r_act_pick_raw.bank) % NumBanks;
+    pb = int'(r_pre_pick_raw.bank) % NumBanks;
+    r_col_pick = r_col_pick_raw;
+    r_act_pick = r_act_pick_raw;
+    r_pre_pick = r_pre_pick_raw;
+    if (r_col_block || r_bank_block[cb]) r_col_pick.valid = 1'b0;
+    if (r_act_block || r_bank_block[ab] || r_act_sid_block[ab/16]) r_act_pick.valid = 1'b0;
+    if (r_pre_block || r_bank_block[pb]) r_pre_pick.valid = 1'b0;
+  end
 
   // Few banks, so that requests meet on one bank or stack ID often
   function automatic bank_addr_t rand_bank();
@@ -685,11 +732,11 @@ module tb_issue
     col_bank_r = rand_bank();
     act_bank_r = rand_bank();
     pre_bank_r = rand_bank();
-    r_col_pick       <= col_pick_t'({$urandom, $urandom, $urandom});
-    r_col_pick.valid <= $urandom_range(1);
-    r_col_pick.bank  <= col_bank_r;
-    r_act_pick       <= '{valid: 1'($urandom_range(1)), bank: act_bank_r, row: row_t'($urandom)};
-    r_pre_pick       <= '{valid: 1'($urandom_range(1)), bank: pre_bank_r};
+    r_col_pick_raw       <= col_pick_t'({$urandom, $urandom, $urandom});
+    r_col_pick_raw.valid <= $urandom_range(1);
+    r_col_pick_raw.bank  <= col_bank_r;
+    r_act_pick_raw       <= '{valid: 1'($urandom_range(1)), bank: act_bank_r, row: row_t'($urandom)};
+    r_pre_pick_raw       <= '{valid: 1'($urandom_range(1)), bank: pre_bank_r};
     r_ref_pre_valid  <= ($urandom_range(3) == 0);
     r_ref_pre_urgent <= $urandom_range(1);
     r_ref_pre        <= rand_cmd('{CMD_PRE, CMD_PREA});

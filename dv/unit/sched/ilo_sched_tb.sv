@@ -39,6 +39,7 @@ module ilo_sched_tb
   int scrub_fix_pct = 50;  // chance that a scrub read needs correction
   int merge_lat = MergeLat;  // merge latency of the data path model
   int ref_pct = 0;  // chance of a refresh claim or block per bank and cycle
+  int block_pct = 0;  // chance of each issue-stage pick block per cycle
   bit bank_now = 1'b0;  // bank_open_i already includes the slots of this cycle
   bit idle_on = 1'b1;  // idle_expired model on
   bit timed = 1'b0;  // ok vectors from the same-bank timing model below
@@ -68,6 +69,11 @@ module ilo_sched_tb
   logic [NumBanks-1:0] ref_block;
   logic [NumBanks-1:0] ref_claim;
   logic [NumBanks-1:0] bank_pending;
+  logic col_block;
+  logic act_block;
+  logic pre_block;
+  logic [NumBanks-1:0] bank_block;
+  logic [NUM_SID-1:0] act_sid_block;
   col_pick_t col_pick;
   act_pick_t act_pick;
   pre_pick_t pre_pick;
@@ -121,6 +127,11 @@ module ilo_sched_tb
       .ref_block_i      (ref_block),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
+      .col_block_i      (col_block),
+      .act_block_i      (act_block),
+      .pre_block_i      (pre_block),
+      .bank_block_i     (bank_block),
+      .act_sid_block_i  (act_sid_block),
       .col_pick_o       (col_pick),
       .col_gnt_i        (col_gnt),
       .act_pick_o       (act_pick),
@@ -355,6 +366,12 @@ module ilo_sched_tb
       if (!now_open[cb] || now_row[cb] != col_pick.row)
         error($sformatf("column command to bank %0d not open on row %0d", cb, col_pick.row));
     end
+    if (col_gnt && (col_block || bank_block[cb]))
+      error($sformatf("column pick to blocked bank %0d", cb));
+    if (act_gnt && (act_block || bank_block[ab] || act_sid_block[ab/16]))
+      error($sformatf("ACT pick to blocked bank %0d", ab));
+    if (pre_gnt && (pre_block || bank_block[pb]))
+      error($sformatf("PRE pick to blocked bank %0d", pb));
     if ((col_gnt && act_gnt && cb == ab) || (col_gnt && pre_gnt && cb == pb) ||
         (act_gnt && pre_gnt && ab == pb))
       error("two commands to one bank in one cycle");
@@ -713,8 +730,13 @@ module ilo_sched_tb
       rd_ok_now <= rand_vec(ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct) & ~rd_force_off & n_col;
       wr_ok_now <= rand_vec(ok_pct) & n_col;
     end
-    ref_block <= rand_vec(ref_pct);
-    ref_claim <= rand_vec(ref_pct);
+    ref_block  <= rand_vec(ref_pct);
+    ref_claim  <= rand_vec(ref_pct);
+    col_block  <= ($urandom_range(99) < block_pct);
+    act_block  <= ($urandom_range(99) < block_pct);
+    pre_block  <= ($urandom_range(99) < block_pct);
+    bank_block <= rand_vec(block_pct);
+    for (int s = 0; s < NUM_SID; s++) act_sid_block[s] <= ($urandom_range(99) < block_pct);
     hold <= ($urandom_range(99) < hold_pct) || !rst_n;
     wr_pick_hold <= ($urandom_range(99) < wph_pct);
     col_gnt_en <= ($urandom_range(99) < gnt_pct);
@@ -1160,6 +1182,7 @@ module ilo_sched_tb
     fail_pct = 10;
     poison_pct = 20;
     ref_pct = 2;
+    block_pct = 3;
     bank_now = seed[0];
     timed = seed[1];
     cfg.rd_age_limit = 10'd100;
@@ -1183,9 +1206,10 @@ module ilo_sched_tb
     wait_cycles(2);
     random_traffic(1500);
 
-    ok_pct   = 100;
-    hold_pct = 0;
-    ref_pct  = 0;
+    ok_pct    = 100;
+    hold_pct  = 0;
+    ref_pct   = 0;
+    block_pct = 0;
     drain(5000);
     if (!idle) error("queues not idle after the traffic finished");
     if (dut.wr_queued_q != '0) error($sformatf("write count %0d after the drain", dut.wr_queued_q));
