@@ -3,8 +3,11 @@
 BUILD       ?= build
 FLOW_HOME   ?= /opt/orfs/flow
 SYNTH_DIR   ?= $(abspath $(BUILD)/synth)
+# Synthesis and timing never run KLayout, so the flow is told there is none.
+# Otherwise every make level of the flow asks `klayout -v` for its version,
+# and that query has hung on a loaded machine.
 SYNTH_FLOW  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR)
+               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) KLAYOUT_CMD=
 
 .PHONY: synth
 
