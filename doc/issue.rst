@@ -158,6 +158,11 @@ Assertions check that every pick keeps out of the blocks and that no granted
 pick clashes with a granted request ahead of it. Non-urgent refresh requests
 come after the picks and are still checked against them.
 
+The three picks never clash with each other. Stage one offers a bank to one
+picker at a time: activates go to closed banks, precharges to open banks
+without a hit, and column commands to hits. While ``issue_hold`` is high
+nothing is granted, picks included.
+
 Two commands clash when they:
 
 - want the same slot,
@@ -286,7 +291,8 @@ hold it, and that the refresh manager's own count stays within
 A second issue stage in the same testbench takes random requests from every
 source, with random legality and window room, and a model of the grant rules
 of this document predicts every grant and every slot, parity included. Its
-random picks, like the picks of the scheduler model, keep out of the blocks.
+random picks, like the picks of the scheduler model, keep out of the blocks
+and out of each other's banks.
 
 ============ ====================================================================
 Test         Stimulus
