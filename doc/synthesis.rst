@@ -127,37 +127,68 @@ The run times and peak memory come from the flow's own logs.
 Results
 -------
 
-No run of ``make synth`` on the present RTL has finished. A run was started
-on the RTL with the registered refresh grants and the registered start of
-the write drain, but the flow's ``klayout -v`` version query hung twice on
-the loaded machine, and the run was stopped before synthesis began. The
-README gives the figures of the first run, which used abc and an earlier
-RTL.
+The whole large build has not been synthesized to the end on the present
+RTL. ``make synth`` now calls the flow with ``KLAYOUT_CMD`` empty, because
+synthesis and timing never run KLayout and the flow's ``klayout -v`` query
+at every make level had hung on the loaded machine. With that the run got
+through the canonical read (under two minutes) and the coarse synthesis,
+and it peaked at 3.3 GB. It was stopped after 54 minutes in the mapping
+step, which maps every kept module instance of both channels on its own and
+had spent about 15 minutes on the first of the two hazard-chain instances
+alone. On a machine shared with other jobs the whole run does not fit in a
+working session, so the figures below come from unit runs.
 
-``make synth-unit UNIT=ilo_channel UNIT_BUILD=small`` on the RTL with the
-scrub cancel in the write queue gave these figures (slow corner, 2,500 ps):
+Each line is ``make synth-unit UNIT=<unit> UNIT_BUILD=large`` (with
+``UNIT_G=`` for units that take no ``NUM_SID``, whose defaults are the
+large build). A unit is flattened and timed alone, with the 40 % input and
+output budgets on its own ports. Most failing endpoints of the unit runs
+are therefore paths from an input port to an output port, which have 500
+ps left. In the block these ports are registers or short logic of the
+neighbouring unit, so the register-to-register column is the figure that
+carries over.
 
-=================================== =========================================
-Figure                              Value
-=================================== =========================================
-cells, area                         142,821 cells, 21,153 um2 (22,880 flops)
-worst setup slack, all paths        -175.5 ps
-failing endpoints                   5
-worst register-to-register slack    +116.2 ps
-worst hold slack (ideal clock)      +45.6 ps
-=================================== =========================================
+======================= ======= ====== ========== ========== ===============================
+Unit                    Cells   Flops  Worst      Reg to reg Worst path
+                                       slack (ps) slack (ps)
+======================= ======= ====== ========== ========== ===============================
+``ilo_axi_rd`` (ROB)    34,225  6,516  -232.7     -232.7     ROB beat grant to slot state
+``ilo_axi_wr``          7,725   1,621  +406.6     +1,423.4   ``accept_i`` to ``aw_ready_o``
+``ilo_enq``             150     1      +168.8     +2,073.9   ``enq_rd_ready_i`` to ``enq_o``
+``ilo_hazard``          37,236  5,229  -1.8       +1,738.3   ``rd_lookup_i`` to line out
+``ilo_bank_state``      26,606  3,072  -225.1     +1,730.0   ``slots_i`` to ``settled_o``
+``ilo_timing``          6,327   650    -12.6      +1,842.6   ``slots_i`` to ``wr_ok_o``
+``ilo_cmd_issue``       2,981   101    -383.6     none       ``rty_cmd_i`` to ``ref_gnt_o``
+``ilo_refresh``         5,880   692    +266.4     +799.5     ``init_done_i`` to ``ref_block_o``
+``ilo_retry``           62,741  7,978  -328.5     +798.1     ``bank_row_i`` to ``rty_cmd_o``
+``ilo_rd_return``       29,782  6,599  -53.6      +917.9     ``dead_pin_i`` to ``rd_done_o``
+``ilo_wr_data``         12,001  1,217  +280.9     +1,357.9   ``col_issue_i`` to pick hold
+``ilo_regs`` (2 logs)   6,722   1,314  -322.2     +1,602.6   ``apb_i`` to ``apb_o``
+``ilo_errlog``          2,169   426    +85.5      +1,916.7   register read mux
+``ilo_phy_seq``         1,425   149    +65.0      +1,778.3   ``mr_table_i`` to ``seq_cmd_o``
+``ilo_scrub``           429     76     +675.1     +1,540.0   ``interval_i`` to the run flag
+``ilo_dead_pin``        151     24     +901.5     +1,820.3   ``obs_i`` to the event register
+======================= ======= ====== ========== ========== ===============================
 
-All five failing endpoints are on paths that enter and leave the unit
-through ports with the 40 % budget on both sides (``seq_cmd_i`` to
-``seq_gnt_o`` and the scrub request to ``ar_ready_o``). In the block these
-start and end at registers of the sequencer and the scrubber. With the
-configuration inputs given the full 40 % budget as well, the worst slack
-was -775.6 ps with 583 failing endpoints, all starting at the timing
-register bits (``t_ccd_l`` and ``t_rfc_ab`` first), so the configuration
-inputs must stay direct register outputs.
+The only failing register-to-register path in these units is in the read
+reorder buffer. Its round-robin beat arbiter over 128 slots found the lowest
+request with ``x & (~x + 1)``, which the unit flow maps to a ripple carry of
+about 30 gates, so the path was at -1,217.3 ps with 2,712 failing endpoints.
+``ilo_rr_arb`` now uses an OR prefix of log2(N) levels (proved equivalent
+to the old arbiter with Yosys ``equiv_induct`` for N of 5, 64 and 128),
+which brings the unit to -232.7 ps on 875 endpoints and the refresh
+manager's worst register path from +328.8 ps to +799.5 ps. What is left of
+the ROB path is about 1.6 ns of grant logic and then a chain of 17 buffers
+that drives the fan-out of the granted slot. The buffer chain comes from
+mapping without placement and will be rebuilt as a tree by the layout flow's
+repair, but that has not been run, so the path counts as failing.
 
-The same run of the large build was stopped by the machine running out of
-memory, so there is no unit figure of the large build yet. The large build
-has 99 read and 49 write entries and 64 banks against 35, 17 and 16 of the
-small build, so its stage-two pick is deeper, and 400 MHz is not shown for
-it.
+The stage-two pick runs from the slot registers through ``ilo_timing``,
+the queues of ``ilo_sched`` and ``ilo_cmd_issue`` back to the slot
+registers, so no unit run contains it. Its pieces were timed by hand with
+OpenSTA on the netlists of ``make synth-unit``, with every input at the
+clock edge (no make target does this): from the slots to the
+``*_ok_now`` outputs of ``ilo_timing`` takes 446.2 ps, from the issue
+requests to the pick blocks 183.5 ps (retry engine and sequencer) to
+334.6 ps (the bank of an urgent refresh), and from a pick to the slot
+registers 659.4 ps including setup. That leaves about 1,330 ps for the
+queues, which only a run of the whole channel can check.

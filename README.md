@@ -114,6 +114,23 @@ where a replay waits behind a refresh. The issue-stage unit test
 (`make unit-issue`, run `replay_full`) replays 33 owed column commands in 121
 cycles.
 
+Unit synthesis of the large build at 2,500 ps, slow corner, each line from
+`make synth-unit UNIT=<unit> UNIT_BUILD=large`, with `UNIT_G=` for the
+units that take no `NUM_SID` (figures for every unit and
+the whole-build attempt are in `doc/synthesis.rst`):
+
+| unit | cells | worst slack | register to register | worst path |
+|---|---|---|---|---|
+| `ilo_axi_rd` (with the ROB) | 34,225 | -232.7 ps | -232.7 ps | ROB beat grant to slot state |
+| `ilo_retry` | 62,741 | -328.5 ps | +798.1 ps | `bank_row_i` to `rty_cmd_o` (ports) |
+| `ilo_hazard` | 37,236 | -1.8 ps | +1,738.3 ps | `rd_lookup_i` to the line (ports) |
+| `ilo_rd_return` | 29,782 | -53.6 ps | +917.9 ps | `dead_pin_i` to `rd_done_o` (ports) |
+| `ilo_bank_state` | 26,606 | -225.1 ps | +1,730.0 ps | `slots_i` to `settled_o` (ports) |
+| `ilo_wr_data` | 12,001 | +280.9 ps | +1,357.9 ps | `col_issue_i` to the pick hold |
+| `ilo_timing` | 6,327 | -12.6 ps | +1,842.6 ps | `slots_i` to `wr_ok_o` (ports) |
+| `ilo_refresh` | 5,880 | +266.4 ps | +799.5 ps | `init_done_i` to `ref_block_o` |
+| `ilo_cmd_issue` | 2,981 | -383.6 ps | no such path | `rty_cmd_i` to `ref_gnt_o` (ports) |
+
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built or a
@@ -167,20 +184,27 @@ Targets and features:
   pseudo-channel against a target of 26. Its bank had started a per-bank
   refresh nine cycles earlier, so the read waits out t_rfc_pb (64 cycles).
   The median read (24 cycles) meets the target.
-- 400 MHz is not shown for the large build. `make synth` did not run to the
-  end this time (the flow hung in its tool version query under load).
-  `make synth-unit UNIT=ilo_channel UNIT_BUILD=small`, on the RTL before the
-  refresh-grant and write-buffer changes, gave 142,821 cells and
-  21,153 um2, a worst setup slack of -175.5 ps at 2,500 ps on 5 endpoints,
-  all on paths from input ports to output ports, and +116.2 ps from
-  register to register. The first full run (abc, an earlier RTL) gave
-  982,022 cells, -787 ps and 1,829 failing endpoints through `ilo_timing`,
-  the stage-two pick, the issue grant and the write-buffer read. The
-  write-buffer read now starts from the registered column command (unit
-  synthesis of `ilo_wr_data` alone: +1,049 ps on that path), and the refresh
-  manager registers its grants. Stage-two blocks that take the picked bank
-  off the grant path are written but not merged, because they have not
-  passed the issue-stage and top-level tests.
+- 400 MHz is not shown for the large build. `make synth` now gets past the
+  flow's KLayout version query, but the whole run does not finish in a
+  working session on a shared machine: it was stopped after 54 minutes in
+  the mapping step (peak 3.3 GB), so there is no whole-build cell count or
+  slack for the present RTL. The first whole run (abc, an earlier RTL) gave
+  982,022 cells and -787 ps.
+- The read reorder buffer misses 400 MHz alone: `make synth-unit
+  UNIT=ilo_axi_rd UNIT_BUILD=large UNIT_G=` gives -232.7 ps from register to
+  register on 875 endpoints (-1,217.3 ps on 2,712 before the arbiter change).
+  The rest of the path is a chain of 17 buffers on the fan-out of the beat
+  grant, which the layout flow's repair would rebuild, and it has not been
+  run.
+- The stage-two pick path (`ilo_timing`, the queues, the issue stage) spans
+  units, so no unit run times it, and it is not shown to meet 2,500 ps. The
+  picks now leave the grant path (the issue stage grants them as they come,
+  behind stage-two blocks).
+- Unit runs of `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
+  `ilo_rd_return`, `ilo_timing` and `ilo_hazard` fail only on paths from an
+  input port to an output port under the 40 % budgets on both sides. In the
+  block these ports are registers of the neighbouring unit, but only a whole
+  run shows that.
 - A pin stuck inside the stack, not on the link, is marked dead by the
   hardware from its corrected reads like a link pin. Write parity then leaves
   the pin out while the stack checks the full parity, so nearly every write
