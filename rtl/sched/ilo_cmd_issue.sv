@@ -72,6 +72,7 @@ module ilo_cmd_issue
 
   localparam int BankIdxW = $clog2(NumBanks);
   localparam int SlotIdxW = $clog2(NUM_SLOTS);
+  localparam int SidIdxW = (NUM_SID > 1) ? $clog2(NUM_SID) : 1;
   localparam int PhyCmdW = $bits(phy_cmd_t);
 
   // Requests in grant order
@@ -279,7 +280,7 @@ module ilo_cmd_issue
     sid_block  = '0;
     if (urgent_pre) bank_block[ref_pre_i.bank[BankIdxW-1:0]] = 1'b1;
     if (urgent_ref) bank_block[ref_cmd_i.bank[BankIdxW-1:0]] = 1'b1;
-    if (urgent_refpb) sid_block[ref_cmd_i.bank.sid] = 1'b1;
+    if (urgent_refpb) sid_block[ref_cmd_i.bank.sid[SidIdxW-1:0]] = 1'b1;
   end
 
   assign col_block_o     = all_block || !win_room_i;
