@@ -121,6 +121,7 @@ the whole-build attempt are in `doc/synthesis.rst`):
 
 | unit | cells | worst slack | register to register | worst path |
 |---|---|---|---|---|
+| `ilo_sched` (with the hazard chains) | 247,279 | -990.1 ps | +1,125.8 ps | `slots_i` to `col_pick_o` (ports) |
 | `ilo_axi_rd` (with the ROB) | 34,225 | -232.7 ps | -232.7 ps | ROB beat grant to slot state |
 | `ilo_retry` | 62,741 | -328.5 ps | +798.1 ps | `bank_row_i` to `rty_cmd_o` (ports) |
 | `ilo_hazard` | 37,236 | -1.8 ps | +1,738.3 ps | `rd_lookup_i` to the line (ports) |
@@ -197,10 +198,12 @@ Targets and features:
   grant, which the layout flow's repair would rebuild, and it has not been
   run.
 - The stage-two pick path (`ilo_timing`, the queues, the issue stage) spans
-  units, so no unit run times it, and it is not shown to meet 2,500 ps. The
-  picks now leave the grant path (the issue stage grants them as they come,
-  behind stage-two blocks).
-- Unit runs of `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
+  units, so no unit run times it, and it is not shown to meet 2,500 ps. Its
+  pieces, timed by hand on the unit netlists, add up to about 2,390 ps
+  (`doc/synthesis.rst`, Results), with no wires counted. The picks now leave
+  the grant path (the issue stage grants them as they come, behind
+  stage-two blocks).
+- Unit runs of `ilo_sched`, `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
   `ilo_rd_return`, `ilo_timing` and `ilo_hazard` fail only on paths from an
   input port to an output port under the 40 % budgets on both sides. In the
   block these ports are registers of the neighbouring unit, but only a whole
