@@ -105,15 +105,15 @@ Reports
 ``build/synth/reports/asap7/ilo_hbmc/base`` holds the flow's
 ``synth_stat.txt`` and two files of ours:
 
-============== ==============================================================
-File           Contents
-============== ==============================================================
-``ilo_sta.txt`` summary (period, worst setup slack, TNS, failing endpoints,
-               worst hold slack), timing check problems, the 20 worst paths,
-               failing endpoints per unit, cells, flops and area per unit,
-               and every macro instance
+================= ===========================================================
+File              Contents
+================= ===========================================================
+``ilo_sta.txt``   summary (period, worst setup slack, TNS, failing endpoints,
+                  worst hold slack), timing check problems, the 20 worst
+                  paths, failing endpoints per unit, cells, flops and area
+                  per unit, and every macro instance
 ``ilo_paths.txt`` full timing reports of the 20 worst paths
-============== ==============================================================
+================= ===========================================================
 
 A unit is an instance path cut after its third ``u_`` level, for example
 ``g_pc[0].u_channel.u_sched.u_rdq``. Cells of a unit include its own
