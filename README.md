@@ -136,16 +136,16 @@ Failing tests:
   on the large build) until the testbench's watchdog ends the run, so
   design review finding 8 is not closed at the top level. `train_align`,
   `train_reset`, `train_timeout` and `train_refresh` pass.
-- `scrub_dead_pin` and `reset_scrub` (both builds, and `small_x` seed 14):
-  listed until their runs with the corrected tests (write data of the last
-  preloaded line in the stack before it is sampled, corrections counted from
-  the final reads on) are in on both builds.
 - `alert_refresh_owed` (both builds): the case of design review finding 10
   where the stack really refreshes the bank of the oldest owed read at an
-  alert is not reached. In every round the retry engine replayed the owed
-  read before the refresh manager took its bank, so the stack hook never had
-  a refresh to fail a command behind. Its alerts otherwise recover within
-  26 cycles.
+  alert is not reached, so its alert-to-first-replay figure is not measured.
+  In all 24 rounds per PC (three stimulus shapes, eight lead times) the
+  retry engine replayed the owed read before the refresh manager took its
+  bank, so the stack hook never had a refresh to fail a command behind. A
+  single alert cannot reach the case at all, because a column command to a
+  bank is at least `t_rfc_pb + t_rcd` after that bank's refresh, which is
+  longer than `ALERT_LAT`. Every recovery of the test replayed within
+  21 cycles.
 - Issue-stage unit run `alert_refresh` (`make unit-issue`, KNOWN): the same
   case of design review finding 10 is not reached in the unit either, so its
   alert-to-replay figure is not measured.
