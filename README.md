@@ -143,9 +143,10 @@ Failing tests:
   retry engine replayed the owed read before the refresh manager took its
   bank, so the stack hook never had a refresh to fail a command behind. A
   single alert cannot reach the case at all, because a column command to a
-  bank is at least `t_rfc_pb + t_rcd` after that bank's refresh, which is
-  longer than `ALERT_LAT`. Every recovery of the test replayed within
-  21 cycles.
+  bank comes at least `t_rfc_pb + t_rcd` after that bank's refresh, so the
+  refresh has ended before the alert that drops the command arrives. Only a
+  refresh between a recovery's PREA and its replay can make it. Every
+  recovery of the test replayed within 22 cycles.
 - Issue-stage unit run `alert_refresh` (`make unit-issue`, KNOWN): the same
   case of design review finding 10 is not reached in the unit either, so its
   alert-to-replay figure is not measured.
