@@ -124,18 +124,13 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `errlog` and `alert_link_same_cycle` (both builds): `FIRST_ALERT` holds
-  the open row of a failing RD or WR in `ROW` (for example 0xa0401c8c where
-  0xa0400000 is expected), while the register description gives zero for a
-  field the command does not carry. Slot, bank and column are right, and the
-  counters and the other captures pass.
-- `train_traffic` (both builds): after a retraining that moves the stack's
-  PHY read delay from 0 to 3, and once a first round of traffic at the new
-  delay has passed, reads of the next round of random traffic are never
-  answered (three reads on the small build, the last beat of a wrapped read
-  on the large build) until the testbench's watchdog ends the run, so
-  design review finding 8 is not closed at the top level. `train_align`,
-  `train_reset`, `train_timeout` and `train_refresh` pass.
+- `errlog`, `alert_link_same_cycle` and `train_traffic` (large build): these
+  failed on both builds before the latest merge (`FIRST_ALERT` held the open
+  row of a failing RD or WR where the register description gives zero, and
+  after a retraining from PHY read delay 0 to 3 reads of the next round of
+  traffic were never answered). On the merged RTL they pass on the small
+  build. The large build has not been run on the merged RTL yet, so its runs
+  stay listed until they report `FIXED`.
 - `alert_refresh_owed` (both builds): the case of design review finding 10
   where the stack really refreshes the bank of the oldest owed read at an
   alert is not reached, so its alert-to-first-replay figure is not measured.
