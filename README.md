@@ -124,13 +124,6 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `errlog`, `alert_link_same_cycle` and `train_traffic` (large build): these
-  failed on both builds before the latest merge (`FIRST_ALERT` held the open
-  row of a failing RD or WR where the register description gives zero, and
-  after a retraining from PHY read delay 0 to 3 reads of the next round of
-  traffic were never answered). On the merged RTL they pass on the small
-  build. The large build has not been run on the merged RTL yet, so its runs
-  stay listed until they report `FIXED`.
 - `alert_refresh_owed` (both builds): the case of design review finding 10
   where the stack really refreshes the bank of the oldest owed read at an
   alert is not reached, so its alert-to-first-replay figure is not measured.
