@@ -146,28 +146,17 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `errlog` and `alert_link_same_cycle` (both builds): `FIRST_ALERT` holds
-  the open row of a failing RD or WR in `ROW` (for example 0xa0401c8c where
-  0xa0400000 is expected), while the register description gives zero for a
-  field the command does not carry. Slot, bank and column are right, and the
-  counters and the other captures pass.
-- `train_traffic` (both builds): after a retraining that moves the stack's
-  PHY read delay from 0 to 3, and once a first round of traffic at the new
-  delay has passed, reads of the next round of random traffic are never
-  answered (three reads on the small build, the last beat of a wrapped read
-  on the large build) until the testbench's watchdog ends the run, so
-  design review finding 8 is not closed at the top level. `train_align`,
-  `train_reset`, `train_timeout` and `train_refresh` pass.
-- `scrub_dead_pin` and `reset_scrub` (both builds, and `small_x` seed 14):
-  listed until their runs with the corrected tests (write data of the last
-  preloaded line in the stack before it is sampled, corrections counted from
-  the final reads on) are in on both builds.
 - `alert_refresh_owed` (both builds): the case of design review finding 10
   where the stack really refreshes the bank of the oldest owed read at an
-  alert is not reached. In every round the retry engine replayed the owed
-  read before the refresh manager took its bank, so the stack hook never had
-  a refresh to fail a command behind. Its alerts otherwise recover within
-  26 cycles.
+  alert is not reached, so its alert-to-first-replay figure is not measured.
+  In all 24 rounds per PC (three stimulus shapes, eight lead times) the
+  retry engine replayed the owed read before the refresh manager took its
+  bank, so the stack hook never had a refresh to fail a command behind. A
+  single alert cannot reach the case at all, because a column command to a
+  bank comes at least `t_rfc_pb + t_rcd` after that bank's refresh, so the
+  refresh has ended before the alert that drops the command arrives. Only a
+  refresh between a recovery's PREA and its replay can make it. Every
+  recovery of the test replayed within 22 cycles.
 
 Targets and features:
 
