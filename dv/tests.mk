@@ -52,7 +52,7 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream errlog scrub_correct \
+TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream scrub_correct \
                    scrub_dead_pin scrub_walk train_traffic reset_scrub,large:$(t):1 small:$(t):1) \
                  small_x:reset_scrub:14 small:random_errors_link:4 \
                  large:random_recovery:1 large:random_recovery:2

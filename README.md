@@ -138,14 +138,25 @@ Failing tests:
   one the scoreboard's model of the detector marks. The streaming
   utilization with the mark is met (99.8 %).
 - `scrub_walk`, `scrub_correct`, `scrub_dead_pin` and `reset_scrub` (both
-  builds, and `small_x` seed 14): the scrubber reads lines out of the
-  expected order and corrected lines are not seen written back once, so the
-  corner case "a dead pin plus a new cell error during a scrub write-back" is
-  still open. `reset_scrub` on the large build also runs until the 300 s
-  time-out. `scrub_race` and `scrub_traffic` pass.
-- `errlog` and `alert_link_same_cycle` (both builds): `FIRST_ALERT` does not
-  hold the slot, bank and column of the failing command as the register
-  description gives them.
+  builds, and `small_x` seed 14): the failures are in the tests, not in the
+  scrubber. The tests take `SCRUB_POS` with its VALID bit as part of the
+  line, so `scrub_reach` returns after the first request, and `scrub_walk`
+  expects the scrub reads on the PHY in walk order, while a read whose bank
+  is under a per-bank refresh may come after the read of the next line
+  (register description, Patrol scrubber). `scrub_dead_pin` takes its
+  expected words before the data of the last write has reached the stack,
+  `reset_scrub` counts a corrected read of its first-cycle accesses, which
+  may overtake their write, and on the large build it never leaves its
+  set-up loop, because the traffic of PC 0 keeps `write_lines` of PC 1
+  waiting (the 300 s time-out). With those five points corrected in the
+  tests, `scrub_walk`, `scrub_correct`, `scrub_dead_pin` (the dead pin plus
+  a new cell error during a scrub write-back) and `reset_scrub` pass on both
+  builds, large `reset_scrub` in 104 s. `scrub_race` and `scrub_traffic`
+  pass.
+- `alert_link_same_cycle` (both builds): `FIRST_ALERT` now holds the slot,
+  bank and column of the failing read with row zero in every step, but the
+  run still fails its final `CNT_ALERT` check, which the test clears
+  between steps.
 - `alert_lat_long` (both builds): with ALERT_LAT above RL the test sees no
   replayed read or write. The missing-read decision at the alert horizon
   passes its unit runs (`make unit-issue`, runs `alert_late` and
