@@ -245,8 +245,8 @@ unit testbench.
      - Separate ``rd_event`` and ``cmd_event`` outputs, each with its own
        line or command address, counted together by ``ilo_errlog``, and a
        counter of its own for exhausted resends.
-     - ``wpe_exhaust``, register unit test; ``alert_link_same_cycle`` and
-       ``errlog`` are listed known failures (first-alert capture)
+     - ``wpe_exhaust``, ``errlog``, register unit test;
+       ``alert_link_same_cycle`` is a listed known failure (its alert count)
    * - Replays leave an idle cycle after every command.
      - medium, recovery time
      - Replays go back to back, with an activate one replay ahead.

@@ -151,12 +151,13 @@ Failing tests:
   waiting (the 300 s time-out). With those five points corrected in the
   tests, `scrub_walk`, `scrub_correct`, `scrub_dead_pin` (the dead pin plus
   a new cell error during a scrub write-back) and `reset_scrub` pass on both
-  builds, large `reset_scrub` in 104 s. `scrub_race` and `scrub_traffic`
-  pass.
+  builds and `small_x` seed 14, `scrub_dead_pin` also on small seeds 2 to
+  4. `scrub_race` and `scrub_traffic` pass.
 - `alert_link_same_cycle` (both builds): `FIRST_ALERT` now holds the slot,
   bank and column of the failing read with row zero in every step, but the
   run still fails its final `CNT_ALERT` check, which the test clears
-  between steps.
+  between steps. With that count taken per step the run passes on both
+  builds.
 - `alert_lat_long` (both builds): with ALERT_LAT above RL the test sees no
   replayed read or write. The missing-read decision at the alert horizon
   passes its unit runs (`make unit-issue`, runs `alert_late` and
