@@ -217,6 +217,13 @@ Test                         Stimulus                                           
                                                                                         runs once more, the lost one twice
 ``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
                              command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
+``alert_refresh_owed``       ``REF_POSTPONE`` 1, 24 rounds: a RD to the bank whose      the second alert reached in at least
+                             refresh falls due next is dropped by an alert (on itself,  one round, its first replay waits
+                             or on a RD to another bank just ahead of it, with or       behind the refresh and comes within
+                             without one more RD between, in another stack ID on the    64 cycles, the read answers OKAY
+                             large build), swept over 8 lead times; the stack hook
+                             fails the next command while a REFPB runs on the bank of
+                             the oldest owed read
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -239,7 +246,12 @@ cycles, the worst recovery of the test per PC. The interface specification
 holds the same bound when the stack is refreshing the bank of the oldest owed
 command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
 alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
-12 attempts waited behind a refresh. ``alert_window`` prints the time from
+12 attempts waited behind a refresh. ``alert_refresh_owed`` makes the case
+with the stack hook ``owed_refresh_error`` (stack model document, Fault
+injection): once the refresh manager has refreshed the bank of the oldest
+owed read during a recovery, the next command fails, so the new recovery
+starts with that bank busy for up to ``t_rfc_pb``. It prints ``PERF alert to
+first replay, owed bank refreshing`` and fails if no round reaches the case. ``alert_window`` prints the time from
 the alert to the last replayed command of a full window as ``PERF
 replay_window`` without a target, because the requirements give none.
 
@@ -269,9 +281,15 @@ Test             Traffic and window                                       Target
                  to first R beat, median and worst of 8, PHY read delay 0 (12 + t_rcd + rl)
 ================ ======================================================== =================
 
-The worst idle read includes any read whose bank happens to be under a
-per-bank refresh when it arrives, which adds up to ``t_rfc_pb``. The median
-shows the latency of the pipeline itself.
+The eight reads of ``perf_latency`` are reads whose bank has no refresh
+under way at the AR handshake, as the interface specification defines the
+figure. The testbench knows this from the refreshes it has seen on the PHY
+(``t_rfc_pb`` after a REFPB of the bank, ``t_rfc_ab`` after a REFAB). A read
+that meets a refresh is left out of the figure and reported on a PERF line
+of its own, with their count, their worst latency and the worst part of it
+after the refresh ended. The test draws reads until it has eight without a
+refresh (at most 24), and it fails if the worst of the eight misses the
+target.
 
 Data errors
 -----------
@@ -376,9 +394,12 @@ same rule for the rest of the test. ``CNT_LINK_RETRY`` and
 ``CNT_LINK_EXHAUSTED`` must equal the retried and exhausted copies,
 ``CNT_CORRECTED`` the corrected copies (AXI and merge reads), and
 ``CNT_UNCORRECTABLE`` plus ``CNT_MERGE_UNCORRECTABLE`` the uncorrectable
-ones, with at least one count per SLVERR visit. The scoreboard also runs the dead-pin detector of the
-interface specification over the decoded copies, so it knows when a parity
-failure is accepted without a retry. In ``random_errors`` the pin is stuck
+ones, with at least one count per SLVERR visit. The scoreboard also runs the
+dead-pin detector of the interface specification over every copy that
+arrived, retried copies included, so it knows when a parity failure is
+accepted without a retry. A copy corrected on one pin is a pin read when the
+pin's 16 bits came in at one level and ends the run otherwise. Clean, lost,
+uncorrectable and multi-pin copies leave the run alone. In ``random_errors`` the pin is stuck
 inside the stack, where reads are corrected on it without parity failures,
 and in ``random_errors_link`` it is stuck on the link.
 
@@ -409,8 +430,8 @@ The tests above inject no error other than the uncorrectable lines of
 ``poison`` and the link errors of the three link tests. Alerts, write-parity
 errors, stuck pins, cell errors and lost reads are injected by the recovery
 and data-error groups below, and retraining and the scrubber are exercised by
-the maintenance group. Single mode-register writes (``CMD.MRW``) are not
-exercised at the top level. Every beat of a narrow read is compared over the
+the maintenance group. A single mode-register write (``CMD.MRW``) is
+exercised once, by ``reg_header``. Every beat of a narrow read is compared over the
 whole line, as the interface specification requires, not only over its own
 lanes.
 
@@ -438,6 +459,31 @@ real PHY would after training. It counts commands on the PHY from the rise of
 ``phy_train_req_o`` up to and including the first cycle after its fall,
 records the stack's largest refresh debt at each rise, and records how long
 before the rise the last RD was on the PHY.
+
+The register and sequencer requirements map to these tests:
+
+=========================================== ==========================================
+Requirement                                 Test
+=========================================== ==========================================
+reset value and access type of every        ``reg_header`` (RO, RW, RWL, WC, W1C, W1S,
+register over APB                           RWA, unmapped words, byte strobes)
+PHY read delays 0 to 7 found by alignment   ``train_align`` (every delay, random order)
+reset in mid-training                       ``train_reset`` (request high, alignment)
+interrupt set, mask and write-one-to-clear  ``errlog`` (every ``PC_INT_STATUS`` bit it
+                                            raises, ``INT_STATUS.INIT_DONE``), training
+                                            tests (``TRAIN_DONE``, ``TRAIN_TIMEOUT``,
+                                            ``ALIGN_FAIL``), ``reg_header``
+                                            (``MRW_DONE``)
+every error-log counter and first capture   ``errlog`` (nine counters, ``FIRST_CE_*``,
+                                            ``FIRST_UE_*``, ``FIRST_ALERT``),
+                                            ``scrub_correct`` (``CNT_SCRUB_CORRECTED``)
+=========================================== ==========================================
+
+Counter saturation at 0xFFFF and an event in the cycle of a clearing write
+are checked by the register unit test only, and ``SEQ_TIMEOUT`` by the
+sequencer unit test only, because the top level cannot raise 65,535 events,
+hit one exact cycle from APB or hold a command back for 16,384 cycles in a
+run of reasonable length.
 
 Scrub tests read the lines that the scrubber touches from the PHY. A monitor
 keeps the row of every bank from its ACT and turns each RD and WR into a line
@@ -467,11 +513,11 @@ Test                What it checks                                          Requ
                     capture and its symbol bits, re-arming, each status
                     bit masked, enabled and cleared against ``irq_o`` and
                     ``INT_STATUS.PC``, and the log cleared by reset
-``scrub_walk``      scrub reads in line order from line 0 at three          reads at each interval
-                    intervals, one per interval, the first one interval
-                    after the start, ``SCRUB_POS``, no write on clean
-                    lines, stop with ``CTRL.ENABLE`` and resume with the
-                    next line
+``scrub_walk``      scrub reads of consecutive lines from line 0, each      reads at each interval
+                    once, at three intervals, one per interval, the first
+                    one interval after the start, ``SCRUB_POS`` (line and
+                    valid bit), no write on clean lines, stop with
+                    ``CTRL.ENABLE`` and resume with the next line
 ``scrub_correct``   one and two cell errors per codeword and a check        four write-backs
                     symbol error written back (store holds the good
                     codeword, one WR each), an uncorrectable line logged
@@ -513,4 +559,8 @@ Test                What it checks                                          Requ
 
 The wrap of the scrub walk at the last line of a PC is not reached, because
 even the small build has 2^23 lines. ``scrub_walk`` checks the walk over a
-window at the start.
+window at the start. The walk order is the order in which the channel takes
+the requests, which ``SCRUB_POS`` shows. On the PHY a scrub read whose bank
+is refreshing may come after the read of the next line (line 0 behind the
+REFPB of its bank right after initialization, for example), so the test
+checks the reads of a window as a set of consecutive lines.

@@ -142,6 +142,7 @@ module ilo_channel
 
   // Refresh
   logic [NumBanks-1:0] ref_block;
+  logic [NumBanks-1:0] ref_block_sched;
   logic [NumBanks-1:0] ref_claim;
   logic [NumBanks-1:0] bank_pending;
   logic                ref_pre_valid;
@@ -176,6 +177,7 @@ module ilo_channel
   wr_confirm_t wr_confirm;
   logic        wr_pick_hold;
   pin_obs_t    pin_obs;
+  dead_pin_t   dead_pin_next;
 
   // Command window and recovery
   logic                rty_valid;
@@ -309,7 +311,7 @@ module ilo_channel
       .pre_ok_now_i     (pre_ok_now),
       .rd_ok_now_i      (rd_ok_now),
       .wr_ok_now_i      (wr_ok_now),
-      .ref_block_i      (ref_block),
+      .ref_block_i      (ref_block_sched),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
       .col_pick_o       (col_pick),
@@ -427,6 +429,11 @@ module ilo_channel
       .ref_gnt_i       (ref_gnt)
   );
 
+  // A locked write holds the non-urgent refreshes until the channel drains,
+  // so a read waiting on such a refresh would never drain. Its bank is let
+  // open while the hold lasts; urgent refreshes still claim their banks.
+  assign ref_block_sched = ref_hold_i ? '0 : ref_block;
+
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
   ) u_cmd_issue (
@@ -480,7 +487,8 @@ module ilo_channel
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .merge_data_i  (merge_data),
-      .dead_pin_i    (dead_pin_o),
+      .dead_pin_i    (dead_pin_next),
+      .phy_wpe_i     (phy_wpe_i),
       .phy_wdata_o   (phy_wdata_o),
       .merge_done_o  (merge_done),
       .wr_pick_hold_o(wr_pick_hold)
@@ -492,7 +500,7 @@ module ilo_channel
       .col_issue_i   (col_issue),
       .timing_i      (timing_i),
       .phy_rdata_i   (phy_rdata_i),
-      .dead_pin_i    (dead_pin_o),
+      .dead_pin_i    (dead_pin_next),
       .owed_query_o  (owed_query),
       .owed_hit_i    (owed_hit),
       .rob_wr_o      (rob_wr),
@@ -509,6 +517,7 @@ module ilo_channel
       .cfg_i       (dead_pin_cfg_i),
       .obs_i       (pin_obs),
       .dead_pin_o  (dead_pin_o),
+      .mark_next_o (dead_pin_next),
       .mark_event_o(dead_pin_mark_o)
   );
 
