@@ -417,6 +417,10 @@ module ilo_regs_tb;
     expected = {mrw_cmd(15, 1), plain_cmd(CMD_PREA)};
     for (int i = 0; i < 9; i++) expected.push_back(plain_cmd(CMD_REFAB));
     for (int i = 0; i < 16; i++) expected.push_back(mrw_cmd(i, (i == 15) ? 1 : 0));
+    // Read-data alignment ends the initialization
+    expected.push_back(plain_cmd(CMD_ACT));
+    expected.push_back(plain_cmd(CMD_RD));
+    expected.push_back(plain_cmd(CMD_PREA));
     for (int pc = 0; pc < NUM_PC; pc++) check_log(pc, expected, "init");
     expect_read(12'h070, 32'h1, "INT_STATUS init done");
     expect_read(12'h00C, 32'h1, "STATUS after init, channels busy");
@@ -1330,6 +1334,10 @@ module ilo_regs_tb;
     expected = {mrw_cmd(15, 1), plain_cmd(CMD_PREA)};
     for (int i = 0; i < 9; i++) expected.push_back(plain_cmd(CMD_REFAB));
     for (int i = 0; i < 16; i++) expected.push_back(mrw_cmd(i, (i == 15) ? 1 : 0));
+    // Read-data alignment ends the initialization
+    expected.push_back(plain_cmd(CMD_ACT));
+    expected.push_back(plain_cmd(CMD_RD));
+    expected.push_back(plain_cmd(CMD_PREA));
     for (int pc = 0; pc < NUM_PC; pc++) check_log(pc, expected, "init after reset");
   endtask
 
