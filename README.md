@@ -124,11 +124,13 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `alert_link_same_cycle` (both builds): listed until its run on the
-  merged design is in. `FIRST_ALERT` now gives zero for the row of a failing
-  RD or WR, as the register description does (`errlog` passes on both
-  builds), and with the testbench of this merge the run passed on both
-  builds on the error-log RTL before the merge.
+- `alert_link_same_cycle`, `scrub_dead_pin` and `reset_scrub` (large):
+  listed until their runs on the merged design are in for the large build.
+  They pass on the small build and `small_x` seed 14 (`FIRST_ALERT` with
+  row zero for a failing RD, the dead pin plus a new cell error during a
+  scrub write-back, the scrubber restarting at line 0 after a reset), and
+  passed on the large build with this testbench on the scrubber and
+  error-log RTL before the merge.
 - `train_traffic` (both builds): after a retraining that moves the stack's
   PHY read delay from 0 to 3, and once a first round of traffic at the new
   delay has passed, reads of the next round of random traffic are never
@@ -136,13 +138,6 @@ Failing tests:
   on the large build) until the testbench's watchdog ends the run, so
   design review finding 8 is not closed at the top level. `train_align`,
   `train_reset`, `train_timeout` and `train_refresh` pass.
-- `scrub_dead_pin` and `reset_scrub` (both builds, and `small_x` seed 14):
-  listed until their runs with the corrected tests (write data of the last
-  preloaded line in the stack before it is sampled, corrections counted from
-  the final reads on) are in on both builds. With this testbench they passed
-  on both builds and `small_x` seed 14 on the scrubber RTL before the merge
-  (`scrub_dead_pin`, the dead pin plus a new cell error during a scrub
-  write-back, also on small seeds 2 to 4).
 - `alert_refresh_owed` (both builds): the case of design review finding 10
   where the stack really refreshes the bank of the oldest owed read at an
   alert is not reached. In every round the retry engine replayed the owed
