@@ -417,6 +417,7 @@ module ilo_regs_tb;
     expected = {mrw_cmd(15, 1), plain_cmd(CMD_PREA)};
     for (int i = 0; i < 9; i++) expected.push_back(plain_cmd(CMD_REFAB));
     for (int i = 0; i < 16; i++) expected.push_back(mrw_cmd(i, (i == 15) ? 1 : 0));
+    // Read-data alignment ends the initialization
     expected.push_back(plain_cmd(CMD_ACT));
     expected.push_back(plain_cmd(CMD_RD));
     expected.push_back(plain_cmd(CMD_PREA));
@@ -1333,6 +1334,7 @@ module ilo_regs_tb;
     expected = {mrw_cmd(15, 1), plain_cmd(CMD_PREA)};
     for (int i = 0; i < 9; i++) expected.push_back(plain_cmd(CMD_REFAB));
     for (int i = 0; i < 16; i++) expected.push_back(mrw_cmd(i, (i == 15) ? 1 : 0));
+    // Read-data alignment ends the initialization
     expected.push_back(plain_cmd(CMD_ACT));
     expected.push_back(plain_cmd(CMD_RD));
     expected.push_back(plain_cmd(CMD_PREA));
