@@ -86,8 +86,8 @@ First review
      - Timing, latency and mode registers are writable only while the
        controller is quiesced.
      - ``reg_lock``, ``lock_wait``, register unit test; a retraining waits
-       for every read in flight (``train_align``, sequencer unit test);
-       ``train_traffic`` is a listed known failure
+       for every read in flight (``train_align``, ``train_traffic``,
+       sequencer unit test)
    * - 9
      - The latency count of 9 needed an impossible RAM timing and ignored
        the precharge of a bank left open.
@@ -103,7 +103,9 @@ First review
        ``alert_ref_writes`` and every alert test report the first replay
        (21 to 32 cycles); the case where the stack really refreshes the
        oldest owed bank is reached by the issue-stage unit run
-       ``alert_refresh`` (45 cycles, refresh 25 cycles before the alert)
+       ``alert_refresh`` (45 cycles, refresh 25 cycles before the alert);
+       the top-level test ``alert_refresh_owed`` does not reach it and is a
+       listed known failure
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.
@@ -230,7 +232,7 @@ unit testbench.
      - The read is decided at ``max(RL + PHY_RD_DELAY + 1, ALERT_LAT + 2)``
        cycles after its command, for every legal latency set.
      - issue-stage unit runs ``alert_late`` and ``recover_late``, datapath
-       unit test; ``alert_lat_long`` is a listed known failure
+       unit test, ``alert_lat_long
    * - Locked-register writes while the channel is disabled fail at random
        because every refresh clears ``STATUS.QUIESCED`` for a few cycles.
      - medium, software
@@ -245,10 +247,49 @@ unit testbench.
      - Separate ``rd_event`` and ``cmd_event`` outputs, each with its own
        line or command address, counted together by ``ilo_errlog``, and a
        counter of its own for exhausted resends.
-     - ``wpe_exhaust``, ``errlog``, register unit test;
-       ``alert_link_same_cycle`` is a listed known failure (its alert count)
+     - ``wpe_exhaust``, ``errlog``, ``alert_link_same_cycle``, register unit
+       test
    * - Replays leave an idle cycle after every command.
      - medium, recovery time
      - Replays go back to back, with an activate one replay ahead.
      - ``alert_window`` (``replay_window`` figures), issue-stage unit run
        ``replay_full``
+   * - An idle read that meets a per-bank refresh of its bank waits out
+       ``t_rfc_pb`` and was counted against the idle-latency target.
+     - low, measurement
+     - The specification takes the idle-latency figure on reads whose bank
+       has no refresh under way. Reads that meet one are reported apart.
+     - ``perf_latency`` (worst 26 cycles on banks without a refresh, one
+       read that met a refresh reported at 76)
+   * - The write-buffer read, the refresh candidates and the stage-two pick
+       all hang off the same-cycle grant, so the large build misses
+       400 MHz.
+     - high, clock
+     - Buffer read from the registered column command, registered refresh
+       grants, stage-two blocks so picks leave the grant path, and a
+       prefix-OR round-robin arbiter.
+     - ``make synth-unit`` per unit (README); a whole-build ``make synth``
+       did not finish, so 400 MHz is a listed miss
+   * - A locked write held with refreshes stopped and the scheduler's
+       refresh block on reads deadlock, so a retraining under traffic never
+       finds the channel quiet.
+     - high, hang
+     - The scheduler takes no refresh block while a locked write holds
+       refreshes. Urgent refreshes still claim their banks.
+     - ``train_traffic``
+   * - ``FIRST_ALERT`` holds the open row of a failing read or write.
+     - low, error log
+     - The row field is kept for an activate only.
+     - ``errlog``, ``alert_link_same_cycle``
+   * - A pin stuck inside the stack, once marked, makes nearly every write
+       fail parity, because write parity leaves the pin out.
+     - medium, throughput
+     - A per-PC parity choice for the marked pin, switched by a write-parity
+       error on a word whose two choices differ.
+     - datapath unit test; top-level ``dead_pin_inside``
+   * - The testbench compiled every test into one C++ function, so it built
+       only without optimization and CI took about 22 minutes.
+     - low, CI time
+     - One initial block per test, compiled at -O1, and one parallel make
+       run in CI.
+     - ``.ci/run`` time in the README
