@@ -124,13 +124,6 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `alert_link_same_cycle`, `scrub_dead_pin` and `reset_scrub` (large):
-  listed until their runs on the merged design are in for the large build.
-  They pass on the small build and `small_x` seed 14 (`FIRST_ALERT` with
-  row zero for a failing RD, the dead pin plus a new cell error during a
-  scrub write-back, the scrubber restarting at line 0 after a reset), and
-  passed on the large build with this testbench on the scrubber and
-  error-log RTL before the merge.
 - `train_traffic` (both builds): after a retraining that moves the stack's
   PHY read delay from 0 to 3, and once a first round of traffic at the new
   delay has passed, reads of the next round of random traffic are never
