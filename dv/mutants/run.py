@@ -13,6 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from draw import ROOT, read_table, write_table
+from prove import PROOFS, prove
 
 # Unit testbenches: folder, build folder variable, and the binary of each build.
 # A run is a build name followed by the plusargs of the simulation.
@@ -51,7 +52,8 @@ def unit_runs(tree, unit):
             [" ".join(r.split(":")) for r in make_list(folder, "EXTRA_RUNS")]
     if unit == "sched":
         return [f"{b} +TEST={t} +SEED={s}" for b, t, s in
-                (r.split(":") for r in make_list(folder, "RUNS"))]
+                (r.split(":") for r in make_list(folder, "RUNS"))] + \
+            [" ".join(r.split(":")) for r in make_list(folder, "EXTRA_RUNS")]
     if unit == "issue":
         known = set(make_list(folder, "KNOWN"))
         runs = []
@@ -60,7 +62,7 @@ def unit_runs(tree, unit):
                 continue
             b, t, s, p, *f = r.split(":")
             runs.append(f"{b} +TEST={t} +SEED={s} +POSTPONE={p} +FAILS={f[0] if f else 1}")
-        return runs
+        return runs + [" ".join(r.split(":")) for r in make_list(folder, "EXTRA_RUNS")]
     if unit == "ecc":
         return ["dec +VECTORS=dv/tests/cases/rs_vectors.txt +SEED=1", "data +SEED=1"] + \
             [" ".join(r.split(":")) for r in make_list(folder, "EXTRA_RUNS")]
@@ -189,8 +191,12 @@ def main():
     snapshot = work / "snapshot"
     copy_tree(Path(args.source), snapshot)
 
-    # Every row's line must be found before anything runs
+    # Every row's line must be found before anything runs, and at most two rows are waived
     lost = {}
+    waived = [r["id"] for r in table if r["waiver"]]
+    if len(waived) > 2:
+        print(f"ERROR {len(waived)} rows waived ({' '.join(waived)}), at most two may be")
+        return 1
     for row in rows:
         try:
             row["found"] = locate(snapshot, row) + 1
@@ -204,6 +210,13 @@ def main():
         if row["test"] not in UNITS:
             lost[row["id"]] = f"{row['id']}: no unit test named {row['test']}"
             print(f"ERROR {lost[row['id']]}", flush=True)
+        elif row["run"] == "eqy":
+            # An equivalent mutant has no test to fail, and its proof runs instead
+            if row["id"] not in PROOFS:
+                lost[row["id"]] = f"{row['id']}: no eqy proof set up"
+                print(f"ERROR {lost[row['id']]}", flush=True)
+            else:
+                plans[row["id"]] = []
         elif row.get("run") and not args.all_runs:
             plans[row["id"]] = [row["run"]]
         else:
@@ -240,6 +253,13 @@ def main():
         """Build the mutant and try its runs until one fails."""
         start = time.time()
         folder = work / row["id"]
+        if row["run"] == "eqy":
+            folder.mkdir(parents=True, exist_ok=True)
+            status = "equivalent" if prove(row, work / "eqy", 1, folder / "log") else "survived"
+            with lock:
+                print(f"{row['id']} {status} {row['file']}:{row['found']} {row['operator']}, "
+                      f"eqy proof ({time.time() - start:.0f} s)", flush=True)
+            return status, "eqy" if status == "equivalent" else ""
         tree, log = folder / "tree", folder / "log"
         copy_tree(snapshot, tree)
         log.write_text("")
@@ -269,8 +289,8 @@ def main():
     runnable = [r for r in rows if r["id"] not in lost and
                 all(base[r["test"], run][0] == "pass" for run in plans[r["id"]])]
     with ThreadPoolExecutor(args.j) as pool:
-        slow_first = sorted(runnable, key=lambda r: -min(base[r["test"], x][1]
-                                                         for x in plans[r["id"]]))
+        slow_first = sorted(runnable, key=lambda r: -min([base[r["test"], x][1]
+                                                          for x in plans[r["id"]]] or [600]))
         futures = {r["id"]: pool.submit(mutant, r) for r in slow_first}
         for row in rows:
             if row["id"] in lost:
@@ -292,12 +312,12 @@ def main():
                 row["run"] = killer
         write_table(table, left)
 
-    killed = sum(s == "killed" for s, _ in results.values())
+    killed = sum(s in ("killed", "equivalent") for s, _ in results.values())
     survived = sum(s.startswith("survived") for s, _ in results.values())
     other = len(results) - killed - survived
-    failed = [r["id"] for r in rows if results[r["id"]][0] != "killed" and
+    failed = [r["id"] for r in rows if results[r["id"]][0] not in ("killed", "equivalent") and
               not (r["waiver"] and results[r["id"]][0].startswith("survived"))]
-    print(f"mutants: {killed} killed, {survived} survived, {other} not built or not run, "
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {other} not built or not run, "
           f"{len(failed)} failing {' '.join(failed)} ({time.time() - started:.0f} s)")
     return 1 if failed else 0
 
