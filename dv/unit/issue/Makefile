@@ -69,3 +69,23 @@ $(BUILD)/small/tb_issue: $(SRCS)
 	@mkdir -p $(BUILD)
 	verilator $(VFLAGS) -GNUM_SID=1 -Mdir $(BUILD)/small -o tb_issue $(SRCS) > $(BUILD)/small.log 2>&1 || \
 	  (cat $(BUILD)/small.log; exit 1)
+
+# Runs with the check that unused command fields are zero, build:plusargs
+EXTRA_RUNS := large:+TEST=allbank:+SEED=1:+POSTPONE=8:+FIELDS \
+              small:+TEST=allbank:+SEED=2:+POSTPONE=0:+FIELDS \
+              large:+TEST=random:+SEED=4:+POSTPONE=8:+FIELDS
+
+.PHONY: extra
+
+test: extra
+
+extra: build
+	@fail=0; \
+	for r in $(EXTRA_RUNS); do \
+	  set -- $$(echo $$r | tr ':' ' '); b=$$1; shift; \
+	  log=$(BUILD)/extra_$$(echo $$r | tr ':+=' '___').log; \
+	  timeout 600 $(BUILD)/$$b/tb_issue "$$@" > $$log 2>&1; \
+	  if grep -q '^PASS' $$log && ! grep -q '^%Error' $$log; then echo "PASS $$r"; \
+	  else echo "FAIL $$r (see $$log)"; fail=1; fi; \
+	done; \
+	exit $$fail

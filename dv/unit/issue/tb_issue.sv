@@ -1519,4 +1519,56 @@ module tb_issue
     $finish;
   endtask
 
+  // Unused command fields, checked in the runs started with +FIELDS. Every
+  // field that a command does not use must be zero on the PHY.
+  bit          check_fields;
+  int unsigned fields_checked;
+  int unsigned fields_prea;
+
+  initial check_fields = $test$plusargs("FIELDS");
+
+  always @(posedge clk) begin
+    if (check_fields && rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slots[s].valid) begin
+          phy_cmd_t unused;
+          unused = slots[s];
+          unused.valid = 1'b0;
+          unused.cmd = cmd_e'(0);
+          unused.par = 1'b0;
+          case (slots[s].cmd)
+            CMD_PRE, CMD_REFPB: unused.bank = '0;
+            CMD_ACT: begin
+              unused.bank = '0;
+              unused.row  = '0;
+            end
+            CMD_RD, CMD_WR: begin
+              unused.bank = '0;
+              unused.col  = '0;
+            end
+            CMD_MRW: begin
+              unused.mr_addr = '0;
+              unused.mr_data = '0;
+            end
+            default: ;
+          endcase
+          if (unused != '0)
+            tb_fail($sformatf("slot %0d command %s with unused fields set: %h", s,
+                              slots[s].cmd.name(), unused));
+          fields_checked++;
+          if (slots[s].cmd == CMD_PREA) fields_prea++;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (check_fields) begin
+      $display("fields: %0d commands checked, %0d all-bank precharges", fields_checked,
+               fields_prea);
+      if (errors != 0 || fields_checked == 0 || (all_bank && fields_prea == 0))
+        $error("FAIL: unused command fields");
+    end
+  end
+
 endmodule
