@@ -1,7 +1,7 @@
 # Mutation run over dv/mutants/mutants.tsv, included by the Makefile
 
 MUTANTS_JOBS  ?= 2
-MUTANTS_UNITS ?= fe,sched,issue,ecc,regs
+MUTANTS_UNITS ?= fe,sched,issue,ecc,regs,seq
 MUTANTS_WORK  := $(abspath $(BUILD))/mutants
 
 .PHONY: mutants mutants-all mutants-eqy

@@ -207,6 +207,8 @@ def main():
     # Runs of each row, quickest first once the clean runs are timed
     plans = {}
     for row in rows:
+        if row["waiver"] and not args.all_runs:
+            continue
         if row["test"] not in UNITS:
             lost[row["id"]] = f"{row['id']}: no unit test named {row['test']}"
             print(f"ERROR {lost[row['id']]}", flush=True)
@@ -286,7 +288,7 @@ def main():
         return status, killer
 
     results = {}
-    runnable = [r for r in rows if r["id"] not in lost and
+    runnable = [r for r in rows if r["id"] in plans and r["id"] not in lost and
                 all(base[r["test"], run][0] == "pass" for run in plans[r["id"]])]
     with ThreadPoolExecutor(args.j) as pool:
         slow_first = sorted(runnable, key=lambda r: -min([base[r["test"], x][1]
@@ -295,6 +297,8 @@ def main():
         for row in rows:
             if row["id"] in lost:
                 results[row["id"]] = ("line not found", "")
+            elif row["id"] not in plans:
+                results[row["id"]] = ("waived, not run", "")
             elif row["id"] in futures:
                 results[row["id"]] = futures[row["id"]].result()
             else:
@@ -314,10 +318,11 @@ def main():
 
     killed = sum(s in ("killed", "equivalent") for s, _ in results.values())
     survived = sum(s.startswith("survived") for s, _ in results.values())
-    other = len(results) - killed - survived
+    waived = sum(s.startswith("waived") for s, _ in results.values())
+    other = len(results) - killed - survived - waived
     failed = [r["id"] for r in rows if results[r["id"]][0] not in ("killed", "equivalent") and
-              not (r["waiver"] and results[r["id"]][0].startswith("survived"))]
-    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {other} not built or not run, "
+              not (r["waiver"] and results[r["id"]][0].startswith(("survived", "waived")))]
+    print(f"mutants: {killed} killed or proved equivalent, {survived} survived, {waived} waived, {other} not built or not run, "
           f"{len(failed)} failing {' '.join(failed)} ({time.time() - started:.0f} s)")
     return 1 if failed else 0
 
