@@ -17,4 +17,4 @@ mutants-all:
 	  --work $(MUTANTS_WORK)
 
 mutants-eqy:
-	python3 dv/mutants/prove.py -j $(MUTANTS_JOBS) --work $(MUTANTS_WORK)/eqy
+	python3 dv/mutants/prove.py -j $(MUTANTS_JOBS) --control --work $(MUTANTS_WORK)/eqy

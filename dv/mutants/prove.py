@@ -19,22 +19,22 @@ from draw import ROOT, read_table
 PROOFS = {
     "M07": dict(top="ilo_sched_rdq", params={"N": 4, "NUM_BANKS": 2},
                 nomatch=["u.act_q", "u.pending", "u.valid_q", "u.valid_o"],
-                delay=["valid_o"]),
+                delay=["valid_o"], control="M06"),
     "M23": dict(top="ilo_sched_wrq", params={"N": 4, "NUM_BANKS": 2},
                 nomatch=["u.col_q", "u.pending", "u.valid_q", "u.valid_o"],
-                delay=["valid_o"]),
+                delay=["valid_o"], control="M06"),
     # The open burst is read only under its valid bit, through the beat
     # position, the next address and everything a W beat loads
     "M18": dict(top="ilo_axi_wr", params={"ADDR_W": 29, "AW_DEPTH": 2, "B_DEPTH": 2},
                 nomatch=["u." + net for net in (
-                    "cur_q", "cur_valid_q", "cur_d", "cur_valid_d", "size_mask", "offset",
+                    "cur_q", "cur_valid_q", "size_mask", "offset",
                     "aligned", "offset_end", "line_cross", "last_beat", "visit_end",
                     "lane_mask", "beat_strb", "aligned_addr", "step_addr", "next_addr",
                     "beat_line", "next_line", "merged_data", "merged_strb", "w_fire",
                     "w_ready_o", "load_cur", "beat_d", "acc_open_d", "acc_data_d",
                     "acc_strb_d", "out_valid_d", "out_line_d", "out_data_d", "out_strb_d",
                     "out_last_d", "out_id_d", "aw_bypass", "aw_push", "aw_pop")],
-                delay=["w_ready_o"]),
+                delay=["w_ready_o"], control="M30"),
 }
 
 
@@ -47,10 +47,10 @@ def file_list(tree, mutated=None, copy=None):
     return "\n".join(lines) + "\n"
 
 
-def harness(folder, spec):
+def harness(folder, spec, tree):
     """A wrapper of the module with the delayed ports, from the port list yosys elaborates."""
     params = " ".join(f"-G {k}={v}" for k, v in spec["params"].items())
-    subprocess.run(["yosys", "-q", "-p", f"read_slang -f gold.f -I {ROOT}/rtl/prim --top "
+    subprocess.run(["yosys", "-q", "-p", f"read_slang -f gold.f -I {tree}/rtl/prim --top "
                     f"{spec['top']} {params} -DSYNTHESIS; hierarchy -top {spec['top']}; "
                     "write_json -noscopeinfo ports.json"], cwd=folder, check=True,
                    capture_output=True)
@@ -72,16 +72,16 @@ def harness(folder, spec):
         f"\n  {spec['top']} #({overrides}) u (\n{(','+chr(10)).join(conn)}\n  );\nendmodule\n")
 
 
-def prove(row, work, jobs, log=None):
-    """Run eqy on the row's module, gold against the mutant. True when equivalent."""
-    spec = PROOFS[row["id"]]
-    folder = work / row["id"]
+def prove(row, work, jobs, log=None, proof=None, tree=ROOT):
+    """Run eqy on the module of a proof, gold against the row's mutant. True when equivalent."""
+    spec = PROOFS[proof or row["id"]]
+    folder = work / (row["id"] if not proof else f"{proof}-control-{row['id']}")
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
 
     # Gate is the unchanged file with the row's one line replaced
-    source = (ROOT / row["file"]).read_text().split("\n")
+    source = (tree / row["file"]).read_text().split("\n")
     hits = [i for i, line in enumerate(source) if line.strip() == row["old"].strip()]
     if len(hits) != 1:
         raise LookupError(f"{row['id']}: old text found {len(hits)} times in {row['file']}")
@@ -89,13 +89,13 @@ def prove(row, work, jobs, log=None):
     source[hits[0]] = indent + row["new"].strip()
     gate = folder / Path(row["file"]).name
     gate.write_text("\n".join(source))
-    (folder / "gold.f").write_text(file_list(ROOT))
-    (folder / "gate.f").write_text(file_list(ROOT, row["file"], gate))
+    (folder / "gold.f").write_text(file_list(tree))
+    (folder / "gate.f").write_text(file_list(tree, row["file"], gate))
 
-    harness(folder, spec)
+    harness(folder, spec, tree)
     design = {}
     for side in ("gold", "gate"):
-        design[side] = (f"read_slang -f {side}.f harness.sv -I {ROOT}/rtl/prim "
+        design[side] = (f"read_slang -f {side}.f harness.sv -I {tree}/rtl/prim "
                         "--top ilo_proof_harness --relax-enum-conversions -DSYNTHESIS\n"
                         "prep -flatten -top ilo_proof_harness\nmemory_map\n")
     nets = spec["nomatch"] + [f"{port}_now" for port in spec["delay"]]
@@ -116,14 +116,24 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", type=int, default=2, help="eqy partitions run at once")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants" / "eqy"))
+    parser.add_argument("--control", action="store_true",
+                        help="also check that each proof finds its control row not equivalent")
     parser.add_argument("ids", nargs="*", help="prove only these rows")
     args = parser.parse_args()
     rows = {r["id"]: r for r in read_table()[0]}
+    work = Path(args.work).resolve()
     failed = 0
     for name in args.ids or sorted(PROOFS):
-        ok = prove(rows[name], Path(args.work).resolve(), args.j)
+        ok = prove(rows[name], work, args.j)
         print(f"{name} {'equivalent' if ok else 'NOT PROVED'} ({PROOFS[name]['top']})", flush=True)
         failed += not ok
+        # A killed row inside the same harness must fail, or the set-up proves nothing
+        if args.control:
+            control = PROOFS[name]["control"]
+            same = prove(rows[control], work, args.j, proof=name)
+            print(f"{name} control {control} {'EQUIVALENT' if same else 'not equivalent'}",
+                  flush=True)
+            failed += same
     return 1 if failed else 0
 
 

@@ -257,7 +257,8 @@ def main():
         folder = work / row["id"]
         if row["run"] == "eqy":
             folder.mkdir(parents=True, exist_ok=True)
-            status = "equivalent" if prove(row, work / "eqy", 1, folder / "log") else "survived"
+            status = "equivalent" if prove(row, work / "eqy", 1, folder / "log", tree=snapshot) \
+                else "survived"
             with lock:
                 print(f"{row['id']} {status} {row['file']}:{row['found']} {row['operator']}, "
                       f"eqy proof ({time.time() - start:.0f} s)", flush=True)
