@@ -2,16 +2,17 @@ Mutants
 =======
 
 We check the unit tests by planting one-line faults in the RTL and making
-sure the test of the unit catches each one. These are deliberate test bugs.
-They live only in ``dv/mutants/mutants.tsv`` and are applied to a copy of the
-tree, never to the product RTL and never through a switch in it.
+sure that a test of the unit catches each one. These are deliberate test
+bugs. They live only in ``dv/mutants/mutants.tsv`` and are applied to a copy
+of the tree, never to the product RTL and never through a switch in it.
 
 The table
 ---------
 
 ``dv/mutants/mutants.tsv`` holds 30 rows, 15 in control logic and 15 in data
 logic. Each row gives the file, the line number at the draw, the old text,
-the new text, the unit test that must catch it and an optional waiver.
+the new text, the unit whose test must catch it, the run of that test that
+does, and an optional waiver.
 
 ============ ==============================================================
 Column       Meaning
@@ -22,34 +23,43 @@ Column       Meaning
 ``file``     RTL file
 ``line``     line number when the row was drawn
 ``test``     unit whose test must fail (table below)
+``run``      the run that kills the row (a build and its plusargs), or
+             ``eqy`` for a row proved equivalent
 ``old``      the line as drawn
 ``new``      the line with the fault
 ``waiver``   empty, or the reason why a survivor is accepted
 ============ ==============================================================
 
-The table is committed before it is run. A row leaves it only if its mutant
-does not build or its old text is no longer in the file, and it is then kept
-as a ``# left`` line at the end so that it is never drawn again. Later draws
-only add rows. At most two survivors may be waived, and each waiver gives its
-reason.
+The table is committed before its rows are run. A row leaves it only if its
+mutant does not build or its old text is no longer in the file, and it is
+then kept as a ``# left`` line at the end with the reason, so that it is
+never drawn again. Later draws only add rows. At most two survivors may be
+waived, and each waiver gives its reason.
+
+The ``run`` column is filled from a run of every test of the unit
+(``make mutants-all``), which writes in the quickest run that failed. A row
+is located by its old text, which must occur exactly once in its file, so
+the line number is only a record of the draw.
 
 Drawing
 -------
 
 ``dv/mutants/draw.py`` lists the drawable lines of every unit. It skips
 ``rtl/pkg``, ``rtl/prim``, generated tables, comments, declarations, port and
-parameter connections, loop headers, assertion macros, reset conditions and
-the reset values of datapath registers (these are don't-care, so a fault
-there is equivalent). Each line is called control when it is a condition, or
-when the signal it assigns names state, a handshake, a grant, a counter or a
-timer, or when its value is a decision (``&&``, ``||``, a comparison). Every
-other line is data. Everything in ``ilo_timing``, ``ilo_bank_state``,
-``ilo_refresh`` and ``ilo_phy_seq`` counts as control.
+parameter connections, loop headers, assertion macros, reset conditions, the
+reset values of datapath registers (these are don't-care, so a fault there is
+equivalent) and any line whose text occurs more than once in its file. Each
+line is called control when it is a condition, or when the signal it assigns
+names state, a handshake, a grant, a counter or a timer, or when its value is
+a decision (``&&``, ``||``, a comparison). Every other line is data.
+Everything in ``ilo_timing``, ``ilo_bank_state``, ``ilo_refresh`` and
+``ilo_phy_seq`` counts as control.
 
 Each class is shuffled by ``shuf`` with a fixed random source made from the
-seed, so the draw is repeatable, and the first 15 lines of each class that
-take a fault are kept. The fault of a line is the first operator, in an order
-shuffled from the same seed, that changes it. The operators are:
+seed, so the draw is repeatable, and the first lines of each class that take
+a fault are kept until the class has 15 rows. The fault of a line is the
+first operator, in an order shuffled from the same seed, that changes it. The
+operators are:
 
 ====================== ==================================================
 Operator               Fault
@@ -68,70 +78,186 @@ Operator               Fault
 ====================== ==================================================
 
 ``draw.py`` with no argument fills the table up to 15 rows per class,
-skipping lines already in it or left. ``draw.py --drop M07 "does not build"``
-takes a row out, and ``draw.py --list`` prints the drawable lines.
+skipping lines already in it or left. ``draw.py --drop M07 "reason"`` takes a
+row out, and ``draw.py --list`` prints the drawable lines.
+
+Each RTL folder belongs to one unit testbench:
+
+============================== ========== ======================================
+RTL                            Unit       Test
+============================== ========== ======================================
+``rtl/fe``                     ``fe``     ``make -C dv/unit/fe test``
+``rtl/sched`` queues, hazard   ``sched``  ``make -C dv/unit/sched test``
+other ``rtl/sched``,           ``issue``  ``make -C dv/unit/issue test``
+``rtl/retry``
+``rtl/ecc``, ``rtl/data``      ``ecc``    ``make -C dv/unit/ecc run``
+``rtl/regs``, ``rtl/errlog``,  ``regs``   ``make -C dv/unit/regs test``
+``rtl/scrub``
+``rtl/seq``                    ``seq``    ``make -C dv/unit/seq test``
+============================== ========== ======================================
+
+No row of the table is in ``rtl/seq`` or ``rtl/top`` yet.
 
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run.py``, three mutants at a time
-(``MUTANTS_JOBS``). The runner first runs every unit test on a clean copy. A
-unit whose clean test fails has its mutants reported as not run, and they
-count as failures. The runner takes one snapshot of ``rtl/``, ``dv/`` and the
-``Makefile`` when it starts, so the clean and mutant runs see the same
-sources. For each row it copies the snapshot into ``build/mutants/<id>/tree``,
-finds the old text nearest the recorded line, replaces it, checks that
-exactly that line changed, builds the unit and runs its test. The log of
-each run stays in ``build/mutants/<id>/log``.
+``make mutants`` runs ``dv/mutants/run.py`` over the rows of the units in
+``MUTANTS_UNITS``, ``MUTANTS_JOBS`` rows at a time. The runner takes one
+snapshot of ``rtl/``, ``dv/`` and the ``Makefile`` when it starts, so the
+clean and mutant runs see the same sources. It first finds the old text of
+every row, then builds the unchanged tree and runs every run that a row
+names. For each row it copies the snapshot into ``build/mutants/<id>/tree``,
+replaces the one line, checks that exactly that line changed, builds only the
+unit configuration that the row's run needs and runs it. The unit builds are
+compiled at ``-O0``, because a row runs one short test and gcc's optimization
+costs more than it saves. The log of each row stays in
+``build/mutants/<id>/log``.
 
-============== =====================================================
-Unit           Test
-============== =====================================================
-``fe``         ``make -C dv/unit/fe test``
-``sched``      ``make -C dv/unit/sched test``
-``issue``      ``make -C dv/unit/issue test``
-``ecc``        ``make -C dv/unit/ecc run``
-``regs``       ``make -C dv/unit/regs test``
-``top``        ``make tb-test`` (only for ``rtl/top``)
-============== =====================================================
+A failing run is a kill, whether it failed a check, an assertion, a
+``$fatal`` or the testbench's cycle watchdog. A run passes only with exit
+code zero, a ``PASS`` line and no ``%Error`` line. A build error is no kill
+and the row reads ``not built``. A wall-clock time-out (three times the clean
+run plus a minute) is no kill either and reads ``survived (time-out)``.
 
-A failing test is a kill, whether it failed a check, an assertion, a
-``$fatal`` or the testbench watchdog. A build error is no kill and the row
-reads ``not built``. A wall-clock time-out (three times the clean run plus
-two minutes) is no kill either and reads ``survived (time-out)``. The run
-ends with ``mutants: N killed, N survived, N not built, N not run`` and ``N
-passed, N failed``, where passed counts kills and failed counts unwaived
-survivors and mutants that could not run. ``make mutants`` fails when that count is not
-zero.
+``make mutants`` fails when any of these holds:
 
-A survivor gets a new test in its unit, or an equivalence proof with eqy, or
-one of the two waivers.
+- the old text of a row is not found exactly once in its file,
+- the unchanged tree does not build, or a run that a row names fails on it,
+- a row that is not waived survives, or its eqy proof fails,
+- more than two rows are waived.
 
-First run
----------
+It ends with ``mutants: N killed or proved equivalent, N survived, N not
+built or not run, N failing`` and the list of failing rows.
+``make mutants-all`` runs every row against every run of its unit, quickest
+first, and writes the first run that kills it into the table.
 
-The whole table was run once with ``python3 dv/mutants/run.py -j 3``. Of the
-22 rows whose unit test passed on the unchanged tree, 16 were killed and 6
-survived. The 8 rows of the issue-stage unit were not run, because that unit
-test was failing on the tree of that moment (it passes now), so they still
-need their first run.
+Equivalence proofs
+------------------
 
-========= ================================== ======================================
-Row       Change                             Status
-========= ================================== ======================================
-M17       reset value of the interrupt       survived; the register unit test now
-          register set to 1                  checks ``irq_o`` low in reset and in
-                                             the first cycle after, not yet re-run
-M28       SLVERR beats carry all-ones data   survived; the specification now says
-                                             SLVERR beats carry zero data and the
-                                             front-end unit test checks it, not yet
-                                             re-run
-M07, M23  reset values of queue state        survived; read only together with a
-          registers                          valid bit that is low after reset, so
-                                             probably equivalent, no eqy proof yet
-M26, M18  reset values of a hazard flag and  as above
-          of the open burst payload
-========= ================================== ======================================
+A row with ``eqy`` in its ``run`` column is checked by
+``dv/mutants/prove.py`` (``make mutants-eqy`` runs them alone), which runs
+eqy on the row's module with the unchanged file as gold and the mutated file
+as gate. The proofs are of reset values of registers that are read only
+together with a valid bit that is low in reset and in the first cycle after
+it. eqy cuts the design at every net of the same name in gold and gate, so
+the mutated register, the valid register that masks it and the nets between
+them are taken out of the matching, and the whole module is proved as one
+partition. eqy also cuts at every output port, so a valid register that
+drives a port directly is read through a register in a small harness around
+the module. Equal outputs one cycle late on every cycle mean equal outputs on
+every cycle. Unknown initial state is left unknown in gold, so the proof
+covers the design from reset on.
 
-``make mutants`` is therefore not in CI yet. It joins once every row has run
-and the survivors are killed, proved equivalent or waived.
+The proofs run at a reduced size (four queue entries and two banks for the
+queues, two-entry AW and B queues for the write channel), because the
+argument is the same for every entry. Each proof also names a control row,
+a fault inside the same harness that the tests kill, and
+``make mutants-eqy`` checks that eqy finds the control not equivalent with
+the same set-up:
+
+===== ============== ======= ============================================
+Proof Module         Control Control fault
+===== ============== ======= ============================================
+M07   ilo_sched_rdq  M06     age matrix ignores older entries
+M23   ilo_sched_wrq  M06     age matrix ignores older entries
+M18   ilo_axi_wr     M30     outstanding write count stuck
+===== ============== ======= ============================================
+
+Results
+-------
+
+Every row was run against every run of its unit, quickest first (what
+``make mutants-all`` does), on the tree of this change. This replaces the
+first run, which was made on an earlier tree and could not run the issue
+unit. All unit tests passed on the unchanged tree (11 builds, 70 runs). Of the 30 rows, 24 were killed by the
+unit tests as they stood and 6 survived. Of the survivors,
+three were proved equivalent, two are waived and one is open.
+
+===== ======= ====================== ==============================================
+Row   Unit    Result                 Run that kills it, or reason
+===== ======= ====================== ==============================================
+M01   issue   killed                 ``small hot`` seed 1, postpone 2
+M02   fe      killed                 ``small`` seed 1
+M03   fe      killed                 ``small`` seed 1
+M04   issue   killed                 ``small hot`` seed 1, postpone 2
+M05   issue   killed                 ``small hot`` seed 1, postpone 2
+M06   sched   killed                 ``small frfcfs`` seed 1
+M07   sched   equivalent (eqy)       reset value of the activate candidate bits,
+                                     read only with the entry valid
+M08   issue   survived, waived       see below
+M09   sched   killed                 ``small scrub_cancel`` seed 1
+M10   issue   killed                 ``small hot`` seed 1, postpone 2
+M11   sched   killed                 ``small random`` seed 1
+M12   issue   killed                 ``small recover`` seed 1, postpone 4
+M13   ecc     killed                 ``data`` seed 1
+M15   sched   killed                 ``small frfcfs`` seed 1
+M16   issue   killed                 ``small hot`` seed 1, postpone 2
+M17   regs    killed                 ``small`` (interrupt low in reset)
+M18   fe      equivalent (eqy)       reset value of the open write burst, read only
+                                     while the burst is valid
+M20   sched   killed                 ``small scrub_cancel`` seed 1
+M21   fe      killed                 ``small`` seed 1
+M22   ecc     killed                 ``dec`` seed 1
+M23   sched   equivalent (eqy)       reset value of the column candidate bits,
+                                     read only with the entry valid
+M24   issue   killed                 ``small hot`` seed 1, postpone 2
+M25   fe      killed                 ``small`` seed 1
+M26   sched   survived, open         see below
+M27   ecc     killed                 ``dec`` seed 1
+M28   fe      killed                 ``small`` seed 1 (SLVERR beats carry zero data)
+M29   ecc     killed                 ``dec`` seed 1
+M30   fe      killed                 ``small`` seed 1
+M31   fe      killed                 ``small`` seed 1
+M32   issue   survived, waived       see below
+===== ======= ====================== ==============================================
+
+The two waivers are:
+
+- ``M08`` sets the bank field of the refresh unit's all-bank precharge to
+  all ones. The issue stage sets every unused field of a granted command to
+  zero, whatever its source sent (Issue stage document), so the field never
+  reaches the PHY. The fault shows only at the refresh unit's own port, so a
+  proof would have to take in the refresh and issue units together. The new
+  ``+FIELDS`` runs of the issue unit testbench check the rule on the PHY
+  (every field a command does not use is zero, Interface, PHY command
+  interface). They pass on the unchanged tree and, as expected, with this
+  fault too.
+- ``M32`` changes the no-hit default of the retry window's first-owed search
+  (``first_from``) from zero to all ones. Every caller reads the pointer only
+  while its vector has a bit set (``replay_any``, ``second_any``,
+  ``ref_back``), and a request with valid low carries a zero command. An eqy
+  proof of the whole retry engine was tried and ran out of memory in its
+  first induction step (21 million variables at the shipped window depth,
+  which the engine's own check keeps from being cut down).
+
+``M26`` is the open row. It sets the reset value of the hazard unit's
+per-entry ``wr_waited_q`` flags to one. The write queue reads the flag only
+for a queued entry, and allocation clears it in the cycle the entry becomes
+valid, so no test can see it and we believe it is equivalent. The difference
+reaches the hazard unit's own output port, and it lasts as long as the entry
+stays free, so a proof needs the whole scheduler and an engine that finds
+its own invariant (``abc pdr``), which we have not run. Both waivers are
+used, so ``make mutants`` fails on ``M26``, and CI runs the rows of every
+unit but the scheduler (``MUTANTS_UNITS=fe,issue,ecc,regs,seq``) until it
+is proved.
+
+Two rows left the table and two rows (``M31`` and ``M32``) were drawn in
+their place:
+
+===== ============================== =============================================
+Row   Line at the draw               Reason
+===== ============================== =============================================
+M14   ``ilo_regs.sv`` 276            line gone: the read-only flag of the
+                                     per-channel scrub position went with that
+                                     register when the error log moved into its
+                                     own block, and the same text is left on
+                                     three other lines
+M19   ``ilo_sched.sv`` 558           line gone: the write queue count now also
+                                     subtracts cancelled writes, so the drawn text
+                                     is no longer in the file
+===== ============================== =============================================
+
+Run time
+--------
+
+[TIME]
