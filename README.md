@@ -84,7 +84,7 @@ Two builds come from one top, `ilo_hbmc`:
 | `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
 | `make test` | unit testbenches and the top-level regression, both builds |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` against the unit tests (outside CI for now) |
+| `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
 
@@ -197,10 +197,10 @@ Targets and features:
 - Replays to closed banks run well under the column rate (33 owed column
   commands in 121 cycles in `make unit-issue`), because the retry engine's
   look-ahead opens one bank ahead only.
-- `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
-  could run, six survived (see `doc/mutants.rst`), and the eight rows of the
-  issue-stage unit have not run yet. Rows on lines changed since then have
-  not been re-drawn.
+- Mutant row M26 (reset value of a hazard-unit flag) survives. It is
+  believed equivalent but has no eqy proof, and both waivers are used (M08,
+  M32), so `make mutants` fails on it and CI runs the mutant rows of every
+  unit but the scheduler (`doc/mutants.rst`).
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
   yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
