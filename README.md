@@ -75,7 +75,7 @@ Two builds come from one top, `ilo_hbmc`:
 ## Using it
 
 `make test` is the test command (CI runs `.ci/run`, which runs `make lint`,
-`make elab`, `make formal` and `make test`).
+`make elab`, `make formal`, `make test` and `make mutants`).
 
 | target | what it runs |
 |---|---|
