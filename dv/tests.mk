@@ -2,18 +2,15 @@
 
 TB_DIR     := dv/tb
 TB_BUILD   ?= $(BUILD)/tb
-TB_JOBS    ?= 2
+TB_JOBS    ?= 4
 TB_TOP     := ilo_tb_top
 TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/ilo_scoreboard.sv \
               $(TB_DIR)/ilo_apb_master.sv $(TB_DIR)/ilo_stack_pkg.sv $(TB_DIR)/ilo_stack_model.sv \
               $(TB_DIR)/ilo_tb_top.sv
 TB_DEPS    := $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
-# The tests of the initial block compile into one very large C++ function,
-# which takes gcc over 20 minutes at -Os and under 3 at -O0, so the
-# testbench is compiled without optimization and runs about four times slower
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
               -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS) \
-              -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # Builds. Every build leaves unreset state to +verilator+rand+reset, so the
 # random-initial-state runs (small_x) use the small build with random values.
@@ -33,7 +30,7 @@ TB_ERR     := link_retry link_retry_order merge_link_fail
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
-                 alert_lat_long alert_link_same_cycle, \
+                 alert_lat_long alert_link_same_cycle alert_refresh_owed, \
                  large:$(t):1 small:$(t):1) \
                large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
@@ -52,10 +49,9 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := $(foreach t,alert_lat_long alert_link_same_cycle dead_pin_stream errlog scrub_correct \
-                   scrub_dead_pin scrub_walk train_traffic reset_scrub,large:$(t):1 small:$(t):1) \
-                 small_x:reset_scrub:14 small:random_errors_link:4 \
-                 large:random_recovery:1 large:random_recovery:2
+TB_KNOWN_FAIL := $(foreach t,alert_link_same_cycle errlog scrub_dead_pin train_traffic reset_scrub \
+                   alert_refresh_owed,large:$(t):1 small:$(t):1) \
+                 small_x:reset_scrub:14
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
@@ -86,7 +82,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
 	@mkdir -p $(@D)
 	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
 	  start=$$(date +%s); \
-	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 300;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
+	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 120;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
 	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
 	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \

@@ -957,32 +957,88 @@ task automatic measure(string name, int unsigned warmup, int unsigned length, re
   end
 endtask
 
-// Performance: idle read latency, AR handshake to first R beat
+// Refreshes on the PHY, for telling apart the idle reads that meet one
+longint unsigned refpb_cycle[NUM_PC][NUM_BANKS];
+longint unsigned refab_cycle[NUM_PC];
+bit              refpb_seen[NUM_PC][NUM_BANKS];
+bit              refab_seen[NUM_PC];
+
+always @(posedge clk) begin : refresh_log
+  for (int p = 0; p < NUM_PC; p++) begin
+    phy_cmd_t mnt;
+    mnt = phy_cmd[p][SLOT_MNT];
+    if (!rst_n) begin
+      refab_seen[p] = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) refpb_seen[p][bank] = 0;
+    end else if (mnt.valid && mnt.cmd == CMD_REFPB) begin
+      refpb_cycle[p][int'(mnt.bank) % NUM_BANKS] = cycle;
+      refpb_seen[p][int'(mnt.bank) % NUM_BANKS]  = 1;
+    end else if (mnt.valid && mnt.cmd == CMD_REFAB) begin
+      refab_cycle[p] = cycle;
+      refab_seen[p]  = 1;
+    end
+  end
+end
+
+// Cycles of refresh left on the bank of `addr` at cycle `at`, 0 if none is
+// under way there
+function automatic int unsigned refresh_left(int unsigned pc, longint unsigned addr, longint unsigned at,
+                                             timing_cfg_t timing);
+  int unsigned     bank = int'(stack_addr(pc, addr).bank) % NUM_BANKS;
+  longint unsigned busy_until = 0;
+  if (refpb_seen[pc][bank]) busy_until = refpb_cycle[pc][bank] + longint'(timing.t_rfc_pb);
+  if (refab_seen[pc] && refab_cycle[pc] + longint'(timing.t_rfc_ab) > busy_until)
+    busy_until = refab_cycle[pc] + longint'(timing.t_rfc_ab);
+  return busy_until > at ? int'(busy_until - at) : 0;
+endfunction
+
+// Performance: idle read latency, AR handshake to first R beat. The figure
+// is taken on eight reads whose bank has no refresh under way at the AR
+// handshake. Reads that met one are reported on a line of their own.
 task automatic test_perf_latency();
+  localparam int unsigned READS = 8;
+  localparam int unsigned MAX_TRIES = 24;
   timing_cfg_t timing = test_timing();
   real         target = 12.0 + real'(timing.t_rcd) + real'(timing.rl);
   wait_init();
   for (int p = 0; p < NUM_PC; p++) begin
     int unsigned worst = 0;
-    int unsigned sum = 0;
     int unsigned latencies[$];
+    int unsigned met_refresh = 0;
+    int unsigned met_worst = 0;
+    int unsigned met_beyond = 0;
+    int unsigned tries = 0;
     axi[p].set_shape(0, 0);
-    for (int i = 0; i < 8; i++) begin
-      ilo_axi_txn rd = line_read(axi_id_t'(i), 64'h0200_0000 + 64'h40 * rng.range(0, 1 << 20));
+    while (latencies.size() < READS && tries < MAX_TRIES) begin
+      ilo_axi_txn  rd = line_read(axi_id_t'(tries % 16), 64'h0200_0000 + 64'h40 * rng.range(0, 1 << 20));
+      int unsigned latency;
+      int unsigned left;
+      tries++;
       wait_cycles(200);
       axi[p].push(rd);
       wait_done(rd, 1000, "idle read");
-      begin
-        int unsigned latency = int'(rd.first_resp_cycle - rd.addr_cycle);
-        $display("PC%0d: idle read 0x%08h latency %0d cycles", p, rd.ax.addr, latency);
-        latencies.push_back(latency);
-        sum += latency;
-        if (latency > worst) worst = latency;
+      latency = int'(rd.first_resp_cycle - rd.addr_cycle);
+      left    = refresh_left(p, rd.ax.addr, rd.addr_cycle, timing);
+      if (left > 0) begin
+        $display("PC%0d: idle read 0x%08h latency %0d cycles, its bank refreshing for %0d more cycles", p,
+                 rd.ax.addr, latency, left);
+        met_refresh++;
+        if (latency > met_worst) met_worst = latency;
+        if (latency > left && latency - left > met_beyond) met_beyond = latency - left;
+        continue;
       end
+      $display("PC%0d: idle read 0x%08h latency %0d cycles", p, rd.ax.addr, latency);
+      latencies.push_back(latency);
+      if (latency > worst) worst = latency;
     end
+    require(latencies.size() == READS, $sformatf("%0d idle reads on banks without a refresh", READS));
+    if (latencies.size() != READS) continue;
     latencies.sort();
     perf("idle read latency (median of 8)", p, real'(latencies[3] + latencies[4]) / 2.0, "cycles", "<=", target);
     perf("idle read latency (worst of 8)", p, real'(worst), "cycles", "<=", target);
+    require(real'(worst) <= target, "idle read latency within 12 + t_rcd + rl on banks without a refresh");
+    $display("PERF %s idle reads that met a refresh of their bank pc%0d %0d reads, worst %0d cycles, %0d after the refresh ended (reported, no target)",
+             BUILD, p, met_refresh, met_worst, met_beyond);
   end
 endtask
 
@@ -1149,6 +1205,9 @@ task automatic write_lines(int unsigned pc, longint unsigned addr[$]);
   foreach (addr[i]) axi[pc].push(line_write(1, addr[i]));
   wait_idle();
   wait_written(pc, target, 2000);
+  // The data of the last WR reaches the stack WL cycles after the command
+  // (WL at most 31), and tests peek at the stack right after this task
+  wait_cycles(40);
 endtask
 
 function automatic int first_read_after(int unsigned pc, int unsigned from);
@@ -1419,7 +1478,49 @@ task automatic test_merge_link_fail();
   col_log_on = 0;
 endtask
 
-// Test selection and the common start
+// Test selection
+// Every test runs from its own initial block, started by test_go, so the
+// simulator compiles each test body into a function of its own. One case
+// statement in the main block made a single C++ function of all tests, which
+// gcc could only compile without optimization.
+bit test_go;
+bit test_claimed;
+bit test_body_done;
+
+`define ILO_TEST(name, call) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == name) begin \
+      test_claimed = 1'b1; \
+      call; \
+      test_body_done = 1'b1; \
+    end \
+  end
+
+`ILO_TEST("bursts", test_bursts())
+`ILO_TEST("narrow_wrap", test_narrow_wrap())
+`ILO_TEST("partial", test_partial())
+`ILO_TEST("hazard", test_hazard())
+`ILO_TEST("refresh_pb", test_refresh(1'b0))
+`ILO_TEST("refresh_ab", test_refresh(1'b1))
+`ILO_TEST("drain_hiwater", test_drain_hiwater())
+`ILO_TEST("drain_wait_read", test_drain_wait_read())
+`ILO_TEST("drain_r1wr2", test_drain_r1wr2())
+`ILO_TEST("reset_traffic", test_reset_traffic())
+`ILO_TEST("first_access", test_first_access())
+`ILO_TEST("reg_lock", test_reg_lock())
+`ILO_TEST("disable_traffic", test_disable_traffic())
+`ILO_TEST("random", test_random(1'b0))
+`ILO_TEST("random_hash", test_random(1'b1))
+`ILO_TEST("poison", test_poison(1'b0))
+`ILO_TEST("poison_log", test_poison(1'b1))
+`ILO_TEST("link_retry", test_link_retry())
+`ILO_TEST("link_retry_order", test_link_retry_order())
+`ILO_TEST("merge_link_fail", test_merge_link_fail())
+`ILO_TEST("perf_stream", test_perf_stream())
+`ILO_TEST("perf_mixed", test_perf_mixed())
+`ILO_TEST("perf_latency", test_perf_latency())
+
 initial begin : main
   timing_cfg_t timing;
   timing = test_timing();
@@ -1456,38 +1557,13 @@ initial begin : main
   // Tests that present work in the first cycle after reset release it themselves
   if (test_name != "first_access") set_reset(1'b1);
 
-  case (test_name)
-    "bursts":          test_bursts();
-    "narrow_wrap":     test_narrow_wrap();
-    "partial":         test_partial();
-    "hazard":          test_hazard();
-    "refresh_pb":      test_refresh(1'b0);
-    "refresh_ab":      test_refresh(1'b1);
-    "drain_hiwater":   test_drain_hiwater();
-    "drain_wait_read": test_drain_wait_read();
-    "drain_r1wr2":     test_drain_r1wr2();
-    "reset_traffic":   test_reset_traffic();
-    "first_access":    test_first_access();
-    "reg_lock":        test_reg_lock();
-    "disable_traffic": test_disable_traffic();
-    "random":          test_random(1'b0);
-    "random_hash":     test_random(1'b1);
-    "poison":          test_poison(1'b0);
-    "poison_log":      test_poison(1'b1);
-    "link_retry":      test_link_retry();
-    "link_retry_order": test_link_retry_order();
-    "merge_link_fail": test_merge_link_fail();
-    "perf_stream":     test_perf_stream();
-    "perf_mixed":      test_perf_mixed();
-    "perf_latency":    test_perf_latency();
-    default: begin
-      bit found;
-      run_recovery_test(test_name, found);
-      if (!found) run_data_err_test(test_name, found);
-      if (!found) run_maint_test(test_name, found);
-      if (!found) tb_error($sformatf("unknown test %s", test_name));
-    end
-  endcase
+  test_go = 1'b1;
+  wait_cycles(1);
+  if (!test_claimed) begin
+    tb_error($sformatf("unknown test %s", test_name));
+    test_end(1);
+  end
+  wait (test_body_done);
 
   wait_idle();
   wait_cycles(200);
