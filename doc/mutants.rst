@@ -119,17 +119,19 @@ code zero, a ``PASS`` line and no ``%Error`` line. A build error is no kill
 and the row reads ``not built``. A wall-clock time-out (three times the clean
 run plus a minute) is no kill either and reads ``survived (time-out)``.
 
-``make mutants`` fails when any of these holds:
+A waived row is not run by ``make mutants``, because no run is expected to
+kill it. ``make mutants`` fails when any of these holds:
 
 - the old text of a row is not found exactly once in its file,
 - the unchanged tree does not build, or a run that a row names fails on it,
 - a row that is not waived survives, or its eqy proof fails,
 - more than two rows are waived.
 
-It ends with ``mutants: N killed or proved equivalent, N survived, N not
-built or not run, N failing`` and the list of failing rows.
-``make mutants-all`` runs every row against every run of its unit, quickest
-first, and writes the first run that kills it into the table.
+It ends with ``mutants: N killed or proved equivalent, N survived, N
+waived, N not built or not run, N failing`` and the list of failing rows.
+``make mutants-all`` runs every row, waived ones too, against every run of
+its unit, quickest first, and writes the first run that kills it into the
+table.
 
 Equivalence proofs
 ------------------
@@ -146,7 +148,10 @@ partition. eqy also cuts at every output port, so a valid register that
 drives a port directly is read through a register in a small harness around
 the module. Equal outputs one cycle late on every cycle mean equal outputs on
 every cycle. Unknown initial state is left unknown in gold, so the proof
-covers the design from reset on.
+covers the design from reset on. The net that feeds the mutated register is
+kept matched where it can be, because then the register's difference cannot
+outlive the cycle after reset and a shallow induction (depth 3 with
+``smtbmc``) closes.
 
 The proofs run at a reduced size (four queue entries and two banks for the
 queues, two-entry AW and B queues for the write channel), because the
@@ -224,11 +229,11 @@ The two waivers are:
   fault too.
 - ``M32`` changes the no-hit default of the retry window's first-owed search
   (``first_from``) from zero to all ones. Every caller reads the pointer only
-  while its vector has a bit set (``replay_any``, ``second_any``,
+  while its vector has a bit set (``replay_any``, ``second_any``, ``scan_any``,
   ``ref_back``), and a request with valid low carries a zero command. An eqy
-  proof of the whole retry engine was tried and ran out of memory in its
-  first induction step (21 million variables at the shipped window depth,
-  which the engine's own check keeps from being cut down).
+  proof of the whole retry engine was tried and stopped with an error in its
+  first induction step, at 21 million variables (the shipped window depth,
+  which the engine's own parameter check keeps from being cut down).
 
 ``M26`` is the open row. It sets the reset value of the hazard unit's
 per-entry ``wr_waited_q`` flags to one. The write queue reads the flag only
