@@ -151,7 +151,10 @@ class Bench:
         binary = self.binary(unit, config)
         if binary is None:
             return "not built"
-        out = self.build / "run.log"
+        # Runs of one bench can go in parallel, so each has its own output file
+        self.build.mkdir(parents=True, exist_ok=True)
+        name = re.sub(r"[^\w]+", "_", f"{unit} {run}").strip("_")
+        out = self.build / f"{name}.log"
         out.write_text("")
         code = step(f"{binary} {' '.join(plusargs)}", self.tree, out, timeout)
         text = out.read_text()
