@@ -262,7 +262,47 @@ M19   ``ilo_sched.sv`` 558           line gone: the write queue count now also
                                      is no longer in the file
 ===== ============================== =============================================
 
+Merged tree
+-----------
+
+After the branch took in the current main (new retry, write data path and
+sequencer RTL, and new unit tests), ``make mutants`` was run on the rows of
+the CI units. Every row's old text was found. Of its 20 rows, 17 were killed
+or proved equivalent as before, and three did not pass:
+
+===== ==========================================================================
+Row   Result on the merged tree
+===== ==========================================================================
+M12   survived its recorded run (``small recover`` seed 1, postpone 4); the
+      recovery changes of the merge no longer send a refresh back in that run
+M13   not run, because a clean run was wrongly reported failing (two parallel
+      clean runs wrote one output file, fixed since)
+M17   not run, because the register unit test fails on the merged tree
+      (initialization now issues 30 commands and the test expects 27)
+===== ==========================================================================
+
 Run time
 --------
 
-[TIME]
+The unit builds dominate the time of ``make mutants``, one build of one
+configuration per row at ``-O0``, plus one clean build per configuration
+that a row's run needs. The runs themselves take seconds to a minute. These
+wall-clock times were measured on the shared 8-core machine with two rows
+at a time (``MUTANTS_JOBS=2``) and other jobs keeping the load between 12
+and 22:
+
+============================================ =========== ==================
+Run                                          Wall clock  Builds and runs
+============================================ =========== ==================
+every row against every run of its unit      2974 s      11 clean builds,
+(first run of this change)                               70 clean runs
+``make mutants``, all units, before the      1316 s      8 clean builds,
+merge (M08 and M18 not yet settled)                      28 rows
+``make mutants MUTANTS_UNITS=fe,issue,``     919 s       5 clean builds,
+``ecc,regs,seq``, merged tree                            20 rows
+============================================ =========== ==================
+
+In the last run the clean tree took 310 s and the rows took 1194 s of
+single-job time in all, at most 175 s for one (the eqy proof of ``M18``).
+CI runs ``MUTANTS_JOBS=$(nproc)``, so on an idle 8-core machine we expect
+about six minutes, which has not been measured.
