@@ -193,7 +193,8 @@ M08   issue   survived, waived       see below
 M09   sched   killed                 ``small scrub_cancel`` seed 1
 M10   issue   killed                 ``small hot`` seed 1, postpone 2
 M11   sched   killed                 ``small random`` seed 1
-M12   issue   killed                 ``small recover`` seed 1, postpone 4
+M12   issue   killed                 ``small recover_late`` seed 2, postpone 4
+                                     (merged tree)
 M13   ecc     killed                 ``data`` seed 1
 M15   sched   killed                 ``small frfcfs`` seed 1
 M16   issue   killed                 ``small hot`` seed 1, postpone 2
@@ -274,12 +275,18 @@ or proved equivalent as before, and three did not pass:
 Row   Result on the merged tree
 ===== ==========================================================================
 M12   survived its recorded run (``small recover`` seed 1, postpone 4); the
-      recovery changes of the merge no longer send a refresh back in that run
+      recovery changes of the merge no longer send a refresh back in that
+      run. Run against every issue-unit run, it is killed by ``small
+      recover_late`` seed 2, postpone 4, which is now its run in the table
 M13   not run, because a clean run was wrongly reported failing (two parallel
-      clean runs wrote one output file, fixed since)
+      clean runs wrote one output file, fixed since). Run again alone, it is
+      killed by its recorded run
 M17   not run, because the register unit test fails on the merged tree
       (initialization now issues 30 commands and the test expects 27)
 ===== ==========================================================================
+
+All 51 runs of the issue unit, the three ``+FIELDS`` runs among them, pass on
+the merged tree.
 
 Run time
 --------
