@@ -186,6 +186,9 @@ Targets and features:
   believed equivalent but has no eqy proof, and both waivers are used (M08,
   M32), so `make mutants` fails on it and CI runs the mutant rows of every
   unit but the scheduler (`doc/mutants.rst`).
+- Mutant row M17 (register unit) cannot run on the merged tree, because the
+  register unit test fails there (initialization issues 30 commands, the
+  test expects 27), so `make mutants` fails until that test is fixed.
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
   yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
