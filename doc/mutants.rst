@@ -153,8 +153,27 @@ kept matched where it can be, because then the register's difference cannot
 outlive the cycle after reset and a shallow induction (depth 3 with
 ``smtbmc``) closes.
 
+``M26`` needs more than that. The hazard unit's ``wr_waited_q`` flags drive
+its own port, and their only reader is the write queue, so the proof is of
+the whole scheduler (``ilo_sched`` with one stack ID, which gives 16 banks,
+and four read and four write queue entries). A flag set to one in reset
+stays different from gold for as long as its write entry is free, so no
+induction of fixed depth closes. We leave this proof in eqy's own
+partitions, one per matched net bit, and take the flags, the write queue's
+valid bits, their next state, the allocation decode and the nets between
+them out of the matching. Of the 5,720 partitions, 5,688 close by induction.
+The 32 that read the valid bits or the flags (the write queue's ``urgent``
+and ``pending`` bits among them) go to ``abc pdr``, which finds the
+invariant itself: gold and gate agree on the flag of every valid entry,
+because the allocation that sets the valid bit clears the flag on both
+sides. The proof took 7 minutes with four partitions at a time. The same scheduler proved as one partition
+did not finish under ``abc pdr`` in 10 minutes, and with the valid bits'
+next state left matched, ``pdr`` found a false counterexample in which an
+entry became valid without an allocation.
+
 The proofs run at a reduced size (four queue entries and two banks for the
-queues, two-entry AW and B queues for the write channel), because the
+queues, two-entry AW and B queues for the write channel, the scheduler
+sizes above), because the
 argument is the same for every entry. Each proof also names a control row,
 a fault inside the same harness that the tests kill, and
 ``make mutants-eqy`` checks that eqy finds the control not equivalent with
@@ -166,6 +185,7 @@ Proof Module         Control Control fault
 M07   ilo_sched_rdq  M06     age matrix ignores older entries
 M23   ilo_sched_wrq  M06     age matrix ignores older entries
 M18   ilo_axi_wr     M30     outstanding write count stuck
+M26   ilo_sched      M15     hazard read-line compare inverted
 ===== ============== ======= ============================================
 
 Results
@@ -176,7 +196,8 @@ Every row was run against every run of its unit, quickest first (what
 first run, which was made on an earlier tree and could not run the issue
 unit. All unit tests passed on the unchanged tree (11 builds, 70 runs). Of the 30 rows, 24 were killed by the
 unit tests as they stood and 6 survived. Of the survivors,
-three were proved equivalent, two are waived and one is open.
+four were proved equivalent (``M26`` later than the others, see below) and
+two are waived.
 
 ===== ======= ====================== ==============================================
 Row   Unit    Result                 Run that kills it, or reason
@@ -208,7 +229,8 @@ M23   sched   equivalent (eqy)       reset value of the column candidate bits,
                                      read only with the entry valid
 M24   issue   killed                 ``small hot`` seed 1, postpone 2
 M25   fe      killed                 ``small`` seed 1
-M26   sched   survived, open         see below
+M26   sched   equivalent (eqy)       reset value of the write entries' waited
+                                     flags, cleared with the entry's allocation
 M27   ecc     killed                 ``dec`` seed 1
 M28   fe      killed                 ``small`` seed 1 (SLVERR beats carry zero data)
 M29   ecc     killed                 ``dec`` seed 1
@@ -236,16 +258,11 @@ The two waivers are:
   first induction step, at 21 million variables (the shipped window depth,
   which the engine's own parameter check keeps from being cut down).
 
-``M26`` is the open row. It sets the reset value of the hazard unit's
-per-entry ``wr_waited_q`` flags to one. The write queue reads the flag only
-for a queued entry, and allocation clears it in the cycle the entry becomes
-valid, so no test can see it and we believe it is equivalent. The difference
-reaches the hazard unit's own output port, and it lasts as long as the entry
-stays free, so a proof needs the whole scheduler and an engine that finds
-its own invariant (``abc pdr``), which we have not run. Both waivers are
-used, so ``make mutants`` fails on ``M26``, and CI runs the rows of every
-unit but the scheduler (``MUTANTS_UNITS=fe,issue,ecc,regs,seq``) until it
-is proved.
+``M26`` sets the reset value of the hazard unit's per-entry
+``wr_waited_q`` flags to one. The write queue reads a flag only for a queued
+entry, and allocation clears it in the cycle the entry becomes valid, so no
+test of the scheduler can see it. It is proved equivalent at the scheduler's
+ports (Equivalence proofs above), and the scheduler rows are back in CI.
 
 Two rows left the table and two rows (``M31`` and ``M32``) were drawn in
 their place:

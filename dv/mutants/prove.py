@@ -10,7 +10,8 @@ from pathlib import Path
 from draw import ROOT, read_table
 
 # Module to compare, its parameters at the size of the proof, the nets taken
-# out of eqy's matching, and the output ports seen one cycle late.
+# out of eqy's matching, the output ports seen one cycle late, and optionally
+# the engine for what induction leaves and whether to prove in one partition.
 # A reset-value fault only shows through the register that gates it, so that
 # register and the nets between the two must sit inside one partition. eqy
 # cuts every output port, so a gating register that drives a port directly is
@@ -35,6 +36,17 @@ PROOFS = {
                     "acc_strb_d", "out_valid_d", "out_line_d", "out_data_d", "out_strb_d",
                     "out_last_d", "out_id_d", "aw_bypass", "aw_push", "aw_pop")],
                 delay=["w_ready_o"], control="M30"),
+    # The hazard unit's waited flags are read only by the write queue, under
+    # the entry's valid bit, and one allocation writes both. A flag's difference
+    # lasts while its entry is free, so no induction of fixed depth closes. The
+    # design stays in eqy's own partitions, and pdr finds the invariant for the
+    # few that read a flag.
+    "M26": dict(top="ilo_sched", params={"NUM_SID": 1, "RD_ENTRIES": 1, "WR_ENTRIES": 3},
+                nomatch=["u.u_hazard.wr_waited_q", "u.u_hazard.wr_waited_o", "u.wr_waited",
+                         "u.u_wrq.waited_i", "u.u_wrq.valid_q", "u.u_wrq.valid_o", "u.wr_valid",
+                         "u.u_hazard.wr_valid_i", "u.u_wrq.queued", "u.u_wrq.valid_d",
+                         "u.u_wrq.alloc_hot", "u.u_hazard.wr_alloc_hot"],
+                delay=[], control="M15", engine="abc pdr", group=False),
 }
 
 
@@ -100,12 +112,13 @@ def prove(row, work, jobs, log=None, proof=None, tree=ROOT):
                         "prep -flatten -top ilo_proof_harness\nmemory_map\n")
     nets = spec["nomatch"] + [f"{port}_now" for port in spec["delay"]]
     nomatch = "".join(f"gold-nomatch {net}\ngate-nomatch {net}\n" for net in nets)
+    engine = spec.get("engine", "smtbmc bitwuzla")
+    strategies = f"[strategy sat]\nuse sat\ndepth 5\n\n[strategy sby]\nuse sby\ndepth 3\nengine {engine}\n"
     (folder / "proof.eqy").write_text(
         f"[gold]\n{design['gold']}\n[gate]\n{design['gate']}\n"
-        f"[match ilo_proof_harness]\n{nomatch}\n"
-        f"[collect ilo_proof_harness]\ngroup *\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n\n"
-        "[strategy sby]\nuse sby\ndepth 3\nengine smtbmc bitwuzla\n")
+        f"[match ilo_proof_harness]\n{nomatch}\n" +
+        (f"[collect ilo_proof_harness]\ngroup *\n\n" if spec.get("group", True) else "") +
+        strategies)
     with open(log or folder / "eqy.log", "a") as out:
         code = subprocess.run(["eqy", "-j", str(jobs), "-f", "proof.eqy"], cwd=folder,
                               stdout=out, stderr=subprocess.STDOUT).returncode
