@@ -166,7 +166,9 @@ The 32 that read the valid bits or the flags (the write queue's ``urgent``
 and ``pending`` bits among them) go to ``abc pdr``, which finds the
 invariant itself: gold and gate agree on the flag of every valid entry,
 because the allocation that sets the valid bit clears the flag on both
-sides. The proof took 7 minutes with four partitions at a time. The same scheduler proved as one partition
+sides. The proof took 7 minutes with four partitions at a time. With the
+same set-up, eqy finds the control ``M15`` not equivalent in the four bits
+of the hazard unit's read-line match, in 8 minutes with three at a time. The same scheduler proved as one partition
 did not finish under ``abc pdr`` in 10 minutes, and with the valid bits'
 next state left matched, ``pdr`` found a false counterexample in which an
 entry became valid without an allocation.
