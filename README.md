@@ -75,7 +75,7 @@ Two builds come from one top, `ilo_hbmc`:
 ## Using it
 
 `make test` is the test command (CI runs `.ci/run`, which runs `make lint`,
-`make elab`, `make formal` and `make test`).
+`make elab`, `make formal`, `make test` and `make mutants`).
 
 | target | what it runs |
 |---|---|
@@ -84,7 +84,7 @@ Two builds come from one top, `ilo_hbmc`:
 | `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
 | `make test` | unit testbenches and the top-level regression, both builds |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv` against the unit tests (outside CI for now) |
+| `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
 
@@ -199,10 +199,6 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- `make mutants` is outside CI. Its first run killed 16 of the 22 rows it
-  could run, six survived (see `doc/mutants.rst`), and the eight rows of the
-  issue-stage unit have not run yet. Rows on lines changed since then have
-  not been re-drawn.
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
   yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
