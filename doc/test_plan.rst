@@ -347,6 +347,12 @@ Test                     Stimulus                                       Checked
                                                                          utilization, target 90 %
 ``dead_pin_mixed``       the same under 2:1 random full-line traffic     the hardware mark; after it no link
                                                                          retry and no write-parity resend
+``dead_pin_inside``      the same with the pin stuck inside the stack   the hardware mark and no link retry; up
+                                                                        to the switch of the parity choice at
+                                                                        most ``WPE_LAT - WL + 2`` writes fail,
+                                                                        each resent once, their ``phy_wpe_i``
+                                                                        within that many cycles; after it no
+                                                                        stack parity error and no resend
 ``dead_pin_cells``       a software mark, the pin error alone, with one  one RD where parity holds or only the
                          more cell error and with two more (a galois     pin was corrected, else three retries
                          uncorrectable pattern completed by the pin)     and ECC; OKAY, or SLVERR for the
@@ -468,6 +474,8 @@ Requirement                                 Test
 reset value and access type of every        ``reg_header`` (RO, RW, RWL, WC, W1C, W1S,
 register over APB                           RWA, unmapped words, byte strobes)
 PHY read delays 0 to 7 found by alignment   ``train_align`` (every delay, random order)
+PHY read delays 0 to 7 found at             ``init_align`` (every delay, random order)
+initialization
 reset in mid-training                       ``train_reset`` (request high, alignment)
 interrupt set, mask and write-one-to-clear  ``errlog`` (every ``PC_INT_STATUS`` bit it
                                             raises, ``INT_STATUS.INIT_DONE``), training
@@ -539,6 +547,14 @@ Test                What it checks                                          Requ
 ``train_align``     the stack's PHY read delays 0 to 7 in random order      one request per retraining
                     found by alignment and written to ``PHY_RD_DELAY``,
                     reads right and no link retry afterwards
+``init_align``      the stack's PHY read delays 0 to 7 in random order,     ACT, RD, PREA after the last MRW on
+                    each set before ``rst_ni`` rises, found by the          every PC, every delay, the failed
+                    alignment at the end of initialization without          alignment
+                    ``CMD.RETRAIN``: ``PHY_RD_DELAY`` set, ``ALIGN_FAIL``
+                    and ``TRAIN_DONE`` clear, reads right and no link retry
+                    afterwards. Then the alignment read is lost:
+                    initialization ends with ``ALIGN_FAIL`` set and
+                    ``PHY_RD_DELAY`` 0, and a retraining finds the delay
 ``train_traffic``   a retraining requested as soon as reads drain, traffic  four rounds
                     queued at once behind it: no RD due at the request, no
                     command during it, the new delay used, reads right

@@ -34,10 +34,10 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
                  large:$(t):1 small:$(t):1) \
                large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
-                 dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark,large:$(t):1 small:$(t):1) \
+                 dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
                large:random_errors:1 large:random_errors_link:2 small:random_errors:3 small:random_errors_link:4
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
-                 reset_scrub train_align train_traffic train_reset train_timeout train_refresh,large:$(t):1 small:$(t):1) \
+                 reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \

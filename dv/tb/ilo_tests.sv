@@ -1554,8 +1554,9 @@ initial begin : main
   stack_listen(1'b1);
   wait_cycles(6);
   watchdog_armed = 1;
-  // Tests that present work in the first cycle after reset release it themselves
-  if (test_name != "first_access") set_reset(1'b1);
+  // Tests that present work in the first cycle after reset, or set up the
+  // stack before it ends, release it themselves
+  if (test_name != "first_access" && test_name != "init_align") set_reset(1'b1);
 
   test_go = 1'b1;
   wait_cycles(1);

@@ -1121,3 +1121,113 @@ endtask
 `ILO_TEST("dead_pin_cells", test_dead_pin_cells())
 `ILO_TEST("dead_pin_sw", test_dead_pin_sw())
 `ILO_TEST("dead_pin_nomark", test_dead_pin_nomark())
+
+function automatic int unsigned stack_wpe_errors(int unsigned pc);
+  return pc == 0 ? u_stack0.wpe_raised() : u_stack1.wpe_raised();
+endfunction
+
+// Cycles of phy_wpe_i, kept while wpe_log_on is set
+bit              wpe_log_on = 0;
+longint unsigned wpe_log[NUM_PC][$];
+
+always @(posedge clk) begin : write_parity_log
+  if (wpe_log_on) for (int p = 0; p < NUM_PC; p++) if (phy_wpe[p]) wpe_log[p].push_back(cycle);
+end
+
+// A pin stuck inside the stack under 2:1 random reads and writes. Its reads
+// carry good parity, so the mark costs no link retry. After the mark the
+// first odd write fails and switches the PC to keeping the pin in write
+// parity; only the words already on the PHY under the old choice can fail
+// with it, and nothing fails afterwards.
+task automatic test_dead_pin_inside();
+  ilo_traffic_t      shape = default_shape();
+  timing_cfg_t       timing = test_timing();
+  int unsigned       window = timing.wpe_lat - timing.wl + 2;
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  int unsigned       stack_errors[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  int unsigned       replay;
+  int unsigned       exhausted;
+  shape.read_pct    = 67;
+  shape.full_pct    = 100;
+  shape.partial_pct = 0;
+  shape.hot_pct     = 30;
+  shape.hot_lines   = 256;
+  feed_depth        = 32;
+  wait_init();
+  copy_log(1'b1);
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    pin[p]   = rng.range(0, NUM_PINS - 1);
+    level[p] = rng.chance(50);
+    feed_shape[p] = shape;
+    feed_on[p] = 1;
+  end
+  wait_cycles(1500);
+  wpe_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+    stack_errors[p] = stack_wpe_errors(p);
+    wpe_log[p].delete();
+    if (p == 0) u_stack0.stuck_pin(int'(pin[p]), level[p], -1, 1'b0);
+    else u_stack1.stuck_pin(int'(pin[p]), level[p], -1, 1'b0);
+  end
+
+  // Mark and switch
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 8000, mark);
+    $display("PC%0d: pin %0d stuck at %0d inside the stack, DEAD_PIN valid %0d pin %0d level %0d", p, pin[p],
+             level[p], mark.valid, mark.pin, mark.level);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+    require(sb[p].dead_mark && sb[p].dead_pin == pin[p], "the model marks the same pin");
+  end
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned errors = stack_wpe_errors(p) - stack_errors[p];
+    errlog_read(p, log);
+    wpe_counts(p, replay, exhausted);
+    $display("PC%0d: up to the switch %0d write-parity errors, %0d resends, %0d exhausted, %0d link retries", p,
+             errors, replay, exhausted, log.link_retry);
+    require(errors >= 1, "the first odd write after the mark fails write parity");
+    require(errors <= window, $sformatf("at most %0d writes fail, those on the PHY before the switch", window));
+    require(replay + exhausted == errors && exhausted == 0, "every failed write resent once");
+    // A word sent from the second cycle after the first phy_wpe_i carries the
+    // new choice, so every error comes within the window of the first one
+    require(wpe_log[p].size() == errors, $sformatf("one phy_wpe_i per error, %0d seen", wpe_log[p].size()));
+    if (wpe_log[p].size() > 0)
+      require(wpe_log[p][$] - wpe_log[p][0] < longint'(window),
+              $sformatf("phy_wpe_i within %0d cycles of the first, at %0d and %0d", window, wpe_log[p][0],
+                        wpe_log[p][$]));
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry for a pin stuck inside");
+  end
+
+  // After the switch
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+    stack_errors[p] = stack_wpe_errors(p);
+  end
+  wait_cycles(3000);
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_read(p, log);
+    wpe_counts(p, replay, exhausted);
+    $display("PC%0d: after the switch %0d write-parity errors, %0d resends, %0d corrected reads", p,
+             stack_wpe_errors(p) - stack_errors[p], replay, log.corrected);
+    require(stack_wpe_errors(p) == stack_errors[p], "every write carries the parity of the pin as driven");
+    require(replay == 0 && exhausted == 0, "no write-parity resend after the switch");
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry for a pin stuck inside");
+    require(log.corrected > 100, "reads corrected on the marked pin");
+    require(log.uncorrectable == 0, "nothing uncorrectable");
+    feed_on[p] = 0;
+  end
+  wpe_log_on = 0;
+  wait_idle();
+  copy_log(1'b0);
+endtask
+
+`ILO_TEST("dead_pin_inside", test_dead_pin_inside())

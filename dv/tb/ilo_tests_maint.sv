@@ -1619,3 +1619,116 @@ endtask
 `ILO_TEST("scrub_dead_pin", test_scrub_dead_pin())
 `ILO_TEST("reset_scrub", test_reset_scrub())
 `ILO_TEST("lock_wait", test_lock_wait())
+
+// Every command on the PHY in slot order, kept while init_trace_on is set
+bit       init_trace_on = 0;
+phy_cmd_t init_trace[NUM_PC][$];
+
+always @(posedge clk) begin : init_command_trace
+  if (init_trace_on) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (phy_cmd[p][s].valid && phy_cmd[p][s].cmd != CMD_NOP) init_trace[p].push_back(phy_cmd[p][s]);
+      end
+    end
+  end
+end
+
+// After the last MRW of initialization, leaving refreshes aside: ACT of row 0
+// of bank 0, RD of column 0, PREA
+function automatic void check_init_alignment_commands(int unsigned pc, int delay);
+  int       last_mrw = -1;
+  phy_cmd_t after[$];
+  foreach (init_trace[pc][i]) if (init_trace[pc][i].cmd == CMD_MRW) last_mrw = i;
+  require(last_mrw >= 0, $sformatf("PC%0d: MRW during initialization at delay %0d", pc, delay));
+  for (int i = last_mrw + 1; i < init_trace[pc].size() && after.size() < 3; i++) begin
+    if (init_trace[pc][i].cmd != CMD_REFPB && init_trace[pc][i].cmd != CMD_REFAB) after.push_back(init_trace[pc][i]);
+  end
+  require(after.size() == 3 && after[0].cmd == CMD_ACT && after[0].bank == '0 && after[0].row == '0 &&
+          after[1].cmd == CMD_RD && after[1].bank == '0 && after[1].col == '0 && after[2].cmd == CMD_PREA,
+          $sformatf("PC%0d: ACT, RD, PREA after the last MRW of initialization at delay %0d", pc, delay));
+endfunction
+
+// The alignment at the end of initialization finds every PHY read delay of
+// the stack, 0 to 7 in random order, each set before rst_ni rises, and the
+// traffic after it needs no retraining
+task automatic test_init_align();
+  int order[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+  order.shuffle();
+  foreach (order[i]) begin
+    logic [31:0] value;
+
+    // Controller reset with the new delay in the stack; the first run
+    // starts from the reset of the main block. The channel is quiesced
+    // first, because a reset drops posted writes still in the buffer.
+    if (i > 0) begin
+      wait_idle();
+      ctrl_enable(1'b0);
+      wait_status(STATUS_QUIESCED, 1'b1, 20000);
+      set_reset(1'b0);
+      stack_listen(1'b0);
+      for (int p = 0; p < NUM_PC; p++) sb[p].controller_reset();
+      wait_cycles(8);
+      stack_listen(1'b1);
+    end
+    u_stack0.set_phy_rd_delay(order[i]);
+    u_stack1.set_phy_rd_delay(order[i]);
+    for (int p = 0; p < NUM_PC; p++) init_trace[p].delete();
+    init_trace_on = 1;
+    set_reset(1'b1);
+    wait_init();
+    init_trace_on = 0;
+    $display("initialization at PHY read delay %0d done at cycle %0d", order[i], cycle);
+
+    for (int p = 0; p < NUM_PC; p++) check_init_alignment_commands(p, order[i]);
+    apb.read_ok(REG_PHY_RD_DELAY, value);
+    require(value == 32'(order[i]), $sformatf("PHY_RD_DELAY %0d after initialization", order[i]));
+    apb.read_ok(REG_STATUS, value);
+    require(!value[STATUS_ALIGN_FAIL] && !value[STATUS_TRAIN_BUSY],
+            $sformatf("STATUS.ALIGN_FAIL clear after initialization at delay %0d", order[i]));
+    apb.read_ok(REG_INT_STATUS, value);
+    require(value[INT_INIT_DONE] && !value[INT_TRAIN_DONE] && !value[INT_ALIGN_FAIL],
+            $sformatf("INT_STATUS.INIT_DONE alone after initialization at delay %0d", order[i]));
+    check_traffic(60);
+    no_link_retries($sformatf("after initialization at PHY read delay %0d", order[i]));
+  end
+
+  // The alignment read of initialization lost on every PC: initialization
+  // still ends, with the failure shown, and a retraining finds the delay
+  begin
+    int unsigned took;
+    logic [31:0] value;
+    train_rd_delay = rng.range(1, 7);
+    wait_idle();
+    ctrl_enable(1'b0);
+    wait_status(STATUS_QUIESCED, 1'b1, 20000);
+    set_reset(1'b0);
+    stack_listen(1'b0);
+    for (int p = 0; p < NUM_PC; p++) sb[p].controller_reset();
+    wait_cycles(8);
+    stack_listen(1'b1);
+    u_stack0.set_phy_rd_delay(train_rd_delay);
+    u_stack1.set_phy_rd_delay(train_rd_delay);
+    u_stack0.read_loss();
+    u_stack1.read_loss();
+    set_reset(1'b1);
+    wait_init();
+    apb.read_ok(REG_PHY_RD_DELAY, value);
+    require(value == 0, "PHY_RD_DELAY stays 0 after a failed alignment at initialization");
+    apb.read_ok(REG_STATUS, value);
+    require(value[STATUS_ALIGN_FAIL], "STATUS.ALIGN_FAIL set by a failed alignment at initialization");
+    apb.read_ok(REG_INT_STATUS, value);
+    require(value[INT_INIT_DONE] && value[INT_ALIGN_FAIL] && !value[INT_TRAIN_DONE],
+            "INT_STATUS.INIT_DONE and ALIGN_FAIL after a failed alignment at initialization");
+
+    for (int p = 0; p < NUM_PC; p++) counters_clear(p);
+    apb.write_ok(REG_INT_STATUS, 32'h1F);
+    retrain(4000, took);
+    train_result(train_rd_delay, "after a failed alignment at initialization");
+    ctrl_enable(1'b1);
+    check_traffic(60);
+    no_link_retries("after a failed alignment at initialization");
+  end
+endtask
+
+`ILO_TEST("init_align", test_init_align())
