@@ -183,14 +183,6 @@ Targets and features:
   input port to an output port under the 40 % budgets on both sides. In the
   block these ports are registers of the neighbouring unit, but only a whole
   run shows that.
-- A pin stuck inside the stack, not on the link, is marked dead by the
-  hardware from its corrected reads like a link pin. Write parity then leaves
-  the pin out while the stack checks the full parity, so nearly every write
-  takes three write-parity resends before it is confirmed (seen in
-  `random_errors`, which passes because the data stays right). The mark
-  assumes a pin stuck on the link in both directions.
-- Initialization runs no training, so after reset `PHY_RD_DELAY` is 0 and a
-  PHY with another read delay needs `CMD.RETRAIN` before traffic.
 - The read path holds a late read's data in a RAM of 32 x 580 bits per
   pseudo-channel while ALERT_LAT is at least RL plus the PHY read delay, and
   the merge path parks decoded lines in a RAM of 32 x 512 bits. Neither is in
