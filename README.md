@@ -186,8 +186,9 @@ Targets and features:
 - A pin stuck inside the stack is marked like a link pin. Write parity then
   keeps a per-PC choice for the marked pin (left out or kept in), switched
   by a write-parity error on a word whose two choices differ, so such a pin
-  costs one resend per wrong choice rather than one per write. A wrong
-  switch after an unrelated write-parity error costs one more resend.
+  costs a few resends once (5 writes per PC in `dead_pin_inside`) rather
+  than one per write. A wrong switch after an unrelated write-parity error
+  costs one more resend, and that mix is not tested at the top level.
 - The read path's next-mark logic of the dead pin and the parity-choice
   history of the write path have not been through synthesis.
 - The read path holds a late read's data in a RAM of 32 x 580 bits per
