@@ -215,7 +215,7 @@ M07   sched   equivalent (eqy)       reset value of the activate candidate bits,
 M08   issue   survived, waived       see below
 M09   sched   killed                 ``small scrub_cancel`` seed 1
 M10   issue   killed                 ``small hot`` seed 1, postpone 2
-M11   sched   killed                 ``small random`` seed 1
+M11   sched   left the table         line gone (below)
 M12   issue   killed                 ``small recover_late`` seed 2, postpone 4
                                      (merged tree)
 M13   ecc     killed                 ``data`` seed 1
@@ -239,6 +239,8 @@ M29   ecc     killed                 ``dec`` seed 1
 M30   fe      killed                 ``small`` seed 1
 M31   fe      killed                 ``small`` seed 1
 M32   issue   survived, waived       see below
+M33   issue   killed                 ``small alert_wpe`` seed 1, postpone 8
+                                     (drawn after the merge, run alone)
 ===== ======= ====================== ==============================================
 
 The two waivers are:
@@ -266,8 +268,8 @@ entry, and allocation clears it in the cycle the entry becomes valid, so no
 test of the scheduler can see it. It is proved equivalent at the scheduler's
 ports (Equivalence proofs above), and the scheduler rows are back in CI.
 
-Two rows left the table and two rows (``M31`` and ``M32``) were drawn in
-their place:
+Three rows left the table and three rows (``M31``, ``M32`` and later
+``M33``) were drawn in their place:
 
 ===== ============================== =============================================
 Row   Line at the draw               Reason
@@ -280,6 +282,9 @@ M14   ``ilo_regs.sv`` 276            line gone: the read-only flag of the
 M19   ``ilo_sched.sv`` 558           line gone: the write queue count now also
                                      subtracts cancelled writes, so the drawn text
                                      is no longer in the file
+M11   ``ilo_sched.sv`` 280           line gone: the stage-two write-column mask
+                                     now also takes the free-bank and
+                                     column-block terms
 ===== ============================== =============================================
 
 Merged tree
@@ -306,6 +311,14 @@ M17   not run, because the register unit test fails on the merged tree
 
 All 51 runs of the issue unit, the three ``+FIELDS`` runs among them, pass on
 the merged tree.
+
+Once the scheduler, retry, data path, scrubber and test branches were all
+in, ``make mutants MUTANTS_JOBS=8`` ran every unit's rows on a clean clone:
+27 rows killed or proved equivalent (``M26`` in 590 s, ``M18`` in 612 s),
+none survived, two waived, and ``M11`` could not run because its text was
+gone. The run took 830 s on the shared machine at a load of about 17. ``M11``
+then left the table, ``M33`` was drawn by ``draw.py`` and committed, and
+``python3 dv/mutants/run.py --all-runs --record M33`` killed it in 76 s.
 
 Run time
 --------
