@@ -834,16 +834,10 @@ task automatic test_dead_pin_stream();
   copy_log(1'b0);
 endtask
 
-// The same pin stuck on the link under 2:1 random reads and writes: after
-// the mark no link retry and no write-parity resend
-task automatic test_dead_pin_mixed();
-  ilo_traffic_t      shape = default_shape();
-  int unsigned       pin[NUM_PC];
-  bit                level[NUM_PC];
-  ilo_errlog_t       log;
-  ilo_dead_pin_reg_t mark;
-  int unsigned       replay;
-  int unsigned       exhausted;
+// 2:1 full-line reads and writes on a hot set, and a random pin and level
+// per PC for the test to stick
+task automatic start_pin_traffic(output int unsigned pin[NUM_PC], output bit level[NUM_PC]);
+  ilo_traffic_t shape = default_shape();
   shape.read_pct    = 67;
   shape.full_pct    = 100;
   shape.partial_pct = 0;
@@ -860,6 +854,18 @@ task automatic test_dead_pin_mixed();
     feed_on[p] = 1;
   end
   wait_cycles(1500);
+endtask
+
+// The same pin stuck on the link under 2:1 random reads and writes: after
+// the mark no link retry and no write-parity resend
+task automatic test_dead_pin_mixed();
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  int unsigned       replay;
+  int unsigned       exhausted;
+  start_pin_traffic(pin, level);
   for (int p = 0; p < NUM_PC; p++) begin
     errlog_clear(p);
     apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
@@ -1140,7 +1146,6 @@ end
 // parity; only the words already on the PHY under the old choice can fail
 // with it, and nothing fails afterwards.
 task automatic test_dead_pin_inside();
-  ilo_traffic_t      shape = default_shape();
   timing_cfg_t       timing = test_timing();
   int unsigned       window = timing.wpe_lat - timing.wl + 2;
   int unsigned       pin[NUM_PC];
@@ -1150,22 +1155,7 @@ task automatic test_dead_pin_inside();
   ilo_dead_pin_reg_t mark;
   int unsigned       replay;
   int unsigned       exhausted;
-  shape.read_pct    = 67;
-  shape.full_pct    = 100;
-  shape.partial_pct = 0;
-  shape.hot_pct     = 30;
-  shape.hot_lines   = 256;
-  feed_depth        = 32;
-  wait_init();
-  copy_log(1'b1);
-  for (int p = 0; p < NUM_PC; p++) begin
-    axi[p].set_shape(0, 0);
-    pin[p]   = rng.range(0, NUM_PINS - 1);
-    level[p] = rng.chance(50);
-    feed_shape[p] = shape;
-    feed_on[p] = 1;
-  end
-  wait_cycles(1500);
+  start_pin_traffic(pin, level);
   wpe_log_on = 1;
   for (int p = 0; p < NUM_PC; p++) begin
     errlog_clear(p);
