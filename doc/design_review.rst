@@ -292,4 +292,5 @@ unit testbench.
      - low, CI time
      - One initial block per test, compiled at -O1, and one parallel make
        run in CI.
-     - ``.ci/run`` time in the README
+     - ``.ci/run`` on a clean clone: 15.8 minutes with ``make mutants``
+       (README)

@@ -339,9 +339,11 @@ every row against every run of its unit      2974 s      11 clean builds,
 merge (M08 and M18 not yet settled)                      28 rows
 ``make mutants MUTANTS_UNITS=fe,issue,``     919 s       5 clean builds,
 ``ecc,regs,seq``, merged tree                            20 rows
+``make mutants MUTANTS_JOBS=8`` in           462 s       6 clean builds,
+``.ci/run``, clean clone, integrated tree                28 rows
 ============================================ =========== ==================
 
-In the last run the clean tree took 310 s and the rows took 1194 s of
+In the third run the clean tree took 310 s and the rows took 1194 s of
 single-job time in all, at most 175 s for one (the eqy proof of ``M18``).
-CI runs ``MUTANTS_JOBS=$(nproc)``, so on an idle 8-core machine we expect
-about six minutes, which has not been measured.
+CI runs ``MUTANTS_JOBS=$(nproc)``, and the eqy proofs take that many jobs
+too. The last line is that run, on the machine with little else running.

@@ -88,6 +88,10 @@ Two builds come from one top, `ilo_hbmc`:
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
 
+On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
+15.8 minutes: about 8 for the tests, lint, elab and formal run together and
+7.7 for `make mutants`.
+
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
 ## Measured results
