@@ -170,6 +170,10 @@ Targets and features:
   the mapping step (peak 3.3 GB), so there is no whole-build cell count or
   slack for the present RTL. The first whole run (abc, an earlier RTL) gave
   982,022 cells and -787 ps.
+- The logic of the large build has not been cut down. The scheduler alone
+  is 247,279 cells in its unit run, and its age matrices, per-entry bank
+  selects and per-bank summaries were not reworked, because only one timing
+  change fitted in with a full test round.
 - The read reorder buffer misses 400 MHz alone: `make synth-unit
   UNIT=ilo_axi_rd UNIT_BUILD=large UNIT_G=` gives -232.7 ps from register to
   register on 875 endpoints (-1,217.3 ps on 2,712 before the arbiter change).
