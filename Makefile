@@ -37,15 +37,35 @@ elab:
 	yosys -q -l $(BUILD)/elab/small.log -p 'read_slang -f $(RTL_F) --top ilo_hbmc $(SMALL_G) -DSYNTHESIS --unroll-limit=1000000; tcl syn/elab.tcl'
 	@echo "elab: large and small builds have no latch, loop, undriven or multiply driven net"
 
+# Murphi models, one at a time on two threads. A model that runs past
+# MODEL_LIMIT seconds fails like one that reports an error.
+MODEL_LIMIT ?= 300
+
 model:
 	@mkdir -p $(BUILD)/model
-	@for m in model/*.m; do \
+	@fail=0; \
+	for m in model/*.m; do \
 	  n=$$(basename $$m .m); \
 	  echo "== $$n"; \
-	  rumur --threads 2 $$m --output $(BUILD)/model/$$n.c && \
-	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread && \
-	  timeout 300 $(BUILD)/model/$$n || exit 1; \
-	done
+	  if ! rumur --threads 2 $$m --output $(BUILD)/model/$$n.c || \
+	     ! cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread; then \
+	    echo "$$n: does not build"; fail=1; continue; \
+	  fi; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_LIMIT) $(BUILD)/model/$$n > $(BUILD)/model/$$n.log 2>&1; \
+	  rc=$$?; \
+	  wall=$$(( $$(date +%s) - start )); \
+	  grep -E 'cover "|states, ' $(BUILD)/model/$$n.log | grep -v explored; \
+	  grep -A2 'error trace for' $(BUILD)/model/$$n.log | tail -1; \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "$$n: FAIL, stopped at the $(MODEL_LIMIT) s limit"; fail=1; \
+	  elif [ $$rc -ne 0 ]; then \
+	    echo "$$n: FAIL after $$wall s, trace in $(BUILD)/model/$$n.log"; fail=1; \
+	  else \
+	    echo "$$n: pass, $$wall s wall"; \
+	  fi; \
+	done; \
+	exit $$fail
 
 # Unit testbenches, each with its own make file
 UNIT_BUILD := $(abspath $(BUILD))/unit
