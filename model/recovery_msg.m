@@ -10,10 +10,11 @@ const
   FLIGHT_DEPTH  : 3;
   WINDOW_DEPTH  : 3;
 
-  LINK_RETRIES  : 3;
-  WPE_RETRIES   : 3;
-  MIN_FATAL     : 2;
-  MAX_FATAL     : 3;
+  -- a count is only compared with its limit, so 1 reaches both outcomes
+  LINK_RETRIES  : 1;
+  WPE_RETRIES   : 1;
+  -- the consecutive-alert limit, 2 or (with two faults) never reached
+  FATAL_ALERTS  : 2;
   REFRESH_LIMIT : 2;
   REFRESH_BANK  : 0;
   MAX_TICKS     : 1;
@@ -50,7 +51,6 @@ type
   BeatKind  : enum { BEAT_GOOD, BEAT_BAD, BEAT_NONE };
   EntryState: enum { E_FREE, E_MERGE, E_MERGE_FLIGHT, E_PEND, E_FLIGHT, E_READY };
   Mode      : enum { M_RUN, M_CLEAR, M_PREA, M_REPLAY, M_FATAL };
-  FatalLimit: MIN_FATAL .. MAX_FATAL;
   Fault     : enum { F_NONE, F_PARITY, F_LINK_BAD, F_LINK_LOST, F_WPE };
 
   Command : record
@@ -99,8 +99,7 @@ var
   flightCount   : FlightCnt;
   owed          : array [OwedIdx] of OwedItem;
   owedCount     : OwedCnt;
-  alertRun      : 0 .. MAX_FATAL;
-  fatalLimit    : MIN_FATAL .. MAX_FATAL;
+  alertRun      : 0 .. FATAL_ALERTS;
   readsIn       : ReadSeq;
   readsOut      : ReadSeq;
   writesIn      : 0 .. NUM_WRITES;
@@ -462,6 +461,7 @@ end;
 -- merge read result for a partial write
 procedure mergeResult(e : EntryId; w : Word);
 begin
+  cover "merge read ends uncorrectable" w.poison;
   if w.poison then
     if POISON_WRITE_FIX then
       entries[e].data.ver := 0;
@@ -527,7 +527,7 @@ end;
 
 -- alert handling
 
-procedure takeAlert();
+procedure takeAlert(fatal : boolean);
 var replayed : array [OwedIdx] of OwedItem;
     nReplayed : OwedCnt;
     fresh : array [OwedIdx] of OwedItem;
@@ -559,6 +559,7 @@ begin
             nFresh := nFresh + 1;
           end;
         case OP_REF:
+          cover "refresh dropped by an alert" true;
           -- handed back to the refresh manager
           refCount[flight[i].bank] := refCount[flight[i].bank] + 1;
         else
@@ -588,7 +589,7 @@ begin
   end;
 
   alertRun := alertRun + 1;
-  if alertRun = fatalLimit then
+  if fatal then
     mode := M_FATAL;
   else
     mode := M_CLEAR;
@@ -602,9 +603,8 @@ begin
   end;
 end;
 
-procedure startReset(limit : FatalLimit);
+procedure startReset();
 begin
-  fatalLimit := limit;
   undefine entries;
   undefine flight;
   undefine owed;
@@ -636,12 +636,9 @@ begin
   ticksLeft := MAX_TICKS;
 end;
 
--- the consecutive-alert limit is a register, both values are checked
-ruleset limit : FatalLimit do
-  startstate "reset"
-  begin
-    startReset(limit);
-  end;
+startstate "reset"
+begin
+  startReset();
 end;
 
 -- AXI master
@@ -799,6 +796,7 @@ ruleset f : Fault do
     if !ctrlOpen[b] then
       issue(OP_ACT, b, e, f, true, false);
     else
+      cover "replay with a younger command owed" owedCount > 1;
       issue(owed[0].op, b, e, f, true, true);
       popOwed();
     end;
@@ -840,7 +838,7 @@ rule "run complete"
 ==>
 begin
   assert readsOut = readsIn "read without a response";
-  startReset(fatalLimit);
+  startReset();
 end;
 
 rule "fatal drops owed"
@@ -885,9 +883,14 @@ end;
 
 -- alert horizon of the oldest command
 
+-- the limit register is chosen at the second consecutive alert: 2 makes
+-- it fatal, 3 does not
+ruleset fatal : boolean do
 rule "command status"
   flightCount > 0
   & (flight[0].op != OP_RD | flight[0].beatSeen)
+  & (fatal -> (flight[0].alert & !flight[0].covered & mode != M_FATAL
+               & alertRun + 1 = FATAL_ALERTS))
 ==>
 var e : EntryId;
 begin
@@ -898,7 +901,8 @@ begin
       if c.covered then
         error "second alert while the stack drops commands";
       end;
-      takeAlert();
+      cover "recovery restarted" mode != M_RUN;
+      takeAlert(fatal);
     elsif c.covered then
       if c.executed & c.op != OP_MRW then
         error "command marked owed was executed by the stack";
@@ -920,6 +924,7 @@ begin
         if !c.executed then
           error "write confirmed but never stored";
         end;
+        cover "write-parity resends spent" c.wpe & entries[e].wpeRetries = WPE_RETRIES;
         if c.wpe & entries[e].wpeRetries < WPE_RETRIES then
           entries[e].wpeRetries := entries[e].wpeRetries + 1;
           entries[e].state := E_PEND;
@@ -936,6 +941,7 @@ begin
   end;
   popFlight();
   finishRecovery();
+end;
 end;
 
 -- properties
@@ -975,3 +981,6 @@ invariant "one response per read"
 invariant "idle means answered"
   (forall e : EntryId do entries[e].state = E_FREE end)
   -> readsOut = readsIn;
+
+cover "fatal"
+  mode = M_FATAL;

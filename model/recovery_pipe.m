@@ -2,28 +2,29 @@
 
 const
   NUM_BANKS     : 2;
-  NUM_LINES     : 2;
-  NUM_READ_ENT  : 1;
-  NUM_ENTRIES   : 2;
+  NUM_LINES     : 3;
+  NUM_READ_ENT  : 2;
+  NUM_ENTRIES   : 3;
   MAX_READS     : 2;
   MAX_WRITES    : 1;
   WINDOW_DEPTH  : 4;
 
   -- latencies and timers in controller cycles
   RL            : 2;
-  ALERT_LAT     : 2;
+  ALERT_LAT     : 3;
   WPE_LAT       : 2;
   HORIZON       : 3;
   T_RCD         : 3;
   T_RP          : 1;
-  T_REFI        : 8;
 
-  LINK_RETRIES  : 3;
-  WPE_RETRIES   : 3;
+  -- a count is only compared with its limit, so 1 reaches both outcomes
+  LINK_RETRIES  : 1;
+  WPE_RETRIES   : 1;
+  -- the consecutive-alert limit, 2 or (with two faults) never reached
   FATAL_ALERTS  : 2;
   REFRESH_LIMIT : 2;
   REFRESH_BANK  : 0;
-  MAX_TICKS     : 2;
+  MAX_TICKS     : 1;
 
   MAX_FAULTS    : 2;
 
@@ -32,13 +33,18 @@ const
   HAZARD_BYPASS      : true;
   CLEAR_WRITE_ALERTS : true;
 
+  -- true also holds the engine in the cycle a write-parity error is marked,
+  -- which the retry engine does not do
+  WPE_HOLD_FIX       : false;
+
 type
   BankId    : 0 .. NUM_BANKS - 1;
   LineId    : 0 .. NUM_LINES - 1;
   EntryId   : 0 .. NUM_ENTRIES - 1;
   LinkId    : 0 .. NUM_ENTRIES;
   Version   : 0 .. MAX_WRITES;
-  RetryCount: 0 .. 3;
+  LinkCount : 0 .. LINK_RETRIES;
+  WpeCount  : 0 .. WPE_RETRIES;
   Age       : 0 .. HORIZON;
   WinIdx    : 0 .. WINDOW_DEPTH - 1;
   WinCnt    : 0 .. WINDOW_DEPTH;
@@ -53,22 +59,23 @@ type
 
   Opcode    : enum { OP_NONE, OP_ACT, OP_PRE, OP_PREA, OP_RD, OP_WR, OP_REF, OP_MRW };
   Fault     : enum { F_NONE, F_PARITY, F_LINK_BAD, F_LINK_LOST, F_WPE };
-  EntryState: enum { E_FREE, E_STAGED, E_PEND, E_FLIGHT, E_HELD, E_READY };
+  EntryState: enum { E_FREE, E_NEW, E_STAGED, E_PEND, E_FLIGHT, E_HELD, E_READY };
   Mode      : enum { M_RUN, M_CLEAR, M_PREA, M_REPLAY, M_FATAL };
   Request   : enum { REQ_NONE, REQ_READ, REQ_WRITE };
+  Source    : enum { S_NONE, S_REPLAY, S_OPEN, S_AHEAD, S_FAR, S_OTHER };
   PickId    : 0 .. 2 * NUM_ENTRIES + 2;
   ReqId     : 0 .. 2 * NUM_LINES;
 
-  -- scheduler choice of the cycle
+  -- one command of the cycle and where it came from
   Pick : record
-    op    : Opcode;
-    bank  : BankId;
-    entry : EntryId;
+    op     : Opcode;
+    bank   : BankId;
+    entry  : EntryId;
+    source : Source;
   end;
 
   WinEntry : record
     op    : Opcode;
-    bank  : BankId;
     entry : EntryId;
     age   : Age;
     owed  : boolean;
@@ -81,8 +88,8 @@ type
     link    : LinkId;
     data    : Word;
     expect  : Version;
-    retries : RetryCount;
-    wpeRetries : RetryCount;
+    retries : LinkCount;
+    wpeRetries : WpeCount;
     result  : Word;
   end;
 
@@ -97,22 +104,43 @@ type
     entry : EntryId;
   end;
 
+  -- registered pick of the retry engine
+  Slot : record
+    valid : boolean;
+    entry : EntryId;
+  end;
+
 var
   -- controller
   mode        : Mode;
   entries     : array [EntryId] of Entry;
+  youngest    : array [LineId] of LinkId;
   window      : array [WinIdx] of WinEntry;
   winCount    : WinCnt;
   ctrlOpen    : array [BankId] of boolean;
+  bankSeen    : array [BankId] of boolean;
   ctrlTimer   : array [BankId] of Timer;
   refCount    : RefCount;
-  refiTimer   : 0 .. T_REFI;
   tagLine     : array [1 .. RL] of Tag;
   alertRun    : 0 .. FATAL_ALERTS;
   quietCycles : 0 .. HORIZON;
   readsIn     : 0 .. MAX_READS;
   readsOut    : 0 .. MAX_READS;
   writesIn    : 0 .. MAX_WRITES;
+  firstLineUsed : boolean;
+
+  -- retry engine picks and look-ahead
+  current     : Slot;
+  next        : Slot;
+  nextAhead   : boolean;
+  check       : Slot;
+  far         : Slot;
+  scanned     : array [EntryId] of boolean;
+  markPending : boolean;
+  replayLast  : boolean;
+  -- The engine request follows from the rest of the state. It is kept in it
+  -- so that the guards of the cycle rule do not each work it out again.
+  engine      : Pick;
 
   -- stack
   stackErr    : boolean;
@@ -151,9 +179,23 @@ begin
   return r - 1 - NUM_LINES;
 end;
 
+-- lines 0 and 2 share bank 0 and its only row
+function lineBank(l : LineId) : BankId;
+begin
+  return l % NUM_BANKS;
+end;
+
 function isWriteEntry(e : EntryId) : boolean;
 begin
   return e >= NUM_READ_ENT;
+end;
+
+function columnOp(e : EntryId) : Opcode;
+begin
+  if isWriteEntry(e) then
+    return OP_WR;
+  end;
+  return OP_RD;
 end;
 
 function windowed(op : Opcode) : boolean;
@@ -173,12 +215,22 @@ end;
 
 function bankOf(e : EntryId) : BankId;
 begin
-  return entries[e].line;
+  return lineBank(entries[e].line);
 end;
 
 function allTimersDone() : boolean;
 begin
   return forall b : BankId do ctrlTimer[b] = 0 end;
+end;
+
+function actLegal(b : BankId) : boolean;
+begin
+  return !ctrlOpen[b] & ctrlTimer[b] = 0;
+end;
+
+function colLegal(b : BankId) : boolean;
+begin
+  return ctrlOpen[b] & ctrlTimer[b] = 0;
 end;
 
 function urgent() : boolean;
@@ -195,10 +247,12 @@ begin
   return w;
 end;
 
-function decode(w : Word; linkBad : boolean; eccFixes : boolean) : Word;
+-- ECC always corrects here: an uncorrectable result is only poison, which
+-- every check accepts
+function decode(w : Word) : Word;
 var r : Word;
 begin
-  if w.poison | ((w.damaged | linkBad) & !eccFixes) then
+  if w.poison then
     return poisonWord();
   end;
   r.ver := w.ver;
@@ -222,47 +276,145 @@ begin
   end;
 end;
 
--- oldest owed entry
-function owedHead() : WinCnt;
-var i : WinCnt;
+-- window lookups
+
+function windowIndexOf(e : EntryId) : WinCnt;
 begin
-  i := 0;
-  while i < winCount do
-    if window[i].owed then
-      return i;
+  for i : WinIdx do
+    if i < winCount then
+      if window[i].op != OP_REF & window[i].entry = e then
+        return i;
+      end;
     end;
-    i := i + 1;
   end;
   return WINDOW_DEPTH;
 end;
 
--- command of the retry engine this cycle, OP_NONE while it waits
-function engineCommand() : Pick;
-var p : Pick;
-    h : WinCnt;
+function owedAt(i : WinIdx) : boolean;
+begin
+  return i < winCount & window[i].op != OP_REF & window[i].owed;
+end;
+
+function isOwed(e : EntryId) : boolean;
+var w : WinCnt;
+begin
+  w := windowIndexOf(e);
+  return w < WINDOW_DEPTH & window[w].owed;
+end;
+
+-- oldest owed column command, leaving out one entry when skip is valid
+function firstOwed(skip : Slot) : Slot;
+var s : Slot;
+begin
+  undefine s;
+  s.valid := false;
+  for i : WinIdx do
+    if !s.valid & owedAt(i) then
+      if !(skip.valid & window[i].entry = skip.entry) then
+        s.valid := true;
+        s.entry := window[i].entry;
+      end;
+    end;
+  end;
+  return s;
+end;
+
+function noSlot() : Slot;
+var s : Slot;
+begin
+  undefine s;
+  s.valid := false;
+  return s;
+end;
+
+function inSlot(s : Slot; e : EntryId) : boolean;
+begin
+  return s.valid & s.entry = e;
+end;
+
+-- look-ahead stage one: oldest owed column command not yet looked at
+function scanPick() : Slot;
+var s : Slot;
     e : EntryId;
+begin
+  undefine s;
+  s.valid := false;
+  for i : WinIdx do
+    if !s.valid & owedAt(i) then
+      e := window[i].entry;
+      if !scanned[e] & !inSlot(current, e) & !inSlot(next, e)
+         & !inSlot(check, e) & !inSlot(far, e) then
+        s.valid := true;
+        s.entry := e;
+      end;
+    end;
+  end;
+  return s;
+end;
+
+-- look-ahead stage two: an older owed column command needs the same bank
+function checkClash() : boolean;
+var w : WinCnt;
+begin
+  if !check.valid then
+    return false;
+  end;
+  w := windowIndexOf(check.entry);
+  return exists i : WinIdx do
+    i < w & owedAt(i) & bankOf(window[i].entry) = bankOf(check.entry)
+  end;
+end;
+
+-- look-ahead stage three: its bank is open or it is no longer owed
+function farDrop() : boolean;
+begin
+  return !isOwed(far.entry) | bankSeen[bankOf(far.entry)];
+end;
+
+-- request of the retry engine this cycle, S_NONE when it has none
+function engineRequest() : Pick;
+var p : Pick;
+    cb : BankId;
+    nb : BankId;
+    fb : BankId;
+    waiting : boolean;
 begin
   undefine p;
   p.op := OP_NONE;
+  p.source := S_NONE;
   switch mode
   case M_CLEAR:
     p.op := OP_MRW;
+    p.source := S_OTHER;
   case M_PREA:
-    if allTimersDone() then
-      p.op := OP_PREA;
-    end;
-  case M_REPLAY:
-    h := owedHead();
-    if h < WINDOW_DEPTH then
-      e := window[h].entry;
-      if ctrlTimer[bankOf(e)] = 0 then
-        p.bank := bankOf(e);
-        p.entry := e;
-        if ctrlOpen[bankOf(e)] then
-          p.op := window[h].op;
-        else
-          p.op := OP_ACT;
-        end;
+    p.op := OP_PREA;
+    p.source := S_OTHER;
+  case M_REPLAY, M_RUN:
+    if current.valid & !markPending & !(WPE_HOLD_FIX & wpePipe[1].valid) then
+      cb := bankOf(current.entry);
+      waiting := bankSeen[cb] & !colLegal(cb);
+      if next.valid & nextAhead then
+        nb := bankOf(next.entry);
+      end;
+      if waiting & next.valid & nextAhead & nb != cb & !bankSeen[nb] & actLegal(nb) then
+        p.op := OP_ACT;
+        p.bank := nb;
+        p.source := S_AHEAD;
+      elsif mode = M_REPLAY & waiting & far.valid & !farDrop()
+            & actLegal(bankOf(far.entry)) then
+        fb := bankOf(far.entry);
+        p.op := OP_ACT;
+        p.bank := fb;
+        p.source := S_FAR;
+      elsif bankSeen[cb] then
+        p.op := columnOp(current.entry);
+        p.bank := cb;
+        p.entry := current.entry;
+        p.source := S_REPLAY;
+      else
+        p.op := OP_ACT;
+        p.bank := cb;
+        p.source := S_OPEN;
       end;
     end;
   else
@@ -270,24 +422,36 @@ begin
   return p;
 end;
 
--- a scheduler or refresh choice is legal in the controller's own view
-function pickLegal(p : Pick) : boolean;
+-- the issue stage grants a request only when it is legal
+function requestLegal(p : Pick) : boolean;
+begin
+  switch p.op
+  case OP_MRW:
+    return true;
+  case OP_PREA:
+    return allTimersDone();
+  case OP_ACT:
+    return actLegal(p.bank);
+  case OP_RD, OP_WR:
+    return colLegal(p.bank);
+  else
+    return false;
+  end;
+end;
+
+-- a scheduler or refresh choice, with the retry engine holding the pickers or not
+function pickLegal(p : Pick; held : boolean) : boolean;
 begin
   switch p.op
   case OP_NONE:
     return true;
   case OP_ACT:
-    return mode = M_RUN & eligible(p.entry) & bankOf(p.entry) = p.bank
-         & !ctrlOpen[p.bank] & ctrlTimer[p.bank] = 0
+    return !held & eligible(p.entry) & actLegal(p.bank)
          & !(p.bank = REFRESH_BANK & urgent());
   case OP_RD:
-    return mode = M_RUN & eligible(p.entry) & bankOf(p.entry) = p.bank
-         & !isWriteEntry(p.entry)
-         & ctrlOpen[p.bank] & ctrlTimer[p.bank] = 0;
+    return !held & eligible(p.entry) & !isWriteEntry(p.entry) & colLegal(p.bank);
   case OP_WR:
-    return mode = M_RUN & eligible(p.entry) & bankOf(p.entry) = p.bank
-         & isWriteEntry(p.entry)
-         & ctrlOpen[p.bank] & ctrlTimer[p.bank] = 0;
+    return !held & eligible(p.entry) & isWriteEntry(p.entry) & colLegal(p.bank);
   case OP_PRE:
     return p.bank = REFRESH_BANK & refCount > 0 & refreshMode()
          & ctrlOpen[p.bank] & ctrlTimer[p.bank] = 0;
@@ -335,18 +499,6 @@ begin
   undefine window[winCount];
 end;
 
-function windowIndexOf(e : EntryId) : WinCnt;
-begin
-  for i : WinIdx do
-    if i < winCount then
-      if window[i].op != OP_REF & window[i].entry = e then
-        return i;
-      end;
-    end;
-  end;
-  return WINDOW_DEPTH;
-end;
-
 procedure clearChain(e : EntryId);
 begin
   for k : EntryId do
@@ -355,6 +507,11 @@ begin
       if entries[k].link = e then
         entries[k].link := NUM_ENTRIES;
       end;
+    end;
+  end;
+  for l : LineId do
+    if youngest[l] = e then
+      youngest[l] := NUM_ENTRIES;
     end;
   end;
 end;
@@ -372,13 +529,13 @@ begin
   clearChain(e);
 end;
 
-procedure linkFailure(e : EntryId; w : Word; haveData : boolean; eccFixes : boolean);
+procedure linkFailure(e : EntryId; w : Word; haveData : boolean);
 begin
   if entries[e].retries < LINK_RETRIES then
     entries[e].retries := entries[e].retries + 1;
     entries[e].state := E_PEND;
   elsif haveData then
-    retireRead(e, decode(w, true, eccFixes));
+    retireRead(e, decode(w));
   else
     retireRead(e, poisonWord());
   end;
@@ -396,8 +553,7 @@ end;
 
 -- one clock cycle
 
-procedure cycle(p : Pick; f : Fault; req : Request; reqLine : LineId;
-                eccFixes : boolean; tick : boolean);
+procedure cycle(p : Pick; f : Fault; fatal : boolean);
 var c : Pick;
     alertNow : boolean;
     wpeNow : Tag;
@@ -407,40 +563,43 @@ var c : Pick;
     w : WinCnt;
     k : WinCnt;
     executed : boolean;
+    startMode : Mode;
+    openBefore : array [BankId] of boolean;
+    replayPick : Slot;
+    secondPick : Slot;
+    scan : Slot;
+    clash : boolean;
+    drop : boolean;
+    granted : boolean;
+    farFree : boolean;
+    wpeMarked : boolean;
+    aheadNew : boolean;
+    currentBefore : boolean;
 begin
-  -- enqueue, second stage
+  -- enqueue: the compare cycle, then pending
   for x : EntryId do
     if entries[x].state = E_STAGED then
       entries[x].state := E_PEND;
+    elsif entries[x].state = E_NEW then
+      entries[x].state := E_STAGED;
     end;
   end;
 
-  -- enqueue, first stage: allocate and compare with the queues at the clock edge
-  if req != REQ_NONE then
-    e := firstFree(req = REQ_WRITE);
-    undefine entries[e];
-    entries[e].state := E_STAGED;
-    entries[e].line := reqLine;
-    entries[e].link := NUM_ENTRIES;
-    for x : EntryId do
-      if x != e & active(x) then
-        if entries[x].line = reqLine then
-          entries[e].link := x;
-        end;
-      end;
-    end;
-    entries[e].retries := 0;
-    entries[e].wpeRetries := 0;
-    if req = REQ_WRITE then
-      writesIn := writesIn + 1;
-      entries[e].data.ver := writesIn;
-      entries[e].data.poison := false;
-      entries[e].data.damaged := false;
-      lastVersion[reqLine] := writesIn;
-    else
-      entries[e].expect := lastVersion[reqLine];
-      readsIn := readsIn + 1;
-    end;
+  -- state at the clock edge, read by the registered stages of the engine
+  startMode := mode;
+  openBefore := ctrlOpen;
+  currentBefore := current.valid;
+  replayPick := firstOwed(noSlot());
+  secondPick := firstOwed(current);
+  scan := scanPick();
+  clash := checkClash();
+  cover "look-ahead skips a command behind an older one to its bank" clash;
+  cover "three owed column commands"
+    forall x : EntryId do isOwed(x) end;
+  if far.valid then
+    drop := farDrop();
+  else
+    drop := false;
   end;
 
   -- returns of this cycle
@@ -466,11 +625,21 @@ begin
   undefine tagLine[RL];
   tagLine[RL].valid := false;
 
-  -- issue stage: retry engine first, then refresh and scheduler
-  c := engineCommand();
-  if c.op = OP_NONE then
-    c := p;
+  -- issue stage: the retry engine first, then refresh and scheduler
+  c := p;
+  if !alertNow then
+    if engine.op != OP_NONE & requestLegal(engine) then
+      c := engine;
+    end;
   end;
+  granted := c.source != S_NONE & c.source != S_OTHER;
+  cover "replays back to back" replayLast & c.source = S_REPLAY;
+  cover "activate for the second pick" c.source = S_AHEAD;
+  cover "activate from the look-ahead pipeline" c.source = S_FAR;
+  cover "write-parity resend in normal issue" c.source = S_REPLAY & mode = M_RUN;
+  cover "recovery restarted in replay" alertNow & mode = M_REPLAY;
+  cover "urgent refresh during the replay" c.op = OP_REF & mode = M_REPLAY;
+  replayLast := c.source = S_REPLAY;
 
   if c.op != OP_NONE then
     -- stack executes in the same cycle
@@ -568,14 +737,17 @@ begin
       w := windowIndexOf(c.entry);
     end;
     if w < WINDOW_DEPTH then
-      assert window[w].owed "second command for one entry in the window";
+      assert c.source = S_REPLAY "scheduler command for an entry in the window";
+      assert window[w].owed "replay of a command that is not owed";
+      assert !exists i : WinIdx do i < w & owedAt(i) end
+        "replay out of window order";
       window[w].owed := false;
       window[w].age := 0;
       window[w].ghostExecuted := executed;
     elsif windowed(c.op) then
+      assert c.source != S_REPLAY "replay without a window entry";
       assert winCount < WINDOW_DEPTH "window overflow";
       window[winCount].op := c.op;
-      window[winCount].bank := c.bank;
       if c.op != OP_REF then
         window[winCount].entry := c.entry;
       end;
@@ -591,10 +763,14 @@ begin
     k := 0;
     while k < winCount do
       if !window[k].owed & window[k].age <= ALERT_LAT then
+        if window[k].ghostExecuted then
+          error "command marked owed was executed by the stack";
+        end;
         if window[k].op = OP_REF then
+          cover "refresh dropped by an alert" true;
           -- owed again, its timer cancelled
           refCount := refCount + 1;
-          ctrlTimer[window[k].bank] := 0;
+          ctrlTimer[REFRESH_BANK] := 0;
           removeWindow(k);
         else
           window[k].owed := true;
@@ -607,7 +783,7 @@ begin
     end;
     alertRun := alertRun + 1;
     quietCycles := 0;
-    if alertRun = FATAL_ALERTS then
+    if fatal then
       mode := M_FATAL;
     else
       mode := M_CLEAR;
@@ -628,14 +804,15 @@ begin
       -- a read that returned data cannot be covered by an alert
       removeWindow(w);
       if beatNow.parityOk then
-        retireRead(e, decode(beatNow.word, false, eccFixes));
+        retireRead(e, decode(beatNow.word));
       else
-        linkFailure(e, beatNow.word, true, eccFixes);
+        linkFailure(e, beatNow.word, true);
       end;
     end;
   end;
 
-  -- write-parity error
+  -- write-parity error: the write is owed again and the engine resends it
+  wpeMarked := false;
   if wpeNow.valid & mode != M_FATAL then
     e := wpeNow.entry;
     w := windowIndexOf(e);
@@ -643,8 +820,14 @@ begin
       if !window[w].owed then
         if entries[e].wpeRetries < WPE_RETRIES then
           entries[e].wpeRetries := entries[e].wpeRetries + 1;
-          entries[e].state := E_PEND;
-          removeWindow(w);
+          window[w].owed := true;
+          undefine window[w].age;
+          wpeMarked := true;
+          if c.source = S_REPLAY then
+            if windowIndexOf(c.entry) > w then
+              error "replay granted ahead of an older write owed again";
+            end;
+          end;
         end;
       end;
     end;
@@ -672,7 +855,7 @@ begin
         case OP_RD:
           e := window[k].entry;
           if entries[e].state = E_HELD then
-            linkFailure(e, poisonWord(), false, eccFixes);
+            linkFailure(e, poisonWord(), false);
           end;
         else
         end;
@@ -686,16 +869,65 @@ begin
     end;
   end;
 
+  -- engine picks: the grant moves the second pick up
+  aheadNew := false;
+  if granted & c.source = S_REPLAY then
+    current := secondPick;
+  else
+    aheadNew := current.valid & secondPick.valid & replayPick.valid
+              & replayPick.entry = current.entry;
+    current := replayPick;
+  end;
+  next := secondPick;
+  nextAhead := aheadNew;
+  if !next.valid then
+    nextAhead := false;
+  end;
+
+  -- look-ahead pipeline
+  if startMode != M_REPLAY | alertNow | markPending | wpeMarked then
+    if startMode != M_REPLAY then
+      for x : EntryId do
+        scanned[x] := false;
+      end;
+    end;
+    check := noSlot();
+    far := noSlot();
+  else
+    farFree := !far.valid | drop | (granted & c.source = S_FAR);
+    if far.valid & (drop | (granted & c.source = S_FAR)) then
+      scanned[far.entry] := true;
+    end;
+    if check.valid & clash then
+      scanned[check.entry] := true;
+    end;
+    if check.valid & !clash & farFree then
+      far := check;
+      check := scan;
+    elsif !check.valid | clash then
+      if farFree then
+        far := noSlot();
+      end;
+      check := scan;
+    elsif farFree then
+      far := noSlot();
+    end;
+  end;
+  markPending := wpeMarked;
+
   -- recovery ends once nothing is owed
-  if mode = M_REPLAY & owedHead() = WINDOW_DEPTH then
+  if mode = M_REPLAY & startMode = M_REPLAY & !replayPick.valid & !currentBefore then
     mode := M_RUN;
   end;
   if mode != M_RUN then
+    quietCycles := 0;
+  elsif alertRun = 0 then
     quietCycles := 0;
   elsif quietCycles < HORIZON then
     quietCycles := quietCycles + 1;
   else
     alertRun := 0;
+    quietCycles := 0;
   end;
 
   -- fatal: SLVERR for every outstanding read, writes abandoned
@@ -712,6 +944,19 @@ begin
     end;
     undefine window;
     winCount := 0;
+    for l : LineId do
+      youngest[l] := NUM_ENTRIES;
+    end;
+    current := noSlot();
+    next := noSlot();
+    nextAhead := false;
+    check := noSlot();
+    far := noSlot();
+    for x : EntryId do
+      scanned[x] := false;
+    end;
+    markPending := false;
+    replayLast := false;
   end;
 
   -- R channel
@@ -726,38 +971,70 @@ begin
   end;
 
   -- timers and refresh interval
+  bankSeen := openBefore;
   for b : BankId do
     if ctrlTimer[b] > 0 then
       ctrlTimer[b] := ctrlTimer[b] - 1;
     end;
   end;
-  if refiTimer > 0 then
-    refiTimer := refiTimer - 1;
+  engine := engineRequest();
+end;
+
+-- a request is allocated and compared with the queues at the clock edge
+procedure enqueue(req : Request; line : LineId);
+var e : EntryId;
+begin
+  e := firstFree(req = REQ_WRITE);
+  undefine entries[e];
+  entries[e].state := E_NEW;
+  entries[e].line := line;
+  entries[e].link := youngest[line];
+  youngest[line] := e;
+  if line = 0 then
+    firstLineUsed := true;
   end;
-  if tick then
-    refiTimer := T_REFI;
-    ticksLeft := ticksLeft - 1;
-    refCount := refCount + 1;
-    stackDebt := stackDebt + 1;
+  entries[e].retries := 0;
+  if req = REQ_WRITE then
+    entries[e].wpeRetries := 0;
+    writesIn := writesIn + 1;
+    entries[e].data.ver := writesIn;
+    entries[e].data.poison := false;
+    entries[e].data.damaged := false;
+    lastVersion[line] := writesIn;
+  else
+    entries[e].expect := lastVersion[line];
+    readsIn := readsIn + 1;
   end;
 end;
 
 function requestFits(req : ReqId) : boolean;
+var l : LineId;
 begin
-  switch reqKind(req)
-  case REQ_NONE:
-    return true;
-  case REQ_READ:
-    return mode != M_FATAL & readsIn < MAX_READS
+  if req = 0 then
+    return false;
+  end;
+  -- one request per cycle
+  if exists x : EntryId do entries[x].state = E_NEW end then
+    return false;
+  end;
+  l := reqLine(req);
+  -- lines 0 and 2 are alike, so line 2 waits until line 0 has been used
+  if l = 2 & !firstLineUsed then
+    return false;
+  end;
+  if mode = M_FATAL then
+    return false;
+  end;
+  if reqKind(req) = REQ_READ then
+    return readsIn < MAX_READS
          & exists x : EntryId do
              !isWriteEntry(x) & entries[x].state = E_FREE
            end;
-  case REQ_WRITE:
-    return mode != M_FATAL & writesIn < MAX_WRITES
-         & exists x : EntryId do
-             isWriteEntry(x) & entries[x].state = E_FREE
-           end;
   end;
+  return writesIn < MAX_WRITES
+       & exists x : EntryId do
+           isWriteEntry(x) & entries[x].state = E_FREE
+         end;
 end;
 
 procedure startReset();
@@ -769,6 +1046,7 @@ begin
   undefine beatPipe;
   for x : EntryId do
     entries[x].state := E_FREE;
+    scanned[x] := false;
   end;
   for i : 1 .. RL do
     tagLine[i].valid := false;
@@ -781,6 +1059,7 @@ begin
     alertPipe[i] := false;
   end;
   for l : LineId do
+    youngest[l] := NUM_ENTRIES;
     lastVersion[l] := 0;
     stackMem[l].ver := 0;
     stackMem[l].poison := false;
@@ -788,22 +1067,31 @@ begin
   end;
   for b : BankId do
     ctrlOpen[b] := false;
+    bankSeen[b] := false;
     ctrlTimer[b] := 0;
     stackOpen[b] := false;
   end;
+  current := noSlot();
+  next := noSlot();
+  nextAhead := false;
+  check := noSlot();
+  far := noSlot();
+  markPending := false;
+  replayLast := false;
   mode := M_RUN;
   winCount := 0;
   refCount := 0;
-  refiTimer := 0;
   alertRun := 0;
   quietCycles := 0;
   readsIn := 0;
   readsOut := 0;
   writesIn := 0;
+  firstLineUsed := false;
   stackErr := false;
   stackDebt := 0;
   faultsLeft := MAX_FAULTS;
   ticksLeft := MAX_TICKS;
+  engine := engineRequest();
 end;
 
 startstate "reset"
@@ -817,6 +1105,7 @@ function makePick(choice : PickId) : Pick;
 var p : Pick;
 begin
   undefine p;
+  p.source := S_NONE;
   if choice = 0 then
     p.op := OP_NONE;
   elsif choice <= NUM_ENTRIES then
@@ -824,11 +1113,7 @@ begin
     p.entry := choice - 1;
   elsif choice <= 2 * NUM_ENTRIES then
     p.entry := choice - 1 - NUM_ENTRIES;
-    if isWriteEntry(p.entry) then
-      p.op := OP_WR;
-    else
-      p.op := OP_RD;
-    end;
+    p.op := columnOp(p.entry);
   elsif choice = 2 * NUM_ENTRIES + 1 then
     p.op := OP_PRE;
     p.bank := REFRESH_BANK;
@@ -847,33 +1132,38 @@ begin
   return p;
 end;
 
-function choiceLegal(choice : PickId; f : Fault; req : ReqId;
-                     eccFixes : boolean; tick : boolean) : boolean;
-var eng : Pick;
-    p : Pick;
+function choiceLegal(choice : PickId; f : Fault) : boolean;
+var p : Pick;
     actual : Opcode;
 begin
-  if tick & !(ticksLeft > 0 & refiTimer = 0 & mode != M_FATAL) then
-    return false;
+  -- the engine and the pickers send nothing in the cycle the alert is taken
+  if alertPipe[1] then
+    if choice = 0 then
+      return f = F_NONE;
+    end;
+    p := makePick(choice);
+    return !REFRESH_HOLD_FIX & (p.op = OP_PRE | p.op = OP_REF)
+         & pickLegal(p, true) & faultFits(p.op, f);
   end;
-  if eccFixes & !(beatPipe[1].valid | tagLine[1].valid) then
-    return false;
-  end;
-  if !requestFits(req) then
-    return false;
-  end;
-  eng := engineCommand();
-  if eng.op != OP_NONE then
+
+  if engine.op != OP_NONE & requestLegal(engine) then
     if choice != 0 then
       return false;
     end;
-    actual := eng.op;
+    actual := engine.op;
   else
     p := makePick(choice);
     if choice != 0 & p.op = OP_NONE then
       return false;
     end;
-    if !pickLegal(p) then
+    -- no refresh from the pin alert on, and no picks while the engine requests
+    if REFRESH_HOLD_FIX & alertPipe[2] & (p.op = OP_PRE | p.op = OP_REF) then
+      return false;
+    end;
+    if windowed(p.op) & winCount = WINDOW_DEPTH then
+      return false;
+    end;
+    if !pickLegal(p, mode != M_RUN | engine.op != OP_NONE) then
       return false;
     end;
     actual := p.op;
@@ -893,14 +1183,37 @@ begin
              & ticksLeft = 0 & refCount = 0 & !stackErr));
 end;
 
-ruleset choice : PickId; f : Fault; req : ReqId; eccFixes : boolean;
-        tick : boolean do
+-- the limit register is chosen at the second consecutive alert: 2 makes
+-- it fatal, 3 does not
+ruleset choice : PickId; f : Fault; fatal : boolean do
   rule "cycle"
-    choiceLegal(choice, f, req, eccFixes, tick)
+    (fatal -> (alertPipe[1] & mode != M_FATAL & alertRun + 1 = FATAL_ALERTS))
+    & choiceLegal(choice, f)
   ==>
   begin
-    cycle(makePick(choice), f, reqKind(req), reqLine(req), eccFixes, tick);
+    cycle(makePick(choice), f, fatal);
   end;
+end;
+
+-- AXI request, taken at the start of the next cycle
+ruleset req : ReqId do
+  rule "request"
+    requestFits(req)
+  ==>
+  begin
+    enqueue(reqKind(req), reqLine(req));
+  end;
+end;
+
+-- refresh interval
+rule "refresh tick"
+  ticksLeft > 0 & mode != M_FATAL
+==>
+begin
+  ticksLeft := ticksLeft - 1;
+  refCount := refCount + 1;
+  stackDebt := stackDebt + 1;
+  engine := engineRequest();
 end;
 
 -- a finished run starts over, so only a stuck state is a deadlock
@@ -933,3 +1246,6 @@ invariant "bank state rebuilt after recovery"
 
 invariant "one response per read"
   readsOut <= readsIn;
+
+cover "fatal"
+  mode = M_FATAL;
