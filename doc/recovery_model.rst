@@ -1,24 +1,25 @@
 Recovery protocol models
 ========================
 
-The alert recovery of a pseudo-channel is checked with two Murphi models
-before the retry engine is written. The message model
-(``model/recovery_msg.m``) treats the controller and the stack as two
-processes that exchange commands and returns, and checks the ordering and
-replay rules. The cycle model (``model/recovery_pipe.m``) runs the retry
-pipeline clock by clock, with the window ages, the read tag line, the enqueue
-hazard register and the bank timers, and checks what the pipeline does to
-those rules. Both are explicit-state models for rumur and are run by
-``make model``, outside CI.
+The alert recovery of a pseudo-channel is checked with two Murphi models.
+The message model (``model/recovery_msg.m``) treats the controller and the
+stack as two processes that exchange commands and returns, and checks the
+ordering and replay rules. The cycle model (``model/recovery_pipe.m``) runs
+the retry pipeline clock by clock, with the window ages, the read tag line,
+the enqueue hazard register, the bank timers, and the replay picks and bank
+look-ahead of the retry engine as built. Both are explicit-state models for
+rumur and are run by ``make model``, outside CI.
 
 Both models keep data abstract. Every write carries a version number, the
 stack stores a word per line (version, poison flag, and a damaged flag for
 data stored with a write-parity error), and a read is checked against the
-version of the last write enqueued to its line before it. ECC is a choice:
-a damaged word or a word read with bad link parity is either corrected or
-reported uncorrectable. A poison word always decodes as uncorrectable.
-Miscorrection of three or more symbol errors is a limit of the code and is
-not modelled.
+version of the last write enqueued to its line before it. In the message
+model ECC is a choice, so a damaged word or a word read with bad link parity
+is either corrected or reported uncorrectable. In the cycle model ECC always
+corrects, because an uncorrectable result only turns a read into poison,
+which every check accepts, and it changes no timing. A poison word always
+decodes as uncorrectable. Miscorrection of three or more symbol errors is a
+limit of the code and is not modelled.
 
 Message model
 -------------
@@ -31,9 +32,9 @@ returns one status per command in order (an alert or nothing) plus a data
 beat for each read. A write-parity error travels with the write's status.
 Alerts, link faults (bad parity or a missing beat) and write-parity errors
 are injected on any command. Once an entry has had a link or write-parity
-fault, further faults on it cost nothing from the budget, which is how the
-four link failures of a merge read are reached. A status the controller does
-not expect is an explicit ``error`` in the model, for example a second alert
+fault, further faults on it cost nothing from the budget, which is how a
+merge read runs out of link retries. A status the controller does not
+expect is an explicit ``error`` in the model, for example a second alert
 while the stack is dropping commands, or a status that confirms a command the
 stack never executed.
 
@@ -41,23 +42,64 @@ The retry engine walks through ``M_CLEAR`` (clearing write), ``M_PREA``
 (precharge-all) and ``M_REPLAY`` (owed entries oldest first, each behind an
 activate when its bank is closed), then back to normal issue. The pickers are
 frozen outside normal issue. An alert in any of these steps sends the engine
-back to ``M_CLEAR``. The consecutive-alert limit is a register, so the model
-starts once with limit 2 and once with limit 3.
+back to ``M_CLEAR``.
+
+The consecutive-alert limit is a register. With two faults a run has at most
+two alerts, and the two limits of interest behave alike until the second
+consecutive alert, so the model chooses the limit there. With 2 the channel
+goes fatal, with 3 the recovery restarts.
 
 Cycle model
 -----------
 
 One rule firing is one clock cycle. In each cycle the model takes the returns
 due (alert, write-parity error, read beat and the matching tag from the tag
-line), puts one command on the PHY, updates the window and queues, and
-accepts at most one request. The retry engine has the issue slot first, then
-refresh, then the scheduler. The scheduler may pick any legal command for an
-eligible entry. The window keeps each read, write and refresh with its age in
-cycles (the stamp), and the alert marks every entry whose age is at most the
-alert latency. Enqueue takes two cycles: the first allocates the entry and
-compares the line with the queues as they stood at the clock edge, the second
-makes the entry pending. Bank timers are conservative and count dropped
-commands too.
+line), puts at most one command on the PHY, and updates the window and
+queues. The stack executes a command in the cycle in which it is granted,
+because the slot register of the issue stage only delays every command
+alike. An AXI request and a refresh tick are rules of their own between two
+cycles, with at most one request per cycle. The request is compared with the
+queues at the clock edge and becomes pending one cycle later. The window
+keeps each read, write and refresh with its age in cycles (the stamp), and
+the alert marks every entry whose age is at most the alert latency. Bank
+timers are conservative and count dropped commands too.
+
+The issue stage gives the slot to the retry engine first, then to refresh,
+then to the scheduler. While the engine requests anything, even a command
+that is not legal yet, the pickers are held and only refresh can go. Nothing
+is granted in the cycle in which the alert is taken, and refresh is also held
+in the cycle before it, as ``recovery_block`` does from the pin.
+
+The retry engine is modelled as built (retry engine document, Alert
+recovery):
+
+- The current pick is registered. It is the oldest owed column command of the
+  window at the previous clock edge or, when a replay was granted at that
+  edge, the second pick, which is the oldest owed command other than the
+  current one. A replay can therefore follow the previous one in the next
+  cycle.
+- The engine sees the bank state one cycle later than the issue stage does,
+  because the bank state machines update from the commands on the PHY, while
+  the legality of a grant already counts the command granted in the cycle
+  before. The engine may therefore ask for an activate or a column command
+  that the issue stage refuses, and it then waits with the pickers held.
+- While the current column command waits for its timing in an open bank, the
+  engine opens the bank of the second pick if that bank is closed, differs
+  from the current one and its activate is legal. This is armed only after a
+  cycle without a grant in which the current pick was still the oldest owed
+  command.
+- Failing that, and only in ``REPLAY``, the engine opens the bank held by the
+  three-stage look-ahead. Stage one takes the oldest owed column command that
+  is not the current or second pick, not in a later stage and not yet looked
+  at in this recovery. Stage two drops it if an older owed column command
+  uses the same bank. Stage three holds it until the engine waits and the
+  activate is legal, or drops it once its bank is open or it is no longer
+  owed. Each stage reads the state at the clock edge. The pipeline is emptied
+  on an alert, on a write-parity mark, in the cycle after one and outside
+  ``REPLAY``, and the looked-at marks are cleared outside ``REPLAY``.
+- A write-parity error marks its write owed again. The engine resends it at
+  top priority in normal issue, behind an activate where needed, and requests
+  nothing in the cycle after the mark.
 
 Sizes
 -----
@@ -65,23 +107,53 @@ Sizes
 ================================ ================== ==================
 Figure                           message model      cycle model
 ================================ ================== ==================
-banks, lines (one row per bank)  2, 2               2, 2
-read, write entries              2, 1               1, 1
+banks, lines (one row per bank)  2, 2               2, 3
+read, write entries              2, 1               2, 1
 reads, writes per run            2, 1               2, 1
 commands in flight, window       3, 3               window 4
-link retries, write resends      3, 3               3, 3
-consecutive-alert limit          2 and 3            2
+link retries, write resends      1, 1               1, 1
+consecutive-alert limit          2 or 3             2 or 3
 refresh postponement limit       2                  2
-refresh intervals per run        1 (bank 0)         2 (bank 0)
+refresh intervals per run        1 (bank 0)         1 (bank 0)
 faults per run                   2                  2
-RL, alert and wpe latency        ordered only       2, 2, 2 cycles
+RL, alert and wpe latency        ordered only       2, 3, 2 cycles
 window horizon                   status returned    3 cycles
-t_rcd (also t_ras), t_rp, t_refi none               3, 1, 8 cycles
+t_rcd (also t_ras), t_rp         none               3, 1 cycles
 ================================ ================== ==================
+
+In the cycle model lines 0 and 2 share bank 0, and line 2 is used only in a
+run that has already used line 0, because the two lines are alike.
 
 A finished run (queues empty, nothing in flight, budgets spent or the channel
 fatal) starts over from reset, so the checker reports a state as a deadlock
 only when the channel is stuck.
+
+The models were cut down to finish within five minutes on a shared machine.
+Run to the end with three link retries, three write resends and one start
+state per alert limit, the message model took 392 s of CPU time for
+6,750,674 states. A retry or resend count is only compared with its limit,
+so a limit of 1 still reaches both outcomes (another try, or ECC deciding and
+the write counted as stored), and what is lost is only the runs in which one
+entry fails again and again. Choosing the alert limit at the second alert
+loses nothing. The cycle model needed a third line, a second read entry and a
+longer alert latency for the look-ahead, and to pay for them it has one
+refresh interval per run, at any time instead of every eight cycles. A
+refresh can still become urgent during a recovery or be dropped by an alert,
+but the stack's refresh debt never reaches the postponement limit there, so
+only the message model checks the limit.
+
+These are the smallest sizes at which requests still collide. Two lines and a
+write let a read and a write meet on one line and form a hazard chain, and a
+second read lets the R channel order two results. Two faults let an alert
+meet a recovery that is already under way (a restart, or a failing clearing
+write), or meet a write-parity resend. In the cycle model an alert three
+cycles after the failing command finds up to three column commands dropped
+(nothing is sent in the cycle in which it is taken), which is the fewest that
+gives the look-ahead pipeline a command past the current and second picks.
+Three lines on two banks let two owed commands share a bank, so that stage
+two has an older command to skip and the far activate can go to the other
+bank. Every cover point below is hit in every run, which shows that each of
+these meetings is reached.
 
 Properties
 ----------
@@ -89,14 +161,22 @@ Properties
 =========================================== ==================================
 Property                                    Checked as
 =========================================== ==================================
-every accepted read gets exactly one        R channel in enqueue order, count
-response                                    check at every idle state and at
-                                            the end of a run
+every accepted read gets exactly one        R channel in enqueue order
+response                                    (message model), count check at
+                                            every idle state and at the end of
+                                            a run
 nothing lost                                a write or refresh that leaves the
                                             window as done must have been
                                             executed by the stack
-nothing duplicated                          a command marked owed must not have
-                                            been executed
+nothing duplicated                          a command marked owed by an alert
+                                            must not have been executed
+replay order                                message model: owed list in window
+                                            order. Cycle model: a replay is
+                                            owed and is the oldest owed
+                                            command of the window, and no
+                                            older write is marked owed again
+                                            by write parity in the cycle of
+                                            its grant
 same-line order                             two active entries of one line are
                                             never both free of a chain link
 read data                                   a read returns the version of the
@@ -109,14 +189,33 @@ bank state after recovery                   with nothing in flight and the
                                             stack's
 refresh                                     stack refresh debt never above the
                                             limit (message model, exact
-                                            accounting) or limit plus one
-                                            (cycle model, as in the stack
-                                            model)
+                                            accounting). The cycle model keeps
+                                            the stack model's bound of limit
+                                            plus one, which one interval per
+                                            run cannot reach
 stack rules                                 no ACT to an open bank, no RD, WR
                                             to a closed bank, no REFPB to an
                                             open bank
 no deadlock                                 rumur's deadlock check
 =========================================== ==================================
+
+Each model also has cover points, and rumur reports one that is never hit as
+an error, so ``make model`` fails if a change to a model makes one of these
+cases unreachable.
+
+============== ==============================================================
+Model          Cover points
+============== ==============================================================
+recovery_msg   merge read ends uncorrectable, refresh dropped by an alert,
+               replay with a younger command owed, recovery restarted,
+               write-parity resends spent, fatal
+recovery_pipe  three owed column commands, replays back to back, activate
+               for the second pick, activate from the look-ahead pipeline,
+               look-ahead skips a command behind an older one to its bank,
+               write-parity resend in normal issue, recovery restarted in
+               replay, urgent refresh during the replay, refresh dropped by
+               an alert, fatal
+============== ==============================================================
 
 Liveness was tried first as a rumur ``liveness`` property (all queues drain
 from every state). Its proof pass takes far longer than the search itself at
@@ -128,31 +227,26 @@ in a state that the deadlock check reports.
 Results
 -------
 
-Both models were last run with rumur 2025.02.02 (Debian package ``rumur``)
-after the back-to-back replay and the deeper bank look-ahead were added to
-the retry engine. The verifiers were built by ``make model`` (``--threads
-2``, C compiled with ``-O2 -mcx16``). The models themselves are unchanged
-since their first run and give the same state counts:
+Both models were last run by ``make model`` with rumur 2025.02.02 (Debian
+package ``rumur``), on two threads each, with the C compiled with ``-O2
+-mcx16`` and a limit of 300 s per model. The 8-core machine was shared with
+other builds at a load average of about 15 to 20.
 
-=============== ============ ============ ============= ==========
-Model           States       Rules fired  CPU time      Wall time
-=============== ============ ============ ============= ==========
-recovery_msg    6,750,674    23,792,765   392 s         843 s
-recovery_pipe   651,621      2,038,116    341 s         959 s
-=============== ============ ============ ============= ==========
+========================= ============================ ========= =========== =========
+Model                     Result                       States    Rules fired Wall time
+========================= ============================ ========= =========== =========
+recovery_msg              no error, every cover hit    1,701,627 5,943,667   92 s
+recovery_pipe             error, replay granted ahead  152,711   298,650     13 s
+                          of an older write owed again
+recovery_pipe with        no error, every cover hit    578,971   1,238,256   48 s
+``WPE_HOLD_FIX`` true
+========================= ============================ ========= =========== =========
 
-Both report no error. The machine was shared with other builds, so the wall
-times are more than twice the CPU times, and ``make model`` itself stopped
-``recovery_msg`` at its 300 s time-out after 3.2 million states. The figures
-above are from the same verifiers run to the end without the time-out. On
-an unloaded machine the earlier run took 192 s and 157 s.
-
-The cycle model replays one owed entry at a time behind its own activate.
-It does not model the back-to-back replay, the activate for the second owed
-command or the deeper look-ahead of the retry engine (retry engine
-document, Alert recovery). These change only which bank is opened in which
-cycle. The issue-stage unit testbench checks them against the stack rules
-and the replay order.
+The whole ``make model`` run took 2 min 12 s, builds included, and failed on
+``recovery_pipe`` with the open case below. The last line is the same flow
+run on a copy of the cycle model with the constant changed. Before the cut
+the message model took 392 s of CPU time (6,750,674 states), and the cycle
+model without the replay picks and look-ahead took 341 s (651,621 states).
 
 Decisions
 ---------
@@ -216,17 +310,24 @@ Merge reads are issued by the write entry itself rather than through a free
 read entry.
 
 The cycle model puts one command per cycle on the PHY instead of four slots,
-and has no partial writes, no scheduler stage-one staleness and no channel
-timers (tCCD, tRRD, tFAW, turnarounds). With one entry of each kind the
-youngest older entry of a line is always the only other one. tRAS is folded
-into tRCD, and the PHY read delay is zero.
+so an urgent refresh never shares a cycle with a command of the engine. It has
+one row per bank, so the engine never precharges a bank that is open on
+another row, and no mode-register writes from software, so the engine never
+replays one or sends the precharge-all in front of it. It has no partial
+writes, no scheduler stage-one staleness, no alerts on activates and no
+channel timers (tCCD, tRRD, tFAW, turnarounds), so an activate is legal
+whenever its own bank allows it. The window retires any entry past its
+horizon instead of only the head, which changes when a row is freed but not
+which rows are owed. tRAS is folded into tRCD, and the PHY read delay is
+zero.
 
 Counterexamples and their tests
 -------------------------------
 
-Each case below was found by the checker on the plan as first written,
-reproduced by setting the named constant to ``false``, and passes with the
-rule above. Each one is a directed top-level test.
+Each case below was found by the checker on the plan as first written and
+passes with the rule above. Each one is a directed top-level test. Setting
+the named constant to ``false`` in the models as they are now reproduces
+every case but ``alert_ref_open_bank`` (see the table after this one).
 
 .. list-table::
    :header-rows: 1
@@ -264,7 +365,8 @@ rule above. Each one is a directed top-level test.
      - Give a REFPB (or a WR) bad parity, then give the clearing write bad
        parity too. With the stack rule as written, no second alert came.
        The PREA and every later command were dropped silently, and the
-       refresh behind the PREA was counted done.
+       refresh behind the PREA was counted done (in the cycle model, a
+       replayed write was confirmed but never stored).
      - A second alert names the clearing write. Recovery restarts, every
        dropped command is executed exactly once, and the written line reads
        back.
@@ -274,3 +376,56 @@ rule above. Each one is a directed top-level test.
        A read R2 of L then took that entry and linked to W, so W and R2
        waited on each other.
      - All three complete. R2 returns W's data.
+
+The constants were last set to ``false`` one at a time on the present models
+(``WPE_HOLD_FIX`` set to ``true`` in the cycle model, see below).
+
+================ ====================== ======================================= ========
+Model            Constant               First error found                       States
+================ ====================== ======================================= ========
+recovery_msg     ``REFRESH_HOLD_FIX``   refresh counted done but never run      2,287
+recovery_msg     ``POISON_WRITE_FIX``   read returned neither the last write    76,395
+                                        nor poison
+recovery_msg     ``CLEAR_WRITE_ALERTS`` refresh counted done but never run      3,824
+recovery_pipe    ``REFRESH_HOLD_FIX``   none, the whole space is searched       603,471
+recovery_pipe    ``HAZARD_BYPASS``      deadlock                                27,766
+recovery_pipe    ``CLEAR_WRITE_ALERTS`` write confirmed but never stored        53,419
+================ ====================== ======================================= ========
+
+The cycle model no longer reaches ``alert_ref_open_bank``. With an alert
+latency of 3 the activate that was dropped last is past tRAS by the time the
+clearing write has gone out, so the precharge-all leaves no gap for the
+refresh. The message model still finds the same fault, and the top-level test
+stays.
+
+Open case in the retry engine
+-----------------------------
+
+The cycle model finds one case in the retry engine as built, so ``make
+model`` fails on ``recovery_pipe`` until the engine changes. With
+``WPE_HOLD_FIX`` set to ``true`` the engine also holds its request in the
+cycle in which a write-parity error is marked, not only in the cycle after
+it, and the model then finishes with no error.
+
+The trace is short. A write W to bank 0 fails command parity, and a read R to
+bank 1 two cycles later is dropped with it. The recovery replays W first and
+opens bank 1 for R while W waits for its own bank. The replayed W fails write
+parity. R's read becomes legal in exactly the cycle in which W's write-parity
+error is marked, so R is granted then, because it was the oldest owed command
+when the engine registered its pick. R reaches the PHY ahead of W's resend
+although W is older in the window. That breaks the rule of the interface
+specification (Error recovery, Alert recovery) that owed column commands are
+on the PHY in window order. No data is wrong, because a chain link holds a
+command until the one ahead of it on its line has completed, so W and R are
+always on different lines. The assertion ``replay_oldest_first`` of ``ilo_retry`` does
+not see the case, because it compares a grant with the owed marks of the same
+cycle, which do not hold W yet, and the issue-stage testbench counts only
+dropped commands as owed.
+
+The top-level test for it (``alert_wpe_replay``, not written yet) sends a
+write W and a read R to two lines in different banks, so that R's column
+command follows W's within the alert latency, and fails W's column command
+on command parity. It fails W's replay on write parity and repeats the run
+for every ``WPE_LAT`` from 1 to ``t_rcd + 2``, so that in one of the runs the
+error is marked in the cycle in which R's replay becomes legal. In every run
+the stack must execute W's resend before R's replay.
