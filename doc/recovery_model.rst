@@ -244,7 +244,11 @@ recovery_pipe with        no error, every cover hit    578,971   1,238,256   48 
 
 The whole ``make model`` run took 2 min 12 s, builds included, and failed on
 ``recovery_pipe`` with the open case below. The last line is the same flow
-run on a copy of the cycle model with the constant changed. Before the cut
+run on a copy of the cycle model with the constant changed. With that
+constant and two refresh intervals per run, as before the cut, the cycle
+model searched 1,491,318 states (3,647,421 rules fired) in 133 s, hit every
+cover point and found no error. That size stays out of ``make model``,
+because an earlier run of it took 178 s at a higher load. Before the cut
 the message model took 392 s of CPU time (6,750,674 states), and the cycle
 model without the replay picks and look-ahead took 341 s (651,621 states).
 
