@@ -235,15 +235,17 @@ other builds at a load average of about 15 to 20.
 ========================= ============================ ========= =========== =========
 Model                     Result                       States    Rules fired Wall time
 ========================= ============================ ========= =========== =========
-recovery_msg              no error, every cover hit    1,701,627 5,943,667   92 s
-recovery_pipe             error, replay granted ahead  152,711   298,650     13 s
+recovery_msg              no error, every cover hit    1,701,627 5,943,667   88 s
+recovery_pipe             error, replay granted ahead  136,156   261,393     10 s
                           of an older write owed again
 recovery_pipe with        no error, every cover hit    578,971   1,238,256   48 s
 ``WPE_HOLD_FIX`` true
 ========================= ============================ ========= =========== =========
 
-The whole ``make model`` run took 2 min 12 s, builds included, and failed on
-``recovery_pipe`` with the open case below. The last line is the same flow
+The whole ``make model`` run took 1 min 55 s, builds included, and failed on
+``recovery_pipe`` with the open case below. The count at the error changes
+from run to run (152,711 states in the run before), because it depends on
+the order in which the two threads search. The last line is the same flow
 run on a copy of the cycle model with the constant changed. With that
 constant and two refresh intervals per run, as before the cut, the cycle
 model searched 1,491,318 states (3,647,421 rules fired) in 133 s, hit every
@@ -411,9 +413,9 @@ model`` fails on ``recovery_pipe`` until the engine changes. With
 cycle in which a write-parity error is marked, not only in the cycle after
 it, and the model then finishes with no error.
 
-The trace is short. A write W to bank 0 fails command parity, and a read R to
-bank 1 two cycles later is dropped with it. The recovery replays W first and
-opens bank 1 for R while W waits for its own bank. The replayed W fails write
+The trace is short. A write W fails command parity, and a read R to another
+bank two cycles later is dropped with it. The recovery replays W first and
+opens R's bank while W waits for its own. The replayed W fails write
 parity. R's read becomes legal in exactly the cycle in which W's write-parity
 error is marked, so R is granted then, because it was the oldest owed command
 when the engine registered its pick. R reaches the PHY ahead of W's resend
