@@ -10,6 +10,7 @@
 
 module ilo_retry
   import ilo_pkg::*;
+  import ilo_retry_pkg::*;
 #(
     parameter  int unsigned NUM_SID   = 4,
     parameter  int unsigned WIN_DEPTH = 48,
@@ -55,24 +56,15 @@ module ilo_retry
     output logic                          refab_cancel_o
 );
 
-  localparam int unsigned StampW = 8;
   localparam int unsigned HorizonW = LAT_W + 1;
   // Cycles past the later latency: one for the registered error inputs, one spare
   localparam int unsigned Margin = 2;
-  localparam int unsigned MaxResends = 3;
-  // Rows kept back from the other sources, for the clearing writes of
-  // restarted recoveries while an owed row holds the window
-  localparam int unsigned Reserve = 12;
   localparam int PtrW = $clog2(WIN_DEPTH);
-  localparam int CountW = $clog2(WIN_DEPTH + 1);
   localparam int BankIdxW = $clog2(NumBanks);
 
-  typedef logic [StampW-1:0] stamp_t;
   typedef logic [PtrW-1:0] ptr_t;
-  typedef logic [CountW-1:0] count_t;
   typedef logic [HorizonW-1:0] horizon_t;
   typedef logic [BankIdxW-1:0] bank_idx_t;
-  typedef logic [1:0] resend_t;
 
   typedef enum logic [2:0] {
     RTY_IDLE   = 3'd0,
@@ -82,36 +74,6 @@ module ilo_retry
     RTY_HALT   = 3'd4
   } rty_state_e;
 
-  // Each row keeps its commands whole, with the open row of the column
-  // command, so that dropped commands can be rebuilt from it
-  typedef struct packed {
-    stamp_t     col_stamp;
-    phy_cmd_t   col_cmd;
-    row_t       col_row;
-    col_issue_t col_tag;
-    stamp_t     mnt_stamp;
-    phy_cmd_t   mnt_cmd;
-  } win_row_t;
-
-  if (WIN_DEPTH < (1 << LAT_W) + Margin + 2 + Reserve) begin : g_depth_check
-    $error("WIN_DEPTH must hold every row inside the longest horizon");
-  end
-
-  function automatic ptr_t ptr_next(ptr_t ptr);
-    return (ptr == ptr_t'(WIN_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  // Command tests look at a few fields only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic is_clear(phy_cmd_t cmd);
-    return (cmd.cmd == CMD_MRW) && (cmd.mr_addr == MR_CLEAR_ADDR) && (cmd.mr_data == MR_CLEAR_DATA);
-  endfunction
-
-  function automatic logic is_refresh(phy_cmd_t cmd);
-    return (cmd.cmd == CMD_REFPB) || (cmd.cmd == CMD_REFAB);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic phy_cmd_t make_cmd(cmd_e cmd, bank_addr_t bank, row_t row);
     phy_cmd_t out;
     out       = '0;
@@ -120,26 +82,6 @@ module ilo_retry
     out.bank  = bank;
     out.row   = row;
     return out;
-  endfunction
-
-  // Lowest set bit, or the lowest at or above a start index when there is one
-  function automatic ptr_t first_from(logic [WIN_DEPTH-1:0] vec, ptr_t start);
-    logic [WIN_DEPTH-1:0] upper;
-    ptr_t                 low_idx;
-    ptr_t                 up_idx;
-    logic                 up_any;
-    low_idx = '0;
-    up_idx  = '0;
-    up_any  = 1'b0;
-    for (int unsigned i = 0; i < WIN_DEPTH; i++) upper[i] = vec[i] && (ptr_t'(i) >= start);
-    for (int i = WIN_DEPTH - 1; i >= 0; i--) begin
-      if (vec[i]) low_idx = ptr_t'(i);
-      if (upper[i]) begin
-        up_idx = ptr_t'(i);
-        up_any = 1'b1;
-      end
-    end
-    return up_any ? up_idx : low_idx;
   endfunction
 
   // Horizons in cycles after the command
@@ -156,125 +98,114 @@ module ilo_retry
   // Error inputs, registered before the window looks at them
   phy_alert_t alert_q;
   logic       wpe_q;
-  logic       dropping_q;
   logic       fatal_q;
-  logic       clear_now;
-  logic       insert_owed;
+  logic       fatal_now;
 
-  assign clear_now   = slots_i[SLOT_MNT].valid && is_clear(slots_i[SLOT_MNT]);
-  assign insert_owed = dropping_q || alert_q.valid;
-
-  // Window state
-  win_row_t [WIN_DEPTH-1:0] rows_q;
-  logic     [WIN_DEPTH-1:0] row_valid_q;
-  logic     [WIN_DEPTH-1:0] col_valid_q;
-  logic     [WIN_DEPTH-1:0] mnt_valid_q;
-  logic     [WIN_DEPTH-1:0] col_owed_q;
-  logic     [WIN_DEPTH-1:0] mnt_owed_q;
-  logic     [WIN_DEPTH-1:0] col_old_q;
-  logic     [WIN_DEPTH-1:0] mnt_old_q;
-  resend_t  [WIN_DEPTH-1:0] resends_q;
-  ptr_t                     head_q;
-  ptr_t                     tail_q;
-  count_t                   count_q;
-  stamp_t                   now_q;
-
-  // Replayed commands now on the PHY update their own row instead of a new one
-  logic                     rep_col_q;
-  logic                     rep_mnt_q;
-  ptr_t                     rep_ptr_q;
-
-  logic                     ins_col;
-  logic                     ins_mnt;
-  logic                     insert;
-
-  assign ins_col = slots_i[SLOT_COL].valid && !rep_col_q;
-  assign ins_mnt = slots_i[SLOT_MNT].valid && !rep_mnt_q;
-  assign insert  = ins_col || ins_mnt;
-
-  // Ages, horizon flags and error marks per row
-  logic [WIN_DEPTH-1:0] col_settled;
-  logic [WIN_DEPTH-1:0] mnt_settled;
-  logic [WIN_DEPTH-1:0] col_mark;
-  logic [WIN_DEPTH-1:0] mnt_mark;
-  logic [WIN_DEPTH-1:0] wpe_mark;
-  logic [WIN_DEPTH-1:0] wpe_spent;
-  logic [WIN_DEPTH-1:0] col_is_rd;
-  logic [WIN_DEPTH-1:0] mnt_is_ref;
-  logic [WIN_DEPTH-1:0] mnt_is_mrw;
-
-  always_comb begin
-    for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-      stamp_t col_age;
-      stamp_t mnt_age;
-      logic   col_live;
-      logic   mnt_live;
-      logic   wpe_hit;
-      col_age = now_q - rows_q[i].col_stamp;
-      mnt_age = now_q - rows_q[i].mnt_stamp;
-      col_settled[i] = col_old_q[i] || (col_age >= StampW'(horizon));
-      mnt_settled[i] = mnt_old_q[i] || (mnt_age >= StampW'(horizon));
-      col_live = row_valid_q[i] && col_valid_q[i] && !col_old_q[i];
-      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old_q[i] && !is_clear(rows_q[i].mnt_cmd);
-      col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
-      mnt_is_ref[i] = is_refresh(rows_q[i].mnt_cmd);
-      mnt_is_mrw[i] = (rows_q[i].mnt_cmd.cmd == CMD_MRW);
-
-      // The failing slot and every later one of that cycle, and every later cycle
-      col_mark[i]    = alert_q.valid && col_live &&
-                       ((col_age < StampW'(alert_age)) ||
-                        ((col_age == StampW'(alert_age)) && (alert_q.slot <= 2'(SLOT_COL))));
-      mnt_mark[i] = alert_q.valid && mnt_live && (mnt_age <= StampW'(alert_age));
-
-      wpe_hit = wpe_q && col_live && !col_is_rd[i] && (col_age == StampW'(wpe_age));
-      wpe_mark[i] = wpe_hit && (resends_q[i] != resend_t'(MaxResends));
-      wpe_spent[i] = wpe_hit && (resends_q[i] == resend_t'(MaxResends));
-    end
-
-    // After a fatal error only refreshes are given back, nothing is replayed
-    if (fatal_q) begin
-      col_mark = '0;
-      wpe_mark = '0;
-      mnt_mark = mnt_mark & mnt_is_ref;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_q <= '0;
+      wpe_q   <= 1'b0;
+    end else begin
+      alert_q <= phy_alert_i;
+      wpe_q   <= phy_wpe_i;
     end
   end
 
-  // Head retirement
-  logic    retire;
-  logic    head_done;
-  logic    head_write;
-  wr_tag_t head_entry;
+  // Replayed commands now on the PHY, which update their own window row
+  logic gnt_replay;
+  logic cur_col_q;
+  ptr_t cur_ptr_q;
+  logic rep_col_q;
+  logic rep_mnt_q;
+  ptr_t rep_ptr_q;
 
-  assign head_write = col_valid_q[head_q] && rows_q[head_q].col_tag.valid &&
-                      rows_q[head_q].col_tag.write;
-  assign head_entry = rows_q[head_q].col_tag.wr;
-  assign head_done = col_settled[head_q] && !col_owed_q[head_q];
-  assign retire = row_valid_q[head_q] &&
-                  (!col_valid_q[head_q] || (col_settled[head_q] && !col_owed_q[head_q])) &&
-                  (!mnt_valid_q[head_q] || (mnt_settled[head_q] && !mnt_owed_q[head_q]));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_col_q <= 1'b0;
+      rep_mnt_q <= 1'b0;
+      rep_ptr_q <= '0;
+    end else begin
+      rep_col_q <= gnt_replay && cur_col_q;
+      rep_mnt_q <= gnt_replay && !cur_col_q;
+      rep_ptr_q <= cur_ptr_q;
+    end
+  end
 
-  // Dropped refreshes go back to the refresh manager, one per cycle
-  logic [WIN_DEPTH-1:0] ref_owed;
-  logic                 ref_back;
-  ptr_t                 ref_ptr;
+  // Command window
+  row_t                     col_row;
+  logic                     cur_valid_q;
+  win_row_t [WIN_DEPTH-1:0] rows_q;
+  logic     [WIN_DEPTH-1:0] row_valid_q;
+  logic     [WIN_DEPTH-1:0] col_valid_q;
+  logic     [WIN_DEPTH-1:0] col_owed_q;
+  logic     [WIN_DEPTH-1:0] replay_owed;
+  ptr_t                     head_q;
+  // Only the low bits address the slot history
+  // verilator lint_off UNUSEDSIGNAL
+  stamp_t                   now;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     win_free;
+  logic                     ref_back;
+  logic                     wpe_mark;
+  logic                     wpe_spent;
+  wr_tag_t                  wpe_write;
 
-  assign ref_owed = row_valid_q & mnt_valid_q & mnt_owed_q & mnt_is_ref;
-  assign ref_back = (ref_owed != '0);
-  assign ref_ptr  = first_from(ref_owed, '0);
+  assign col_row = bank_row_i[slots_i[SLOT_COL].bank[BankIdxW-1:0]];
+
+  ilo_retry_window #(
+      .WIN_DEPTH(WIN_DEPTH),
+      .NUM_BANKS(NumBanks)
+  ) u_window (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .horizon_i     (horizon),
+      .alert_age_i   (alert_age),
+      .wpe_age_i     (wpe_age),
+      .alert_i       (alert_q),
+      .wpe_i         (wpe_q),
+      .fatal_i       (fatal_q),
+      .fatal_now_i   (fatal_now),
+      .col_cmd_i     (slots_i[SLOT_COL]),
+      .mnt_cmd_i     (slots_i[SLOT_MNT]),
+      .col_row_i     (col_row),
+      .col_issue_i   (col_issue_i),
+      .replay_gnt_i  (gnt_replay),
+      .replay_col_i  (cur_col_q),
+      .replay_ptr_i  (cur_ptr_q),
+      .replayed_col_i(rep_col_q),
+      .replayed_mnt_i(rep_mnt_q),
+      .replayed_ptr_i(rep_ptr_q),
+      .rows_o        (rows_q),
+      .row_valid_o   (row_valid_q),
+      .col_valid_o   (col_valid_q),
+      .col_owed_o    (col_owed_q),
+      .replay_owed_o (replay_owed),
+      .head_o        (head_q),
+      .now_o         (now),
+      .free_o        (win_free),
+      .ref_back_o    (ref_back),
+      .wpe_mark_o    (wpe_mark),
+      .wpe_spent_o   (wpe_spent),
+      .wpe_write_o   (wpe_write),
+      .room_o        (win_room_o),
+      .empty_o       (win_empty_o),
+      .wr_confirm_o  (wr_confirm_o),
+      .owed_query_i  (owed_query_i),
+      .owed_hit_o    (owed_hit_o),
+      .owed_back_o   (owed_back_o),
+      .ref_cancel_o  (ref_cancel_o),
+      .refab_cancel_o(refab_cancel_o)
+  );
 
   // The two oldest owed reads, writes or mode-register writes. The current
   // pick is registered, and the second search masks it out, so that a grant
   // of the current pick only selects the second result for the next cycle.
-  logic       [WIN_DEPTH-1:0] replay_owed;
   logic       [WIN_DEPTH-1:0] second_owed;
   logic                       replay_any;
   logic                       second_any;
   ptr_t                       replay_ptr;
   ptr_t                       second_ptr;
 
-  logic                       cur_valid_q;
-  logic                       cur_col_q;
-  ptr_t                       cur_ptr_q;
   phy_cmd_t                   cur_cmd_q;
   row_t                       cur_row_q;
   col_issue_t                 cur_tag_q;
@@ -283,13 +214,19 @@ module ilo_retry
   row_t                       next_row_q;
   ptr_t                       next_ptr_q;
   logic                       next_any_q;
-  logic                       gnt_replay;
   logic                       mark_pending_q;
 
-  assign replay_owed = row_valid_q & ((col_valid_q & col_owed_q) |
-                                      (mnt_valid_q & mnt_owed_q & mnt_is_mrw));
   assign replay_any = (replay_owed != '0);
-  assign replay_ptr = first_from(replay_owed, head_q);
+
+  ilo_retry_search #(
+      .WIDTH(WIN_DEPTH)
+  ) u_replay_search (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (replay_owed),
+      .start_i(head_q),
+      .index_o(replay_ptr)
+  );
 
   always_comb begin
     second_owed = replay_owed;
@@ -297,7 +234,16 @@ module ilo_retry
   end
 
   assign second_any = (second_owed != '0);
-  assign second_ptr = first_from(second_owed, head_q);
+
+  ilo_retry_search #(
+      .WIDTH(WIN_DEPTH)
+  ) u_second_search (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (second_owed),
+      .start_i(head_q),
+      .index_o(second_ptr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,7 +322,16 @@ module ilo_retry
   end
 
   assign scan_any = (scan_owed != '0);
-  assign scan_ptr = first_from(scan_owed, head_q);
+
+  ilo_retry_search #(
+      .WIDTH(WIN_DEPTH)
+  ) u_scan_search (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (scan_owed),
+      .start_i(head_q),
+      .index_o(scan_ptr)
+  );
 
   // Older owed column commands to the bank of the checked one
   for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_chk
@@ -392,8 +347,7 @@ module ilo_retry
   assign far_drop = !col_owed_q[far_ptr_q] || bank_open_i[far_bank];
   assign far_free = !far_valid_q || far_drop || far_gnt;
   assign chk_move = chk_valid_q && !chk_clash && far_free;
-  assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q ||
-                       (wpe_mark != '0);
+  assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q || wpe_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,7 +384,6 @@ module ilo_retry
   logic [3:0] alerts_q;
   horizon_t quiet_q;
   logic [REFI_W-1:0] halt_wait_q;
-  logic fatal_now;
 
   assign fatal_now = alert_q.valid && !fatal_q && (alert_fatal_i != '0) &&
                      ((alerts_q + 1'b1) >= alert_fatal_i);
@@ -474,7 +427,7 @@ module ilo_retry
     req_cmd       = '0;
     case (state_q)
       RTY_CLEAR: begin
-        req_valid       = (count_q < count_t'(WIN_DEPTH));
+        req_valid       = win_free;
         req_cmd         = make_cmd(CMD_MRW, '0, '0);
         req_cmd.mr_addr = MR_CLEAR_ADDR;
         req_cmd.mr_data = MR_CLEAR_DATA;
@@ -543,7 +496,7 @@ module ilo_retry
       mark_pending_q <= 1'b0;
     end else begin
       state_q        <= state_d;
-      mark_pending_q <= (wpe_mark != '0);
+      mark_pending_q <= wpe_mark;
       if (fatal_now) fatal_q <= 1'b1;
 
       // Consecutive alerts, forgotten one horizon into normal issue
@@ -561,155 +514,6 @@ module ilo_retry
       // After a fatal error the clearing write goes out once per refresh tick
       if (state_q != RTY_HALT) halt_wait_q <= timing_i.t_refi >> BankIdxW;
       else if (halt_wait_q != '0) halt_wait_q <= halt_wait_q - 1'b1;
-    end
-  end
-
-  // Window update
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alert_q     <= '0;
-      wpe_q       <= 1'b0;
-      dropping_q  <= 1'b0;
-      row_valid_q <= '0;
-      col_valid_q <= '0;
-      mnt_valid_q <= '0;
-      col_owed_q  <= '0;
-      mnt_owed_q  <= '0;
-      col_old_q   <= '0;
-      mnt_old_q   <= '0;
-      resends_q   <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      count_q     <= '0;
-      now_q       <= '0;
-      rep_col_q   <= 1'b0;
-      rep_mnt_q   <= 1'b0;
-      rep_ptr_q   <= '0;
-    end else begin
-      alert_q   <= phy_alert_i;
-      wpe_q     <= phy_wpe_i;
-      now_q     <= now_q + 1'b1;
-      rep_col_q <= gnt_replay && cur_col_q;
-      rep_mnt_q <= gnt_replay && !cur_col_q;
-      rep_ptr_q <= cur_ptr_q;
-
-      // The stack drops everything after an alert until the clearing write
-      if (clear_now) dropping_q <= 1'b0;
-      else if (alert_q.valid) dropping_q <= 1'b1;
-
-      col_old_q  <= col_settled & col_valid_q;
-      mnt_old_q  <= mnt_settled & mnt_valid_q;
-      col_owed_q <= col_owed_q | col_mark | wpe_mark;
-      mnt_owed_q <= mnt_owed_q | mnt_mark;
-      for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-        if (wpe_mark[i]) resends_q[i] <= resends_q[i] + 1'b1;
-      end
-
-      // A fatal error drops every owed read, write and mode-register write
-      if (fatal_now || fatal_q) begin
-        col_owed_q <= '0;
-        mnt_owed_q <= (mnt_owed_q | mnt_mark) & mnt_is_ref;
-      end
-
-      // A replay leaves the owed list when granted, takes the stamp of its
-      // cycle on the PHY, and is owed again if the stack is still dropping then
-      if (gnt_replay && cur_col_q) begin
-        col_owed_q[cur_ptr_q] <= 1'b0;
-        col_old_q[cur_ptr_q]  <= 1'b0;
-      end
-      if (gnt_replay && !cur_col_q) begin
-        mnt_owed_q[cur_ptr_q] <= 1'b0;
-        mnt_old_q[cur_ptr_q]  <= 1'b0;
-      end
-      if (rep_col_q) col_owed_q[rep_ptr_q] <= insert_owed && !fatal_q;
-      if (rep_mnt_q) mnt_owed_q[rep_ptr_q] <= insert_owed && !fatal_q;
-
-      if (ref_back) begin
-        mnt_valid_q[ref_ptr] <= 1'b0;
-        mnt_owed_q[ref_ptr]  <= 1'b0;
-      end
-
-      if (retire) begin
-        row_valid_q[head_q] <= 1'b0;
-        col_valid_q[head_q] <= 1'b0;
-        mnt_valid_q[head_q] <= 1'b0;
-        head_q              <= ptr_next(head_q);
-      end
-      if (insert) begin
-        row_valid_q[tail_q] <= 1'b1;
-        col_valid_q[tail_q] <= ins_col;
-        mnt_valid_q[tail_q] <= ins_mnt;
-        col_owed_q[tail_q] <= ins_col && insert_owed && !fatal_q;
-        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && !clear_now && (!fatal_q || is_refresh(
-            slots_i[SLOT_MNT]
-        ));
-        col_old_q[tail_q] <= 1'b0;
-        mnt_old_q[tail_q] <= 1'b0;
-        resends_q[tail_q] <= '0;
-        tail_q <= ptr_next(tail_q);
-      end
-      if (insert && !retire) count_q <= count_q + 1'b1;
-      else if (retire && !insert) count_q <= count_q - 1'b1;
-    end
-  end
-
-  // Row payload is read only while its valid bits are set
-  always_ff @(posedge clk_i) begin
-    if (insert) begin
-      rows_q[tail_q].col_stamp <= now_q;
-      rows_q[tail_q].col_cmd   <= slots_i[SLOT_COL];
-      rows_q[tail_q].col_row   <= bank_row_i[slots_i[SLOT_COL].bank[BankIdxW-1:0]];
-      rows_q[tail_q].col_tag   <= col_issue_i;
-      rows_q[tail_q].mnt_stamp <= now_q;
-      rows_q[tail_q].mnt_cmd   <= slots_i[SLOT_MNT];
-    end
-    if (gnt_replay && cur_col_q) rows_q[cur_ptr_q].col_stamp <= now_q + 1'b1;
-    if (gnt_replay && !cur_col_q) rows_q[cur_ptr_q].mnt_stamp <= now_q + 1'b1;
-  end
-
-  // Read with no data: dropped if its row is owed, else a link failure
-  logic [WIN_DEPTH-1:0] query_hit;
-
-  for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_query
-    assign query_hit[i] = row_valid_q[i] && col_valid_q[i] && col_is_rd[i] &&
-                          (col_owed_q[i] || col_mark[i]) &&
-                          (rows_q[i].col_tag.rd.entry == owed_query_i);
-  end
-
-  logic owed_hit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_hit_q <= 1'b0;
-    else owed_hit_q <= (query_hit != '0);
-  end
-
-  assign owed_hit_o = owed_hit_q;
-
-  // Confirmation of the write in the retiring row, refreshes given back
-  wr_confirm_t                confirm_q;
-  phy_cmd_t                   back_q;
-  logic        [NumBanks-1:0] cancel_q;
-  logic                       refab_cancel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      confirm_q      <= '0;
-      back_q         <= '0;
-      cancel_q       <= '0;
-      refab_cancel_q <= 1'b0;
-    end else begin
-      confirm_q.valid <= retire && head_write && !fatal_q;
-      confirm_q.entry <= head_entry;
-
-      back_q          <= '0;
-      cancel_q        <= '0;
-      refab_cancel_q  <= 1'b0;
-      if (ref_back) begin
-        back_q       <= rows_q[ref_ptr].mnt_cmd;
-        back_q.valid <= 1'b1;
-        if (rows_q[ref_ptr].mnt_cmd.cmd == CMD_REFAB) refab_cancel_q <= 1'b1;
-        else cancel_q[rows_q[ref_ptr].mnt_cmd.bank[BankIdxW-1:0]] <= 1'b1;
-      end
     end
   end
 
@@ -753,10 +557,10 @@ module ilo_retry
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .wr_en_i  (1'b1),
-      .wr_addr_i(now_q[HistW-1:0]),
+      .wr_addr_i(now[HistW-1:0]),
       .wr_data_i(HistWordW'(on_phy)),
       .rd_en_i  (phy_alert_i.valid),
-      .rd_addr_i(now_q[HistW-1:0] - HistW'(timing_i.alert_lat)),
+      .rd_addr_i(now[HistW-1:0] - HistW'(timing_i.alert_lat)),
       .rd_data_o(hist_word)
   );
 
@@ -782,16 +586,13 @@ module ilo_retry
       wpe_entry_q  <= '0;
       event_q      <= '0;
     end else begin
-      alert_seen_q <= alert_q.valid;
-      alert_slot_q <= alert_q.slot;
-      alert_addr_q <= alert_q.valid ? hist_addrs[alert_q.slot] : '0;
-      fatal_seen_q <= fatal_now;
-      wpe_replay_q <= (wpe_mark != '0);
-      wpe_spent_q  <= (wpe_spent != '0);
-      wpe_entry_q  <= '0;
-      for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-        if (wpe_mark[i] || wpe_spent[i]) wpe_entry_q <= rows_q[i].col_tag.wr;
-      end
+      alert_seen_q          <= alert_q.valid;
+      alert_slot_q          <= alert_q.slot;
+      alert_addr_q          <= alert_q.valid ? hist_addrs[alert_q.slot] : '0;
+      fatal_seen_q          <= fatal_now;
+      wpe_replay_q          <= wpe_mark;
+      wpe_spent_q           <= wpe_spent;
+      wpe_entry_q           <= wpe_write;
 
       event_q               <= '0;
       event_q.alert         <= alert_seen_q;
@@ -808,31 +609,13 @@ module ilo_retry
 
   assign wpe_entry_o = wpe_entry_q;
 
-  assign wr_confirm_o = confirm_q;
-  assign win_room_o = (count_q < count_t'(WIN_DEPTH - Reserve));
-  assign win_empty_o = (count_q == '0);
   assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
   assign fatal_o = fatal_q;
   assign cmd_event_o = event_q;
-  assign owed_back_o = back_q;
-  assign ref_cancel_o = cancel_q;
-  assign refab_cancel_o = refab_cancel_q;
 
   // No refresh from the alert until the recovery precharge-all is on the PHY
   assign recovery_block_o = phy_alert_i.valid || alert_q.valid || (state_q == RTY_CLEAR) ||
                             (state_q == RTY_PREA);
-
-  // Window bookkeeping
-  `ILO_ASSERT(win_no_overflow, insert |-> (count_q < count_t'(WIN_DEPTH)) || retire)
-  `ILO_ASSERT(win_count_matches, count_q == count_t'($countones(row_valid_q)))
-  `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> $past(head_done))
-  `ILO_ASSERT(win_col_tag_aligned, col_issue_i.valid |-> slots_i[SLOT_COL].valid)
-  `ILO_ASSERT(win_parts_in_rows, ((col_valid_q | mnt_valid_q) & ~row_valid_q) == '0)
-
-  // Owed entries never leave the window, and nothing is confirmed after a fatal error
-  `ILO_ASSERT(win_owed_kept, retire |-> !col_owed_q[head_q] && !mnt_owed_q[head_q])
-  `ILO_ASSERT(win_owed_in_rows, ((col_owed_q | mnt_owed_q) & ~row_valid_q) == '0)
-  `ILO_ASSERT(win_no_confirm_when_fatal, fatal_q |-> !confirm_q.valid)
 
   // Replays go out oldest first: the replayed row is the first owed one from the head
   for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_order
@@ -842,26 +625,18 @@ module ilo_retry
     `ILO_ASSERT(replay_oldest_first, gnt_replay |-> !(older && replay_owed[i]))
   end
 
-  // Replayed commands match the window and go where the engine means them to
-  `ILO_ASSERT(
-      replay_col_matches,
-      rep_col_q |-> slots_i[SLOT_COL].valid && (slots_i[SLOT_COL].cmd == rows_q[rep_ptr_q].col_cmd.cmd) && (slots_i[SLOT_COL].bank == rows_q[rep_ptr_q].col_cmd.bank) && (col_issue_i == rows_q[rep_ptr_q].col_tag))
-  `ILO_ASSERT(replay_mnt_matches,
-              rep_mnt_q |-> slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_MRW))
+  // Requests and look-aheads go where the engine means them to
   `ILO_ASSERT(rty_gnt_requested, rty_gnt_i |-> rty_valid_o)
-  `ILO_ASSERT_ONEHOT0(wpe_one_row, wpe_mark | wpe_spent)
   `ILO_ASSERT(look_ahead_other_bank, look_ahead |-> next_bank != cur_bank)
   `ILO_ASSERT(look_far_other_bank, look_far |-> far_bank != cur_bank)
   `ILO_ASSERT(look_far_owed, far_valid_q |-> row_valid_q[far_ptr_q] && col_valid_q[far_ptr_q])
   `ILO_ASSERT(rty_no_replay_when_fatal, fatal_q |-> !gnt_replay)
   `ILO_ASSERT(refresh_blocked, $past(recovery_block_o) |-> !(slots_i[SLOT_MNT].valid && is_refresh(
                                slots_i[SLOT_MNT])))
-  `ILO_ASSERT_KNOWN(wr_confirm_known, confirm_q.valid)
   `ILO_ASSERT_KNOWN(rty_valid_known, rty_valid_o)
   `ILO_ASSERT_KNOWN(state_known, state_q)
   `ILO_COVER(cover_restart_in_replay, alert_q.valid && (state_q == RTY_REPLAY))
   `ILO_COVER(cover_alert_on_clear, alert_q.valid && (state_q == RTY_PREA))
-  `ILO_COVER(cover_wpe_spent, wpe_spent != '0)
   `ILO_COVER(cover_back_to_back, gnt_replay && $past(gnt_replay))
   `ILO_COVER(cover_look_ahead, look_ahead && rty_gnt_i)
   `ILO_COVER(cover_look_far, far_gnt)

@@ -12,6 +12,9 @@ SRCS := $(ROOT)/rtl/pkg/ilo_pkg.sv \
         $(ROOT)/rtl/sched/ilo_timing.sv \
         $(ROOT)/rtl/sched/ilo_cmd_issue.sv \
         $(ROOT)/rtl/sched/ilo_refresh.sv \
+        $(ROOT)/rtl/retry/ilo_retry_pkg.sv \
+        $(ROOT)/rtl/retry/ilo_retry_search.sv \
+        $(ROOT)/rtl/retry/ilo_retry_window.sv \
         $(ROOT)/rtl/retry/ilo_retry.sv \
         $(ROOT)/rtl/ecc/ilo_rs_syndrome.sv \
         $(ROOT)/rtl/ecc/ilo_rs_correct.sv \
