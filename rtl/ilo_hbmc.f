@@ -26,6 +26,7 @@ rtl/sched/ilo_cmd_issue.sv
 rtl/retry/ilo_retry_pkg.sv
 rtl/retry/ilo_retry_search.sv
 rtl/retry/ilo_retry_window.sv
+rtl/retry/ilo_retry_events.sv
 rtl/retry/ilo_retry.sv
 rtl/ecc/ilo_rs_enc.sv
 rtl/ecc/ilo_rs_syndrome.sv

@@ -140,10 +140,6 @@ module ilo_retry
   logic     [WIN_DEPTH-1:0] col_owed_q;
   logic     [WIN_DEPTH-1:0] replay_owed;
   ptr_t                     head_q;
-  // Only the low bits address the slot history
-  // verilator lint_off UNUSEDSIGNAL
-  stamp_t                   now;
-  // verilator lint_on UNUSEDSIGNAL
   logic                     win_free;
   logic                     ref_back;
   logic                     wpe_mark;
@@ -181,7 +177,6 @@ module ilo_retry
       .col_owed_o    (col_owed_q),
       .replay_owed_o (replay_owed),
       .head_o        (head_q),
-      .now_o         (now),
       .free_o        (win_free),
       .ref_back_o    (ref_back),
       .wpe_mark_o    (wpe_mark),
@@ -267,13 +262,19 @@ module ilo_retry
 
   always_ff @(posedge clk_i) begin
     if (gnt_replay) begin
-      cur_cmd_q <= (col_valid_q[second_ptr] && col_owed_q[second_ptr]) ?
-          rows_q[second_ptr].col_cmd : rows_q[second_ptr].mnt_cmd;
+      cur_cmd_q <= (col_valid_q[second_ptr] && col_owed_q[second_ptr]) ? col_command(
+          rows_q[second_ptr].col_cmd
+      ) : mnt_command(
+          rows_q[second_ptr].mnt_cmd
+      );
       cur_row_q <= rows_q[second_ptr].col_row;
       cur_tag_q <= rows_q[second_ptr].col_tag;
     end else begin
-      cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ?
-          rows_q[replay_ptr].col_cmd : rows_q[replay_ptr].mnt_cmd;
+      cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ? col_command(
+          rows_q[replay_ptr].col_cmd
+      ) : mnt_command(
+          rows_q[replay_ptr].mnt_cmd
+      );
       cur_row_q <= rows_q[replay_ptr].col_row;
       cur_tag_q <= rows_q[replay_ptr].col_tag;
     end
@@ -517,101 +518,26 @@ module ilo_retry
     end
   end
 
-  // Events, three cycles after their return on the pins. The alert reads the
-  // slot history in the cycle the alert arrives, the write-parity error looks
-  // up its write's line one cycle after the mark.
-  typedef dram_addr_t [NUM_SLOTS-1:0] slot_addrs_t;
-  typedef logic [$clog2(NUM_SLOTS)-1:0] slot_idx_t;
-
-  localparam int unsigned HistDepth = 32;
-  localparam int unsigned HistW = $clog2(HistDepth);
-  localparam int unsigned HistWordW = $bits(slot_addrs_t);
-
-  slot_addrs_t                 on_phy;
-  slot_addrs_t                 hist_addrs;
-  logic        [HistWordW-1:0] hist_word;
-
-  always_comb begin
-    on_phy = '0;
-    if (slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE)) begin
-      on_phy[SLOT_PRE].bank = slots_i[SLOT_PRE].bank;
-    end
-    if (slots_i[SLOT_ACT].valid) begin
-      on_phy[SLOT_ACT].bank = slots_i[SLOT_ACT].bank;
-      on_phy[SLOT_ACT].row  = slots_i[SLOT_ACT].row;
-    end
-    if (slots_i[SLOT_COL].valid) begin
-      on_phy[SLOT_COL].bank = slots_i[SLOT_COL].bank;
-      on_phy[SLOT_COL].row  = bank_row_i[slots_i[SLOT_COL].bank[BankIdxW-1:0]];
-      on_phy[SLOT_COL].col  = slots_i[SLOT_COL].col;
-    end
-    if (slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_REFPB)) begin
-      on_phy[SLOT_MNT].bank = slots_i[SLOT_MNT].bank;
-    end
-  end
-
-  ilo_ram_1r1w #(
-      .DEPTH(HistDepth),
-      .WIDTH(HistWordW)
-  ) u_history (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .wr_en_i  (1'b1),
-      .wr_addr_i(now[HistW-1:0]),
-      .wr_data_i(HistWordW'(on_phy)),
-      .rd_en_i  (phy_alert_i.valid),
-      .rd_addr_i(now[HistW-1:0] - HistW'(timing_i.alert_lat)),
-      .rd_data_o(hist_word)
+  // Events, three cycles after their return on the pins
+  ilo_retry_events u_events (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alert_lat_i(timing_i.alert_lat),
+      .slots_i    (slots_i),
+      .col_row_i  (col_row),
+      .alert_now_i(phy_alert_i.valid),
+      .alert_i    (alert_q),
+      .fatal_now_i(fatal_now),
+      .wpe_mark_i (wpe_mark),
+      .wpe_spent_i(wpe_spent),
+      .wpe_write_i(wpe_write),
+      .wpe_entry_o(wpe_entry_o),
+      .wpe_line_i (wpe_line_i),
+      .event_o    (cmd_event_o)
   );
-
-  assign hist_addrs = slot_addrs_t'(hist_word);
-
-  logic       alert_seen_q;
-  slot_idx_t  alert_slot_q;
-  dram_addr_t alert_addr_q;
-  logic       fatal_seen_q;
-  logic       wpe_replay_q;
-  logic       wpe_spent_q;
-  wr_tag_t    wpe_entry_q;
-  cmd_event_t event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alert_seen_q <= 1'b0;
-      alert_slot_q <= '0;
-      alert_addr_q <= '0;
-      fatal_seen_q <= 1'b0;
-      wpe_replay_q <= 1'b0;
-      wpe_spent_q  <= 1'b0;
-      wpe_entry_q  <= '0;
-      event_q      <= '0;
-    end else begin
-      alert_seen_q          <= alert_q.valid;
-      alert_slot_q          <= alert_q.slot;
-      alert_addr_q          <= alert_q.valid ? hist_addrs[alert_q.slot] : '0;
-      fatal_seen_q          <= fatal_now;
-      wpe_replay_q          <= wpe_mark;
-      wpe_spent_q           <= wpe_spent;
-      wpe_entry_q           <= wpe_write;
-
-      event_q               <= '0;
-      event_q.alert         <= alert_seen_q;
-      event_q.fatal         <= fatal_seen_q;
-      event_q.wpe_replay    <= wpe_replay_q;
-      event_q.wpe_exhausted <= wpe_spent_q;
-      if (alert_seen_q) begin
-        event_q.alert_addr <= alert_addr_q;
-        event_q.alert_slot <= alert_slot_q;
-      end
-      if (wpe_replay_q || wpe_spent_q) event_q.line <= wpe_line_i;
-    end
-  end
-
-  assign wpe_entry_o = wpe_entry_q;
 
   assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
   assign fatal_o = fatal_q;
-  assign cmd_event_o = event_q;
 
   // No refresh from the alert until the recovery precharge-all is on the PHY
   assign recovery_block_o = phy_alert_i.valid || alert_q.valid || (state_q == RTY_CLEAR) ||

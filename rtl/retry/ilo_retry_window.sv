@@ -44,7 +44,6 @@ module ilo_retry_window
     output logic        [WIN_DEPTH-1:0] col_owed_o,
     output logic        [WIN_DEPTH-1:0] replay_owed_o,
     output logic        [     PtrW-1:0] head_o,
-    output stamp_t                      now_o,
     output logic                        free_o,
     output logic                        ref_back_o,
     output logic                        wpe_mark_o,
@@ -72,6 +71,10 @@ module ilo_retry_window
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [1:0] resend_t;
+
+  if (STAMP_W != HorizonW) begin : g_stamp_check
+    $error("Stamps must have the width of the horizon");
+  end
 
   if (WIN_DEPTH < (1 << LAT_W) + Margin + 2 + Reserve) begin : g_depth_check
     $error("WIN_DEPTH must hold every row inside the longest horizon");
@@ -133,21 +136,22 @@ module ilo_retry_window
       logic   wpe_hit;
       col_age = now_q - rows_q[i].col_stamp;
       mnt_age = now_q - rows_q[i].mnt_stamp;
-      col_settled[i] = col_old_q[i] || (col_age >= STAMP_W'(horizon_i));
-      mnt_settled[i] = mnt_old_q[i] || (mnt_age >= STAMP_W'(horizon_i));
+      col_settled[i] = col_old_q[i] || (col_age >= horizon_i);
+      mnt_settled[i] = mnt_old_q[i] || (mnt_age >= horizon_i);
       col_live = row_valid_q[i] && col_valid_q[i] && !col_old_q[i];
-      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old_q[i] && !is_clear(rows_q[i].mnt_cmd);
+      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old_q[i] &&
+          !is_clear(mnt_command(rows_q[i].mnt_cmd));
       col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
-      mnt_is_ref[i] = is_refresh(rows_q[i].mnt_cmd);
+      mnt_is_ref[i] = is_refresh(mnt_command(rows_q[i].mnt_cmd));
       mnt_is_mrw[i] = (rows_q[i].mnt_cmd.cmd == CMD_MRW);
 
       // The failing slot and every later one of that cycle, and every later cycle
       col_mark[i]    = alert_i.valid && col_live &&
-                       ((col_age < STAMP_W'(alert_age_i)) ||
-                        ((col_age == STAMP_W'(alert_age_i)) && (alert_i.slot <= 2'(SLOT_COL))));
-      mnt_mark[i] = alert_i.valid && mnt_live && (mnt_age <= STAMP_W'(alert_age_i));
+                       ((col_age < alert_age_i) ||
+                        ((col_age == alert_age_i) && (alert_i.slot <= 2'(SLOT_COL))));
+      mnt_mark[i] = alert_i.valid && mnt_live && (mnt_age <= alert_age_i);
 
-      wpe_hit = wpe_i && col_live && !col_is_rd[i] && (col_age == STAMP_W'(wpe_age_i));
+      wpe_hit = wpe_i && col_live && !col_is_rd[i] && (col_age == wpe_age_i);
       wpe_mark[i] = wpe_hit && (resends_q[i] != resend_t'(MaxResends));
       wpe_spent[i] = wpe_hit && (resends_q[i] == resend_t'(MaxResends));
     end
@@ -275,11 +279,11 @@ module ilo_retry_window
   always_ff @(posedge clk_i) begin
     if (insert) begin
       rows_q[tail_q].col_stamp <= now_q;
-      rows_q[tail_q].col_cmd   <= col_cmd_i;
+      rows_q[tail_q].col_cmd   <= col_part(col_cmd_i);
       rows_q[tail_q].col_row   <= col_row_i;
       rows_q[tail_q].col_tag   <= col_issue_i;
       rows_q[tail_q].mnt_stamp <= now_q;
-      rows_q[tail_q].mnt_cmd   <= mnt_cmd_i;
+      rows_q[tail_q].mnt_cmd   <= mnt_part(mnt_cmd_i);
     end
     if (replay_gnt_i && replay_col_i) rows_q[replay_ptr_i].col_stamp <= now_q + 1'b1;
     if (replay_gnt_i && !replay_col_i) rows_q[replay_ptr_i].mnt_stamp <= now_q + 1'b1;
@@ -321,7 +325,7 @@ module ilo_retry_window
       cancel_q        <= '0;
       refab_cancel_q  <= 1'b0;
       if (ref_back) begin
-        back_q       <= rows_q[ref_ptr].mnt_cmd;
+        back_q       <= mnt_command(rows_q[ref_ptr].mnt_cmd);
         back_q.valid <= 1'b1;
         if (rows_q[ref_ptr].mnt_cmd.cmd == CMD_REFAB) refab_cancel_q <= 1'b1;
         else cancel_q[rows_q[ref_ptr].mnt_cmd.bank[BankIdxW-1:0]] <= 1'b1;
@@ -344,7 +348,6 @@ module ilo_retry_window
   assign replay_owed_o = row_valid_q & ((col_valid_q & col_owed_q) |
                                         (mnt_valid_q & mnt_owed_q & mnt_is_mrw));
   assign head_o = head_q;
-  assign now_o = now_q;
   assign free_o = (count_q < count_t'(WIN_DEPTH));
   assign ref_back_o = ref_back;
   assign wpe_mark_o = (wpe_mark != '0);
@@ -362,6 +365,10 @@ module ilo_retry_window
   `ILO_ASSERT(win_count_matches, count_q == count_t'($countones(row_valid_q)))
   `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> $past(head_done))
   `ILO_ASSERT(win_col_tag_aligned, col_issue_i.valid |-> col_cmd_i.valid)
+  `ILO_ASSERT(win_col_fields_unused, col_cmd_i.valid |-> (col_cmd_i == col_command(col_part(
+                                                                                   col_cmd_i))))
+  `ILO_ASSERT(win_mnt_fields_unused, mnt_cmd_i.valid |-> (mnt_cmd_i == mnt_command(mnt_part(
+                                                                                   mnt_cmd_i))))
   `ILO_ASSERT(win_parts_in_rows, ((col_valid_q | mnt_valid_q) & ~row_valid_q) == '0)
 
   // Owed entries never leave the window, and nothing is confirmed after a fatal error

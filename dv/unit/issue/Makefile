@@ -15,6 +15,7 @@ SRCS := $(ROOT)/rtl/pkg/ilo_pkg.sv \
         $(ROOT)/rtl/retry/ilo_retry_pkg.sv \
         $(ROOT)/rtl/retry/ilo_retry_search.sv \
         $(ROOT)/rtl/retry/ilo_retry_window.sv \
+        $(ROOT)/rtl/retry/ilo_retry_events.sv \
         $(ROOT)/rtl/retry/ilo_retry.sv \
         $(ROOT)/rtl/ecc/ilo_rs_syndrome.sv \
         $(ROOT)/rtl/ecc/ilo_rs_correct.sv \
