@@ -227,31 +227,35 @@ module ilo_rd_return
       .side_o    (dec_side)
   );
 
-  // Corrected symbols by pin, and the marked pin
+  // Corrected symbols by pin, and the marked pin. The mark arrives late in
+  // the cycle from the dead-pin detector, so we compare its pin number with
+  // the one corrected pin rather than decoding it into a pin mask.
   logic [NUM_PINS-1:0] pins_fixed;
-  logic [NUM_PINS-1:0] dead_mask;
   logic                any_fixed;
   logic                any_bad;
+  logic                no_pin;
+  logic                single_pin;
   logic                only_dead;
   logic                one_pin;
   pin_t                fixed_pin;
 
   always_comb begin
     pins_fixed = dec_mask[NUM_PINS-1:0] | dec_mask[2*NUM_PINS-1:NUM_PINS];
-    dead_mask  = '0;
-    if (dead_pin_i.valid && (32'(dead_pin_i.pin) < NUM_PINS)) dead_mask[dead_pin_i.pin] = 1'b1;
-    any_fixed = 1'b0;
-    any_bad   = 1'b0;
+    any_fixed  = 1'b0;
+    any_bad    = 1'b0;
     for (int unsigned cw = 0; cw < NUM_CW; cw++) begin
       if (dec_status[cw] == ECC_UNCORRECTABLE) any_bad = 1'b1;
       if (dec_status[cw] == ECC_CORRECTED) any_fixed = 1'b1;
     end
-    only_dead = any_fixed && !any_bad && ((pins_fixed & ~dead_mask) == '0);
-    one_pin   = any_fixed && !any_bad && ((pins_fixed & (pins_fixed - 1'b1)) == '0);
-    fixed_pin = '0;
+    no_pin     = (pins_fixed == '0);
+    single_pin = ((pins_fixed & (pins_fixed - 1'b1)) == '0);
+    one_pin    = any_fixed && !any_bad && single_pin;
+    fixed_pin  = '0;
     for (int unsigned p = 0; p < NUM_PINS; p++) begin
       if (pins_fixed[p]) fixed_pin = pin_t'(p);
     end
+    only_dead = any_fixed && !any_bad &&
+                (no_pin || (single_pin && dead_pin_i.valid && (dead_pin_i.pin == fixed_pin)));
   end
 
   // Outcome

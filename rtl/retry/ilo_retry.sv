@@ -389,7 +389,9 @@ module ilo_retry
   assign fatal_now = alert_q.valid && !fatal_q && (alert_fatal_i != '0) &&
                      ((alerts_q + 1'b1) >= alert_fatal_i);
 
-  // Next command of the engine
+  // Next command of the engine. The bank state arrives late in the cycle, so
+  // we build the request for both outcomes of the row compare and let the
+  // compare pick one at the end.
   bank_idx_t cur_bank;
   logic      cur_open;
   logic      cur_hit;
@@ -399,8 +401,14 @@ module ilo_retry
   phy_cmd_t  req_cmd;
   bank_idx_t next_bank;
   logic      cur_col_legal;
+  logic      ahead_if_hit;
+  logic      far_if_hit;
   logic      look_ahead;
   logic      look_far;
+  phy_cmd_t  hit_cmd;
+  logic      hit_is_replay;
+  phy_cmd_t  miss_cmd;
+  logic      miss_is_replay;
 
   assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
   assign cur_open = bank_open_i[cur_bank];
@@ -410,17 +418,46 @@ module ilo_retry
 
   // While the current column command waits for its timing, the bank of the
   // next one is opened, if it is closed and another bank
-  assign look_ahead = cur_col_q && cur_hit && !cur_col_legal && next_valid_q &&
-                      (next_bank != cur_bank) && !bank_open_i[next_bank] && act_legal_i[next_bank];
+  assign ahead_if_hit = cur_col_q && !cur_col_legal && next_valid_q && (next_bank != cur_bank) &&
+                        !bank_open_i[next_bank] && act_legal_i[next_bank];
 
   // Failing that, the bank of a later owed command is opened
-  assign look_far = (state_q == RTY_REPLAY) && cur_col_q && cur_hit && !cur_col_legal &&
-                    !look_ahead && far_valid_q && !far_drop && act_legal_i[far_bank];
+  assign far_if_hit = (state_q == RTY_REPLAY) && cur_col_q && !cur_col_legal && !ahead_if_hit &&
+                      far_valid_q && !far_drop && act_legal_i[far_bank];
+
+  assign look_ahead = cur_hit && ahead_if_hit;
+  assign look_far = cur_hit && far_if_hit;
 
   // Owed entries go out in recovery, and write-parity resends in normal issue.
   // A write-parity mark taken in the cycle before may be older than the pick.
   assign req_replay = ((state_q == RTY_REPLAY) || ((state_q == RTY_IDLE) && !fatal_q)) &&
                       cur_valid_q && !mark_pending_q;
+
+  always_comb begin
+    hit_cmd        = cur_cmd_q;
+    hit_is_replay  = 1'b1;
+    miss_cmd       = cur_cmd_q;
+    miss_is_replay = 1'b1;
+    if (!cur_col_q) begin
+      if (bank_open_i != '0) begin
+        hit_cmd        = make_cmd(CMD_PREA, '0, '0);
+        hit_is_replay  = 1'b0;
+        miss_cmd       = make_cmd(CMD_PREA, '0, '0);
+        miss_is_replay = 1'b0;
+      end
+    end else begin
+      if (ahead_if_hit) begin
+        hit_cmd       = make_cmd(CMD_ACT, next_bank_q, next_row_q);
+        hit_is_replay = 1'b0;
+      end else if (far_if_hit) begin
+        hit_cmd       = make_cmd(CMD_ACT, far_bank_q, far_row_q);
+        hit_is_replay = 1'b0;
+      end
+      miss_is_replay = 1'b0;
+      if (cur_open) miss_cmd = make_cmd(CMD_PRE, cur_cmd_q.bank, '0);
+      else miss_cmd = make_cmd(CMD_ACT, cur_cmd_q.bank, cur_row_q);
+    end
+  end
 
   always_comb begin
     req_valid     = 1'b0;
@@ -440,26 +477,9 @@ module ilo_retry
       end
       RTY_IDLE, RTY_REPLAY: begin
         req_valid = req_replay;
-        if (!req_replay) begin
-          req_cmd = '0;
-        end else if (look_ahead) begin
-          req_cmd = make_cmd(CMD_ACT, next_bank_q, next_row_q);
-        end else if (look_far) begin
-          req_cmd = make_cmd(CMD_ACT, far_bank_q, far_row_q);
-        end else if (cur_col_q) begin
-          if (cur_hit) begin
-            req_cmd       = cur_cmd_q;
-            req_is_replay = 1'b1;
-          end else if (cur_open) begin
-            req_cmd = make_cmd(CMD_PRE, cur_cmd_q.bank, '0);
-          end else begin
-            req_cmd = make_cmd(CMD_ACT, cur_cmd_q.bank, cur_row_q);
-          end
-        end else if (bank_open_i != '0) begin
-          req_cmd = make_cmd(CMD_PREA, '0, '0);
-        end else begin
-          req_cmd       = cur_cmd_q;
-          req_is_replay = 1'b1;
+        if (req_replay) begin
+          req_cmd       = cur_hit ? hit_cmd : miss_cmd;
+          req_is_replay = cur_hit ? hit_is_replay : miss_is_replay;
         end
       end
       RTY_HALT: ;
