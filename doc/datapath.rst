@@ -217,7 +217,11 @@ both codewords clean                               ``RD_CLEAN``       as read
 A parity mismatch is accepted, and the line is handled as ECC decides, when
 ``dead_pin_i.valid`` is set, neither codeword is uncorrectable, at least one
 symbol was corrected and every corrected symbol is symbol ``dead_pin_i.pin``
-of its codeword. On the last try parity is not checked at all. Data out is
+of its codeword. ``dead_pin_i`` is the detector's next mark and comes late
+in the cycle, so we compare its pin number with the one corrected pin rather
+than decode it into a pin mask. A Yosys ``sat`` miter of the two forms over
+every mask, status and mark found no difference (run by hand, no make target
+runs it). On the last try parity is not checked at all. Data out is
 ``rob_wr_o`` for ``DEST_AXI`` and ``merge_data_o`` otherwise, with ``scrub``
 set for ``DEST_SCRUB`` and ``corrected`` set for a corrected line.
 
@@ -304,3 +308,27 @@ some on the link. It checks that every executed read gets one result at its
 decision point plus two, a link failure exactly when its data was lost, and
 no result for a dropped read, including with ``alert_lat`` 20 against
 ``rl`` 3.
+
+Implementation cost
+-------------------
+
+Figures from ``make synth-unit UNIT=<module> UNIT_BUILD=large UNIT_G=`` at
+2,500 ps and the slow corner. The decoder was run alone with the 97 side
+bits that the read path gives it (``UNIT_G="-GSIDE_W=97"``).
+
+===================== ======= ======= ======= ======= =========== ===========
+Module                Cells   Flops   Cells   Flops   Worst slack Worst slack
+                      before  before  after   after   before      after
+===================== ======= ======= ======= ======= =========== ===========
+``ilo_rd_return``     29,782  6,599   29,763  6,599   -53.6 ps    +131.8 ps
+``ilo_rs_dec`` inside                 22,783  5,330               +859.0 ps
+===================== ======= ======= ======= ======= =========== ===========
+
+About three quarters of the read path is the decoder, which carries the
+line through its correction pipeline. The rest is mostly the 39-stage tag
+line (25 bits a stage) and the capture register. We found nothing there to
+cut without narrowing a port or the decoder. The old worst path ran from
+``dead_pin_i`` through a pin-mask decode to ``rd_done_o``. With the pin
+number compared instead, every path of the unit meets 2,500 ps, and the
+register-to-register slack is +995.9 ps (+917.9 ps before).
+

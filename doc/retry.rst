@@ -10,20 +10,44 @@ scheduler beyond holding its pickers. The rules it follows are those of the
 interface specification (section Error recovery) and of the recovery model
 document (section Decisions).
 
+The engine is split into four modules and a package:
+
+======================== ==================================================
+Module                   Contents
+======================== ==================================================
+``ilo_retry``            recovery sequence, the two replay picks, the bank
+                         look-ahead, the request to the issue stage and
+                         the fatal state
+``ilo_retry_window``     window rows with their stamps and owed marks,
+                         retirement, write confirmation, dropped refreshes
+                         and the dropped-read query
+``ilo_retry_events``     slot history and the ``cmd_event_o`` registers
+``ilo_retry_search``     first owed row from the head, used four times
+``ilo_retry_pkg``        the row type and the command tests
+======================== ==================================================
+
 Command window
 --------------
 
 The window holds one row for every cycle with a command in slot 2 or slot 3.
 A row has two parts, the column part and the maintenance part, and each part
-has its own stamp (an 8-bit cycle count), owed mark and a flag that is set
+has its own stamp (a 6-bit cycle count), owed mark and a flag that is set
 once the part is past the horizon of ``max(alert_lat, wpe_lat) + 2`` cycles.
 The column part also keeps the open row of its bank, taken from the bank
 state when the command went out, and the whole column tag. Rows retire in
 order once both parts are past the horizon and neither is owed, and a
 retiring write is confirmed in the next cycle.
 
-The past-horizon flag keeps the 8-bit stamps honest. A row can wait behind
-an owed row for longer than 256 cycles, and without the flag its age would
+A part keeps only the command fields that its slot uses (command, bank,
+column and parity for slot 2, command, bank, mode register and parity for
+slot 3). The issue stage sends every other field as zero, so the command
+rebuilt for a replay or a returned refresh is the one that was on the PHY.
+The window asserts this for every command that enters it.
+
+The past-horizon flag keeps the stamps honest. The horizon is at most 33
+cycles, and the flag is set one cycle after a part reaches it, so the age of
+a live part never passes 34 and 6 bits are enough. A row can wait behind an
+owed row for much longer than 64 cycles, and without the flag its age would
 wrap and a later alert could mark a command that the stack executed long ago.
 
 A replayed command does not take a new row. It updates the stamp of its own
@@ -69,6 +93,12 @@ write it sends a precharge-all first if any bank is open. Activates and
 precharges of the engine are not window entries. Dropped activates and
 precharges are never replayed, since the precharge-all and the bank-state
 lookup rebuild whatever the replay needs.
+
+The bank state comes from registers of the bank-state unit but reaches the
+engine through a 64-way select, and the request goes on into the grant logic
+of the issue stage. So the engine builds its request twice, once as if the
+current row were open and once as if it were not, and the row compare only
+picks one of the two at the end.
 
 Replays go back to back. When the current part is granted, the second pick
 takes its place in the same cycle, so the next replay is requested in the
@@ -272,6 +302,40 @@ one command per cycle, so two cycles per command is the bound. In
 ``alert_refresh`` the first replay comes 45 cycles after the alert, whose
 recovery restarted 25 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
+
+Implementation cost
+-------------------
+
+Each figure comes from ``make synth-unit UNIT=<module> UNIT_BUILD=large``
+(with ``UNIT_G=`` for the modules that take no ``NUM_SID``), at 2,500 ps and
+the slow corner. A unit run flattens its unit, so the window and the events
+were also run alone, and what is left of ``ilo_retry`` is the difference.
+The old engine was one module.
+
+===================== ========= ======= ========= ======= ==================
+Module                Cells     Flops   Cells     Flops   Worst slack, after
+                      before    before  after     after
+===================== ========= ======= ========= ======= ==================
+``ilo_retry`` (whole) 62,741    7,978   50,844    5,561   -290.6 ps
+``ilo_retry_window``  (inside)          26,917    5,206   -775.0 ps (alone)
+``ilo_retry_events``  (inside)          463       98      +1,182.1 ps
+rest of ``ilo_retry`` (inside)          about     about
+                                        23,500    260
+===================== ========= ======= ========= ======= ==================
+
+Most of the saving is in the window rows, which went from 149 to 97 bits.
+The stamps shrank from 8 to 6 bits, and the commands lost the fields that
+their slot never uses, which also narrows every read of a row (the two
+replay picks, the look-ahead scan and the returned refresh). The events
+module adds 3 register-file macros for the slot history, as before.
+
+The worst paths of the engine run from the bank state (``bank_row_i``,
+``bank_open_i``) to ``rty_cmd_o`` under the 40 % budgets on both ports. The
+64-way select and the row compare take about 500 ps of the 790 ps on that
+path. The narrower rows brought it from -328.5 ps to -296.4 ps, and
+building the request for both outcomes of the compare to -290.6 ps. Register-to-register slack is +775.2 ps. The
+window alone fails only between its own ports, which are internal wires of
+the engine.
 
 Known limits
 ------------
