@@ -1,11 +1,9 @@
-// Retry engine of one pseudo-channel. The command window keeps a row for every
-// cycle with a read, write, refresh or mode-register write on the PHY, retires
-// rows in order once they are past both error horizons and confirms their
-// writes. An alert marks the failing command and everything after it owed, and
-// the engine then sends the clearing write, a precharge-all and replays the
-// owed entries oldest first and back to back, each behind its own precharge
-// and activate where the bank needs them. A write-parity error marks its write
-// owed, and the write is resent the same way while normal issue goes on.
+// Retry engine of one pseudo-channel. Its command window marks the commands
+// that the stack dropped after an alert, or the write of a write-parity error,
+// owed. After an alert we send the clearing write and a precharge-all, then
+// replay the owed entries oldest first and back to back, each behind its own
+// precharge and activate where the bank needs them. Write-parity resends go
+// out the same way while normal issue goes on.
 `include "ilo_assert.svh"
 
 module ilo_retry
