@@ -333,9 +333,22 @@ The worst paths of the engine run from the bank state (``bank_row_i``,
 ``bank_open_i``) to ``rty_cmd_o`` under the 40 % budgets on both ports. The
 64-way select and the row compare take about 500 ps of the 790 ps on that
 path. The narrower rows brought it from -328.5 ps to -296.4 ps, and
-building the request for both outcomes of the compare to -290.6 ps. Register-to-register slack is +775.2 ps. The
-window alone fails only between its own ports, which are internal wires of
-the engine.
+building the request for both outcomes of the compare to -290.6 ps.
+Register-to-register slack is +775.2 ps. The window alone fails only
+between its own ports, which are internal wires of the engine.
+
+The split, the narrower rows and the new request logic keep the ports of
+``ilo_retry`` cycle for cycle. We checked that by building the issue-stage
+testbench with the old single-module engine beside the new one, both on the
+same inputs, and comparing every output in every cycle over all 48 runs of
+``make unit-issue``. That side-by-side build is not kept in the repository.
+A Yosys equivalence check (``equiv_make``, ``equiv_struct``,
+``equiv_simple``, ``equiv_induct``) of the split alone against the old
+engine at the small build's parameters did not finish. It was stopped after
+20 minutes in ``equiv_simple`` with 158 of 11,488 points proven, because the
+row payload has no reset and the simple step cannot match it.
+The narrower rows rely on the unused command fields being zero, which the
+window asserts.
 
 Known limits
 ------------
