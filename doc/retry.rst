@@ -317,9 +317,9 @@ Module                Cells     Flops   Cells     Flops   Worst slack, after
                       before    before  after     after
 ===================== ========= ======= ========= ======= ==================
 ``ilo_retry`` (whole) 62,741    7,978   50,844    5,561   -290.6 ps
-``ilo_retry_window``  (inside)          26,917    5,206   -775.0 ps (alone)
-``ilo_retry_events``  (inside)          463       98      +1,182.1 ps
-rest of ``ilo_retry`` (inside)          about     about
+``ilo_retry_window``  (in one)           26,917    5,206   -775.0 ps (alone)
+``ilo_retry_events``  (in one)           463       98      +1,182.1 ps
+rest of ``ilo_retry`` (in one)           about     about
                                         23,500    260
 ===================== ========= ======= ========= ======= ==================
 
@@ -327,14 +327,15 @@ Most of the saving is in the window rows, which went from 149 to 97 bits.
 The stamps shrank from 8 to 6 bits, and the commands lost the fields that
 their slot never uses, which also narrows every read of a row (the two
 replay picks, the look-ahead scan and the returned refresh). The events
-module adds 3 register-file macros for the slot history, as before.
+slot history in the events module is 3 register-file macros, as it was
+before the split.
 
 The worst paths of the engine run from the bank state (``bank_row_i``,
 ``bank_open_i``) to ``rty_cmd_o`` under the 40 % budgets on both ports. The
 64-way select and the row compare take about 500 ps of the 790 ps on that
 path. The narrower rows brought it from -328.5 ps to -296.4 ps, and
 building the request for both outcomes of the compare to -290.6 ps.
-Register-to-register slack is +775.2 ps. The window alone fails only
+Register-to-register slack is +775.2 ps (+798.1 ps before). The window alone fails only
 between its own ports, which are internal wires of the engine.
 
 The split, the narrower rows and the new request logic keep the ports of
