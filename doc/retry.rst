@@ -317,9 +317,9 @@ Module                Cells     Flops   Cells     Flops   Worst slack, after
                       before    before  after     after
 ===================== ========= ======= ========= ======= ==================
 ``ilo_retry`` (whole) 62,741    7,978   50,844    5,561   -290.6 ps
-``ilo_retry_window``  (in one)           26,917    5,206   -775.0 ps (alone)
-``ilo_retry_events``  (in one)           463       98      +1,182.1 ps
-rest of ``ilo_retry`` (in one)           about     about
+``ilo_retry_window``  (in one)          26,917    5,206   -775.0 ps (alone)
+``ilo_retry_events``  (in one)          463       98      +1,182.1 ps
+rest of ``ilo_retry`` (in one)          about     about
                                         23,500    260
 ===================== ========= ======= ========= ======= ==================
 
