@@ -235,24 +235,21 @@ other builds at a load average of about 15 to 20.
 ========================= ============================ ========= =========== =========
 Model                     Result                       States    Rules fired Wall time
 ========================= ============================ ========= =========== =========
-recovery_msg              no error, every cover hit    1,701,627 5,943,667   88 s
-recovery_pipe             error, replay granted ahead  136,156   261,393     10 s
-                          of an older write owed again
-recovery_pipe with        no error, every cover hit    578,971   1,238,256   48 s
-``WPE_HOLD_FIX`` true
+recovery_msg              no error, every cover hit    1,701,627 5,943,667   89 s
+recovery_pipe             no error, every cover hit    578,971   1,238,256   54 s
 ========================= ============================ ========= =========== =========
 
-The whole ``make model`` run took 1 min 55 s, builds included, and failed on
-``recovery_pipe`` with the open case below. The count at the error changes
-from run to run (152,711 states in the run before), because it depends on
-the order in which the two threads search. The last line is the same flow
-run on a copy of the cycle model with the constant changed. With that
-constant and two refresh intervals per run, as before the cut, the cycle
-model searched 1,491,318 states (3,647,421 rules fired) in 133 s, hit every
-cover point and found no error. That size stays out of ``make model``,
-because an earlier run of it took 178 s at a higher load. Before the cut
-the message model took 392 s of CPU time (6,750,674 states), and the cycle
-model without the replay picks and look-ahead took 341 s (651,621 states).
+The whole ``make model`` run passed in about 2.5 minutes, builds included.
+Before the retry engine held its request in the cycle of a write-parity mark
+(``WPE_HOLD_FIX`` false, the case below), the cycle model failed after
+136,156 states in 10 s. The count at an error changes from run to run,
+because it depends on the order in which the two threads search. With two
+refresh intervals per run, as before the cut, the cycle model searched
+1,491,318 states (3,647,421 rules fired) in 133 s, hit every cover point and
+found no error. That size stays out of ``make model``, because an earlier
+run of it took 178 s at a higher load. Before the cut the message model took
+392 s of CPU time (6,750,674 states), and the cycle model without the replay
+picks and look-ahead took 341 s (651,621 states).
 
 Decisions
 ---------
@@ -383,8 +380,7 @@ every case but ``alert_ref_open_bank`` (see the table after this one).
        waited on each other.
      - All three complete. R2 returns W's data.
 
-The constants were last set to ``false`` one at a time on the present models
-(``WPE_HOLD_FIX`` set to ``true`` in the cycle model, see below).
+The constants were last set to ``false`` one at a time on the present models.
 
 ================ ====================== ======================================= ========
 Model            Constant               First error found                       States
@@ -396,6 +392,8 @@ recovery_msg     ``CLEAR_WRITE_ALERTS`` refresh counted done but never run      
 recovery_pipe    ``REFRESH_HOLD_FIX``   none, the whole space is searched       603,471
 recovery_pipe    ``HAZARD_BYPASS``      deadlock                                27,766
 recovery_pipe    ``CLEAR_WRITE_ALERTS`` write confirmed but never stored        53,419
+recovery_pipe    ``WPE_HOLD_FIX``       replay granted ahead of an older write  136,156
+                                        owed again
 ================ ====================== ======================================= ========
 
 The cycle model no longer reaches ``alert_ref_open_bank``. With an alert
@@ -404,14 +402,13 @@ clearing write has gone out, so the precharge-all leaves no gap for the
 refresh. The message model still finds the same fault, and the top-level test
 stays.
 
-Open case in the retry engine
------------------------------
+Write-parity mark during a replay
+---------------------------------
 
-The cycle model finds one case in the retry engine as built, so ``make
-model`` fails on ``recovery_pipe`` until the engine changes. With
-``WPE_HOLD_FIX`` set to ``true`` the engine also holds its request in the
-cycle in which a write-parity error is marked, not only in the cycle after
-it, and the model then finishes with no error.
+The cycle model found one case in the retry engine after it gained the
+back-to-back replay. The engine now holds its request in the cycle in which a
+write-parity error is marked as well as in the cycle after it, and
+``WPE_HOLD_FIX`` set to ``false`` gives back the engine as it was.
 
 The trace is short. A write W fails command parity, and a read R to another
 bank two cycles later is dropped with it. The recovery replays W first and
@@ -428,10 +425,10 @@ not see the case, because it compares a grant with the owed marks of the same
 cycle, which do not hold W yet, and the issue-stage testbench counts only
 dropped commands as owed.
 
-The top-level test for it (``alert_wpe_replay``, not written yet) sends a
-write W and a read R to two lines in different banks, so that R's column
-command follows W's within the alert latency, and fails W's column command
-on command parity. It fails W's replay on write parity and repeats the run
-for every ``WPE_LAT`` from 1 to ``t_rcd + 2``, so that in one of the runs the
-error is marked in the cycle in which R's replay becomes legal. In every run
-the stack must execute W's resend before R's replay.
+The top-level test ``alert_wpe_replay`` sends a write W and a read R to two
+lines in different banks, so that R's column command follows W's within the
+alert latency, and fails W's column command on command parity. It fails W's
+replay on write parity and repeats the run for every ``WPE_LAT`` from 1 to
+``t_rcd + 2``, so that in one of the runs the error is marked in the cycle
+in which R's replay becomes legal. In every run the stack must execute W's
+resend before R's replay.

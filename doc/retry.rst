@@ -105,9 +105,9 @@ takes its place in the same cycle, so the next replay is requested in the
 very next cycle. The second encoder searches the owed vector with the
 current part masked out, which needs only registered inputs, so the grant
 only selects between the two search results at the input of the pick
-registers. In the cycle after a write-parity mark the engine requests
-nothing, because the newly owed write may be older than the registered
-pick. While the current column part
+registers. In the cycle of a write-parity error and in the cycle after it
+the engine requests nothing, because the newly owed write may be older than
+the registered pick. While the current column part
 waits for its bank's timing (its column command is not yet legal), the
 engine opens the bank of the second part if that bank is closed and differs
 from the current one, so the activate overlaps the wait. The engine takes

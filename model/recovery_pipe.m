@@ -33,9 +33,9 @@ const
   HAZARD_BYPASS      : true;
   CLEAR_WRITE_ALERTS : true;
 
-  -- true also holds the engine in the cycle a write-parity error is marked,
-  -- which the retry engine does not do
-  WPE_HOLD_FIX       : false;
+  -- false reproduces the engine that requested in the cycle a write-parity
+  -- error is marked
+  WPE_HOLD_FIX       : true;
 
 type
   BankId    : 0 .. NUM_BANKS - 1;

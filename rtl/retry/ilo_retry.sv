@@ -427,9 +427,10 @@ module ilo_retry
   assign look_far = cur_hit && far_if_hit;
 
   // Owed entries go out in recovery, and write-parity resends in normal issue.
-  // A write-parity mark taken in the cycle before may be older than the pick.
+  // A write-parity mark taken in this cycle or the one before may be older
+  // than the pick, so we request nothing until the pick has seen it.
   assign req_replay = ((state_q == RTY_REPLAY) || ((state_q == RTY_IDLE) && !fatal_q)) &&
-                      cur_valid_q && !mark_pending_q;
+                      cur_valid_q && !wpe_q && !mark_pending_q;
 
   always_comb begin
     hit_cmd        = cur_cmd_q;
