@@ -26,23 +26,27 @@ TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwa
               drain_wait_read drain_r1wr2 reset_traffic first_access reg_lock disable_traffic \
               poison poison_log
 TB_ERR     := link_retry link_retry_order merge_link_fail
-# Runs of the recovery, data-error and maintenance groups, build:test:seed
+# Runs of the recovery, data-error and maintenance groups, build:test:seed.
+# Every directed recovery test draws its traffic, addresses or waits from the
+# seed, so each runs on two seeds. Random tests run on three per build.
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
                  alert_lat_long alert_link_same_cycle alert_refresh_owed, \
-                 large:$(t):1 small:$(t):1) \
-               large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
+                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
+               $(foreach s,1 2 3,large:random_recovery:$(s) small:random_recovery:$(s))
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
                  dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
-               large:random_errors:1 large:random_errors_link:2 small:random_errors:3 small:random_errors_link:4
+               $(foreach s,1 2 3,large:random_errors:$(s) small:random_errors:$(s)) \
+               $(foreach s,2 3 4,large:random_errors_link:$(s)) $(foreach s,4 5 6,small:random_errors_link:$(s))
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
-              large:random:1 large:random:2 large:random:3 large:random_hash:4 \
-              small:random:1 small:random:2 small:random:3 small:random:4 small:random_hash:5 \
+              large:random:1 large:random:2 large:random:3 \
+              small:random:1 small:random:2 small:random:3 small:random:4 \
+              $(foreach s,4 5 6,large:random_hash:$(s)) $(foreach s,5 6 7,small:random_hash:$(s)) \
               large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
               small_x:random:11 small_x:first_access:12 small_x:reset_traffic:13
 
