@@ -255,6 +255,8 @@ Hook                                 Use
 ``replay_count()``                   executions of owed commands
 ``replay_order_errors()``            owed reads and writes executed ahead of an
                                      older owed one
+``owed_refresh_count()``             REFPB executed on a bank that an owed read
+                                     or write still needs
 ``recovery_count()``, ``recovery(i)`` alerts raised and what followed each one
 ``refresh_owed(bank)``               dropped REFPB of a bank (-1: REFAB) not yet
                                      made good

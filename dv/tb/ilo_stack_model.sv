@@ -268,6 +268,11 @@ module ilo_stack_model
     return stack.replay_order;
   endfunction
 
+  // REFPB executed on a bank that an owed read or write still needs
+  function automatic int unsigned owed_refresh_count();
+    return stack.owed_refreshes;
+  endfunction
+
   function automatic int unsigned recovery_count();
     return stack.recoveries.size();
   endfunction

@@ -372,6 +372,7 @@ package ilo_stack_pkg;
     dram_addr_t column_addr = '0;
     int unsigned replays = 0;
     int unsigned replay_order = 0;
+    int unsigned owed_refreshes = 0;
     int unsigned line_reads[int unsigned];
     int unsigned line_writes[int unsigned];
     int unsigned line_drops[int unsigned];
@@ -1004,6 +1005,11 @@ package ilo_stack_pkg;
       return -1;
     endfunction
 
+    function bit owed_column_on(int bank);
+      foreach (owed[index]) if (owed[index].kind inside {CMD_RD, CMD_WR} && owed[index].bank == bank) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A per-bank refresh that the stack executed in an earlier cycle is still
     // running on the bank of the oldest owed read or write
     function bit owed_bank_refreshing();
@@ -1047,6 +1053,7 @@ package ilo_stack_pkg;
         column_addr.row = bank_row[bank];
         column_addr.col = c.col;
       end
+      if (c.cmd == CMD_REFPB && owed_column_on(bank)) owed_refreshes++;
       if (c.cmd == CMD_REFPB && ref_owed[bank] > 0) begin
         ref_owed[bank]--;
         note_replay(1'b0, bank);
@@ -1303,8 +1310,8 @@ package ilo_stack_pkg;
       $display("[stack PC%0d] reads returned %0d, writes stored %0d, lines held %0d", pc,
                reads_returned, writes_stored, store.num());
       $display("[stack PC%0d] alerts %0d, write-parity errors %0d", pc, alerts, wpe_count);
-      $display("[stack PC%0d] replays %0d, out of order %0d, still owed %0d", pc, replays,
-               replay_order, owed.size());
+      $display("[stack PC%0d] replays %0d, out of order %0d, still owed %0d, refreshes of owed banks %0d", pc,
+               replays, replay_order, owed.size(), owed_refreshes);
       foreach (recoveries[index]) begin
         recovery_t rec = recoveries[index];
         $display("[stack PC%0d]   alert %0d: %s in slot %0d @%0d, alert @%0d, first replay %0d, first column %0d%s",
