@@ -76,6 +76,10 @@ function automatic void stk_forget_owed(int unsigned pc);
   else u_stack1.forget_owed();
 endfunction
 
+function automatic int unsigned stk_owed_refreshes(int unsigned pc);
+  return pc == 0 ? u_stack0.owed_refresh_count() : u_stack1.owed_refresh_count();
+endfunction
+
 function automatic int unsigned stk_order_errors(int unsigned pc);
   return pc == 0 ? u_stack0.replay_order_errors() : u_stack1.replay_order_errors();
 endfunction
@@ -1184,46 +1188,60 @@ task automatic test_alert_link_same_cycle();
   recovery_finish("");
 endtask
 
-// Design review finding 10: an alert while the stack runs a per-bank
-// refresh of the bank of the oldest owed read. A read to the bank whose
-// refresh falls due next is dropped by an alert just before the due cycle,
-// so that with REF_POSTPONE 1 the urgent refresh may take the bank between
-// the recovery's PREA and the replay. The stack hook then fails the next
-// command while that refresh runs. The first replay after this second alert
-// waits out t_rfc_pb, and must still come within 64 cycles of the alert.
+// Design review finding 10: an alert while the stack runs a per-bank refresh
+// of the bank of the oldest owed read. With REF_POSTPONE 1 a refresh is
+// urgent as soon as its rotation tick comes, and the refresh manager does not
+// yield to recovery. So when bank B's tick falls between a read to B and the
+// recovery's precharge-all, and an older owed read (X, on another bank) is
+// replayed first, B's REFPB goes out before the replay of the read to B. The
+// stack hook then fails the next command, and the replay after that second
+// alert must wait for the refresh and still come within 64 cycles.
 task automatic test_alert_refresh_owed();
-  localparam int unsigned ROUNDS = 24;
-  localparam int unsigned LEAD_STEP = 3;
-  timing_cfg_t timing = test_timing();
-  int unsigned reached[NUM_PC];
-  int          worst_reached[NUM_PC];
+  localparam int unsigned ROUNDS = 16;
+  localparam int unsigned OFFSET_STEP = 2;
+  timing_cfg_t     timing = test_timing();
+  // Each bank is due once per rotation of one tick per bank
+  longint unsigned period = longint'(timing.t_refi >> $clog2(NUM_BANKS)) * NUM_BANKS;
+  int unsigned     reached[NUM_PC];
+  int unsigned     owed_refreshes[NUM_PC];
+  int              worst_reached[NUM_PC];
+  int              read_delay[NUM_PC];
   recovery_start(1);
   for (int p = 0; p < NUM_PC; p++) begin
-    reached[p]       = 0;
-    worst_reached[p] = -1;
+    reached[p]        = 0;
+    owed_refreshes[p] = 0;
+    worst_reached[p]  = -1;
+    // AR to RD of a read to a closed bank, corrected after every round
+    read_delay[p]     = 14;
   end
   // Every bank refreshed once, so the rotation can be read off the PHY
   wait_cycles(int'(timing.t_refi) + 200);
   for (int round = 0; round < ROUNDS; round++) begin
     for (int p = 0; p < NUM_PC; p++) begin
-      int unsigned     lead = LEAD_STEP * ((round / 3) % 8);
+      // Cycles from the failing RD to the refresh of B as it would come
+      // without the alert, and whether one more read of X's bank goes between
+      int              offset = 2 * int'(OFFSET_STEP) * (round / 2) - 4;
+      bit              third = round % 2 == 1;
       int              bank = -1;
+      int              other;
       longint unsigned due = 0;
+      longint unsigned push_at;
       int unsigned     start = stk_recoveries(p);
-      ilo_axi_txn      rd;
-      ilo_axi_txn      ahead;
-      ilo_axi_txn      between;
+      int unsigned     owed0 = stk_owed_refreshes(p);
+      int unsigned     drops_y;
+      int unsigned     row = rng.range(0, 4095);
+      int unsigned     col = rng.range(0, 7);
+      ilo_axi_txn      rd_x;
+      ilo_axi_txn      rd_z;
+      ilo_axi_txn      rd_y;
+      dram_addr_t      where_y;
 
-      // The bank whose refresh falls due soonest after a short setup time
-      ahead   = null;
-      between = null;
-      bank  = -1;
-      due   = 0;
+      // The bank due soonest after the setup time
       for (int b = 0; b < NUM_BANKS; b++) begin
         longint unsigned next;
         if (!refpb_seen[p][b]) continue;
-        next = refpb_cycle[p][b] + longint'(timing.t_refi);
-        while (next < cycle + 40 + lead) next += longint'(timing.t_refi);
+        next = refpb_cycle[p][b] + period;
+        while (next < cycle + 8 + longint'(read_delay[p] + offset)) next += period;
         if (bank < 0 || next < due) begin
           bank = b;
           due  = next;
@@ -1233,65 +1251,81 @@ task automatic test_alert_refresh_owed();
         tb_error($sformatf("PC%0d: no per-bank refresh seen", p));
         continue;
       end
-      wait_cycles(int'(due - lead - cycle));
 
-      // Shape 0 fails the read to the bank itself. Shapes 1 and 2 fail a
-      // read to another bank just ahead of it (and one more read in between
-      // for shape 2), so that the read to the bank is dropped and becomes the
-      // oldest owed read once those replay. The other reads go to another
-      // stack ID where there is one, so that their activates do not hold
-      // the bank's refresh back by t_rrefd.
-      if (round % 3 == 0) begin
-        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, bank);
-      end else begin
-        int first = (NUM_SID > 1) ? bank ^ (1 << (BA_W + BG_W)) : bank ^ (1 << BA_W);
-        int second = first ^ (2 << BA_W);
-        stk_fault(p, SLOT_COL, int'(CMD_RD), 0, first);
-        ahead = line_read(axi_id_t'(16 + round % 16), bank_line(first, rng.range(0, 4095), rng.range(0, 15)));
-        axi[p].push(ahead);
-        if (round % 3 == 2) begin
-          between = line_read(axi_id_t'(32 + round % 16), bank_line(second, rng.range(0, 4095), rng.range(0, 15)));
-          axi[p].push(between);
-        end
-      end
+      // X fails on a bank far from B in the rotation: another stack ID on the
+      // large build, another bank group on the small one
+      other   = (NUM_SID > 1) ? bank ^ (1 << (BA_W + BG_W)) : bank ^ (2 << BA_W);
+      rd_x    = line_read(axi_id_t'(16 + round % 16), bank_line(other, row, 2 * col));
+      rd_z    = line_read(axi_id_t'(32 + round % 16), bank_line(other, row, 2 * col + 1));
+      rd_y    = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
+      where_y = stack_addr(p, rd_y.ax.addr);
+      drops_y = stk_line(p, where_y, CMD_NOP);
+      push_at = due - longint'(offset) - longint'(read_delay[p]);
+      if (push_at > cycle) wait_cycles(int'(push_at - cycle));
+      push_at = cycle;
+
+      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, other);
       if (p == 0) u_stack0.owed_refresh_error();
       else u_stack1.owed_refresh_error();
-      rd = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
-      axi[p].push(rd);
-      wait_done(rd, 3000, "read to the bank about to refresh");
-      if (ahead != null) wait_done(ahead, 3000, "read ahead of it");
-      if (between != null) wait_done(between, 3000, "read between");
+      axi[p].push(rd_x);
+      if (third) begin
+        axi[p].push(rd_z);
+        wait_cycles(3);
+      end
+      axi[p].push(rd_y);
+      wait_done(rd_x, 3000, "read X");
+      if (third) wait_done(rd_z, 3000, "read between X and the read to B");
+      wait_done(rd_y, 3000, "read to the bank about to refresh");
       wait_recovered(p, 3000);
       wait_cycles(20);
       stk_clear_faults(p);
-      require(rd.slverr_beats == 0, "the read answers OKAY");
+      require(rd_x.slverr_beats == 0 && rd_y.slverr_beats == 0 && (!third || rd_z.slverr_beats == 0),
+              "the reads answer OKAY");
+      if (stk_recoveries(p) <= start) begin
+        tb_error($sformatf("PC%0d round %0d: the fault on the read to bank %0d never hit", p, round, other));
+        continue;
+      end
 
-      // The hook fired: the second alert found the owed read's bank refreshing
-      if (stk_recoveries(p) >= start + 2) begin
-        bit waited;
-        int latency = recovery_latency(p, start + 1, waited);
-        $display("PC%0d round %0d: bank %0d, lead %0d, second alert while its refresh ran, first replay after %0d cycles%s",
-                 p, round, bank, lead, latency, waited ? " (its bank was refreshing)" : "");
-        require(waited, "the stack was refreshing the bank of the first replay");
-        require(latency >= 0, "a replay followed the second alert");
-        if (waited) begin
-          reached[p]++;
-          if (latency > worst_reached[p]) worst_reached[p] = latency;
+      begin
+        ilo_stack_pkg::recovery_t first = stk_recovery(p, start);
+        int unsigned owed_refresh = stk_owed_refreshes(p) - owed0;
+        bit          dropped_y = stk_line(p, where_y, CMD_NOP) > drops_y;
+        longint      refresh_at = longint'(refpb_cycle[p][bank]) - first.alert_cycle;
+        read_delay[p] = int'(first.fail_cycle - longint'(push_at));
+        $display("PC%0d round %0d: bank %0d due %0d cycles after the failing RD, read to it %s, its REFPB %0d cycles after the alert, %0d owed-bank refreshes, %0d alerts",
+                 p, round, bank, longint'(due) - first.fail_cycle, dropped_y ? "dropped" : "not dropped",
+                 refresh_at, owed_refresh, stk_recoveries(p) - start);
+        owed_refreshes[p] += owed_refresh;
+
+        // Reached: the stack refreshed the owed read's bank in the recovery,
+        // the hook found that bank refreshing under the oldest owed read, and
+        // the replay after the second alert was the read to that bank
+        if (stk_recoveries(p) >= start + 2 && owed_refresh > 0) begin
+          ilo_stack_pkg::recovery_t second = stk_recovery(p, start + 1);
+          bit waited;
+          int latency = recovery_latency(p, start + 1, waited);
+          $display("PC%0d round %0d: second alert on %s @%0d, first replay after %0d cycles on bank %0d%s", p, round,
+                   ilo_stack_pkg::cmd_name(second.kind), second.alert_cycle, latency, second.column_bank,
+                   waited ? " (its bank was refreshing)" : "");
+          require(waited && second.column_bank == int'(where_y.bank),
+                  "the first replay after the second alert is the read to the refreshing bank");
+          require(latency >= 0, "a replay followed the second alert");
+          if (waited && latency >= 0) begin
+            reached[p]++;
+            if (latency > worst_reached[p]) worst_reached[p] = latency;
+          end
         end
-      end else begin
-        $display("PC%0d round %0d: bank %0d, lead %0d, %0d alerts, the replay went before any refresh of the bank",
-                 p, round, bank, lead, stk_recoveries(p) - start);
       end
     end
   end
   for (int p = 0; p < NUM_PC; p++) begin
     collect_latency(p, rec_base[p]);
-    $display("PC%0d: %0d of %0d rounds reached an alert with the owed read's bank refreshing", p, reached[p],
-             ROUNDS);
+    $display("PC%0d: %0d of %0d rounds reached an alert with the owed read's bank refreshing, %0d REFPB on owed banks",
+             p, reached[p], ROUNDS, owed_refreshes[p]);
+    require(owed_refreshes[p] > 0, "the stack refreshed the bank of an owed read during a recovery");
     require(reached[p] > 0, "an alert came while the stack refreshed the bank of the oldest owed read");
     if (reached[p] > 0)
-      perf("alert to first replay, owed bank refreshing", p, real'(worst_reached[p]), "cycles", "<=",
-           real'(ALERT_TARGET));
+      perf("alert_replay_owed_refresh", p, real'(worst_reached[p]), "cycles", "<=", real'(ALERT_TARGET));
     require(worst_reached[p] <= int'(ALERT_TARGET), "first replay within 64 cycles with the bank refreshing");
   end
   recovery_finish("alert_replay_refresh_owed");
