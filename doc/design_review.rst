@@ -140,7 +140,9 @@ Second review
      - No refresh issues from an alert until t_rp after the recovery
        precharge-all.
      - message and cycle models (``REFRESH_HOLD_FIX``), issue-stage unit
-       run ``alert_ref``
+       run ``alert_ref``; ``alert_ref_before_clear`` and
+       ``alert_ref_open_bank``, which fail on any refresh before the
+       recovery's PREA and ``t_rp`` after it
    * - 3
      - R1, W and R2 to one line with a stream of other writes: the drain
        held for W never ends because W waits for R1.
@@ -161,7 +163,10 @@ Second review
      - high, silent bad data
      - The one-error case also requires S0 S3 = S1 S2, and the two-error
        case a locator of degree exactly two.
-     - ECC unit test, directed vectors
+     - ECC unit test, directed vectors. There is no top-level test, because
+       the ports reach that syndrome only through a stored error pattern
+       solved for it, and no such pattern is among the galois vectors the
+       top-level tests use.
    * - 6
      - A dead pin fails beat parity on almost every access, so every read
        takes three link retries and every write three parity replays.
@@ -169,8 +174,7 @@ Second review
      - Dead-pin mark: reads corrected on the marked pin alone are accepted
        without a link retry, and write parity leaves the pin out.
      - ``dead_pin_mixed``, ``dead_pin_cells``, ``dead_pin_sw``,
-       ``dead_pin_nomark``, datapath unit test; ``dead_pin_stream`` is a
-       listed known failure
+       ``dead_pin_nomark``, ``dead_pin_stream``, datapath unit test
 
 Model checking
 --------------
@@ -189,21 +193,23 @@ test.
    * - An urgent refresh issued between the alert and the clearing write is
        dropped silently and counted done.
      - No refresh until the recovery precharge-all has issued.
-     - issue-stage unit run ``alert_ref``
+     - issue-stage unit run ``alert_ref``, ``alert_ref_before_clear``
    * - An urgent refresh reaches a bank the stack still has open.
      - As above, and the refresh then waits t_rp.
-     - issue-stage unit run ``alert_ref``
+     - issue-stage unit run ``alert_ref``, ``alert_ref_open_bank``
    * - A cancelled merge write leaves stale data readable with OKAY.
      - Poison write instead of cancel.
      - ``merge_link_fail``
    * - A clearing write with bad parity is lost without an alert.
      - The stack alerts on a bad clearing write in its error state.
-     - stack model self-test, issue-stage unit run ``alert_clear``
+     - stack model self-test, issue-stage unit run ``alert_clear``,
+       ``alert_clear_parity`` and ``alert_clear_ref``
    * - An entry retiring in the cycle a request to its line is compared
        leaves a dangling link and a deadlock.
      - The link is cleared when its target retires in the compare cycle.
-     - scheduler unit test and the top-level ``hazard`` runs, which do not
-       force that exact cycle
+     - scheduler unit test, ``hazard`` and ``hazard_retire_same_cycle``,
+       which sweeps the write over the cycles around the retirement because
+       the compare cycle cannot be forced from the ports
 
 Findings on the RTL
 -------------------
@@ -232,7 +238,7 @@ unit testbench.
      - The read is decided at ``max(RL + PHY_RD_DELAY + 1, ALERT_LAT + 2)``
        cycles after its command, for every legal latency set.
      - issue-stage unit runs ``alert_late`` and ``recover_late``, datapath
-       unit test, ``alert_lat_long
+       unit test, ``alert_lat_long``
    * - Locked-register writes while the channel is disabled fail at random
        because every refresh clears ``STATUS.QUIESCED`` for a few cycles.
      - medium, software
