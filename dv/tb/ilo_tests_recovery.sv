@@ -1191,14 +1191,15 @@ endtask
 // Design review finding 10: an alert while the stack runs a per-bank refresh
 // of the bank of the oldest owed read. With REF_POSTPONE 1 a refresh is
 // urgent as soon as its rotation tick comes, and the refresh manager does not
-// yield to recovery. So when bank B's tick falls between a read to B and the
-// recovery's precharge-all, and an older owed read (X, on another bank) is
-// replayed first, B's REFPB goes out before the replay of the read to B. The
-// stack hook then fails the next command, and the replay after that second
-// alert must wait for the refresh and still come within 64 cycles.
+// yield to recovery. Bank B's tick is placed between a read to B and the
+// recovery's precharge-all, and four older reads to other banks are dropped
+// with it, so that the retry engine opens B late and B's REFPB can go out
+// before the read to B is replayed. The stack hook then fails the next
+// command, and the replay after that second alert must wait for the refresh
+// and still come within 64 cycles.
 task automatic test_alert_refresh_owed();
   localparam int unsigned ROUNDS = 16;
-  localparam int unsigned OFFSET_STEP = 2;
+  localparam int unsigned AHEAD = 4;
   timing_cfg_t     timing = test_timing();
   // Each bank is due once per rotation of one tick per bank
   longint unsigned period = longint'(timing.t_refi >> $clog2(NUM_BANKS)) * NUM_BANKS;
@@ -1208,6 +1209,7 @@ task automatic test_alert_refresh_owed();
   int              read_delay[NUM_PC];
   recovery_start(1);
   for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
     reached[p]        = 0;
     owed_refreshes[p] = 0;
     worst_reached[p]  = -1;
@@ -1219,20 +1221,16 @@ task automatic test_alert_refresh_owed();
   for (int round = 0; round < ROUNDS; round++) begin
     for (int p = 0; p < NUM_PC; p++) begin
       // Cycles from the failing RD to the refresh of B as it would come
-      // without the alert, and whether one more read of X's bank goes between
-      int              offset = 2 * int'(OFFSET_STEP) * (round / 2) - 4;
-      bit              third = round % 2 == 1;
+      // without the alert
+      int              offset = 2 * round - 2;
       int              bank = -1;
-      int              other;
+      int              ahead_bank[AHEAD];
       longint unsigned due = 0;
       longint unsigned push_at;
       int unsigned     start = stk_recoveries(p);
       int unsigned     owed0 = stk_owed_refreshes(p);
       int unsigned     drops_y;
-      int unsigned     row = rng.range(0, 4095);
-      int unsigned     col = rng.range(0, 7);
-      ilo_axi_txn      rd_x;
-      ilo_axi_txn      rd_z;
+      ilo_axi_txn      ahead[AHEAD];
       ilo_axi_txn      rd_y;
       dram_addr_t      where_y;
 
@@ -1252,37 +1250,39 @@ task automatic test_alert_refresh_owed();
         continue;
       end
 
-      // X fails on a bank far from B in the rotation: another stack ID on the
-      // large build, another bank group on the small one
-      other   = (NUM_SID > 1) ? bank ^ (1 << (BA_W + BG_W)) : bank ^ (2 << BA_W);
-      rd_x    = line_read(axi_id_t'(16 + round % 16), bank_line(other, row, 2 * col));
-      rd_z    = line_read(axi_id_t'(32 + round % 16), bank_line(other, row, 2 * col + 1));
-      rd_y    = line_read(axi_id_t'(round % 16), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
+      // The reads ahead go to the other stack IDs where there are some, so
+      // their activates do not hold B's refresh back by t_rrefd, and to
+      // banks far from B in the rotation. The first of them fails.
+      if (NUM_SID > 1) begin
+        ahead_bank = '{bank ^ (1 << (BA_W + BG_W)), bank ^ (2 << (BA_W + BG_W)), bank ^ (3 << (BA_W + BG_W)),
+                       bank ^ (1 << (BA_W + BG_W)) ^ (1 << BA_W)};
+      end else begin
+        ahead_bank = '{bank ^ (2 << BA_W), bank ^ (1 << BA_W), bank ^ (3 << BA_W), bank ^ (2 << BA_W) ^ 1};
+      end
+      foreach (ahead[i])
+        ahead[i] = line_read(axi_id_t'(8 * (i + 1) + round % 8),
+                             bank_line(ahead_bank[i], rng.range(0, 4095), rng.range(0, 15)));
+      rd_y    = line_read(axi_id_t'(round % 8), bank_line(bank, rng.range(0, 4095), rng.range(0, 15)));
       where_y = stack_addr(p, rd_y.ax.addr);
       drops_y = stk_line(p, where_y, CMD_NOP);
       push_at = due - longint'(offset) - longint'(read_delay[p]);
       if (push_at > cycle) wait_cycles(int'(push_at - cycle));
       push_at = cycle;
 
-      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, other);
+      stk_fault(p, SLOT_COL, int'(CMD_RD), 0, ahead_bank[0]);
       if (p == 0) u_stack0.owed_refresh_error();
       else u_stack1.owed_refresh_error();
-      axi[p].push(rd_x);
-      if (third) begin
-        axi[p].push(rd_z);
-        wait_cycles(3);
-      end
+      foreach (ahead[i]) axi[p].push(ahead[i]);
       axi[p].push(rd_y);
-      wait_done(rd_x, 3000, "read X");
-      if (third) wait_done(rd_z, 3000, "read between X and the read to B");
+      foreach (ahead[i]) wait_done(ahead[i], 3000, "read ahead of the read to B");
       wait_done(rd_y, 3000, "read to the bank about to refresh");
       wait_recovered(p, 3000);
       wait_cycles(20);
       stk_clear_faults(p);
-      require(rd_x.slverr_beats == 0 && rd_y.slverr_beats == 0 && (!third || rd_z.slverr_beats == 0),
-              "the reads answer OKAY");
+      foreach (ahead[i]) require(ahead[i].slverr_beats == 0, "the reads ahead answer OKAY");
+      require(rd_y.slverr_beats == 0, "the read to B answers OKAY");
       if (stk_recoveries(p) <= start) begin
-        tb_error($sformatf("PC%0d round %0d: the fault on the read to bank %0d never hit", p, round, other));
+        tb_error($sformatf("PC%0d round %0d: the fault on the read to bank %0d never hit", p, round, ahead_bank[0]));
         continue;
       end
 
