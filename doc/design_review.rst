@@ -101,11 +101,12 @@ First review
      - Refresh timers of dropped refreshes are cancelled at the alert.
      - issue-stage unit run ``alert_ref``; ``alert_refresh``,
        ``alert_ref_writes`` and every alert test report the first replay
-       (21 to 32 cycles); the case where the stack really refreshes the
-       oldest owed bank is reached by the issue-stage unit run
-       ``alert_refresh`` (45 cycles, refresh 25 cycles before the alert);
-       the top-level test ``alert_refresh_owed`` does not reach it and is a
-       listed known failure
+       (21 to 32 cycles). The case where the stack refreshes the bank of the
+       oldest owed read is reached by ``alert_refresh_owed`` on the large
+       build, with a refresh that goes out during a recovery (first replay
+       33 to 55 cycles after the next alert), and by the issue-stage unit
+       run ``alert_refresh`` (45 cycles). The small build does not reach it
+       and is a listed known failure.
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.

@@ -217,13 +217,12 @@ Test                         Stimulus                                           
                                                                                         runs once more, the lost one twice
 ``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
                              command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
-``alert_refresh_owed``       ``REF_POSTPONE`` 1, 24 rounds: a RD to the bank whose      the second alert reached in at least
-                             refresh falls due next is dropped by an alert (on itself,  one round, its first replay waits
-                             or on a RD to another bank just ahead of it, with or       behind the refresh and comes within
-                             without one more RD between, in another stack ID on the    64 cycles, the read answers OKAY
-                             large build), swept over 8 lead times; the stack hook
-                             fails the next command while a REFPB runs on the bank of
-                             the oldest owed read
+``alert_refresh_owed``       ``REF_POSTPONE`` 1, 16 rounds: four RD to other banks (in  the stack refreshed the bank of an
+                             other stack IDs where there are some), the first of them   owed read and the hook fired in at
+                             failing, then a RD to bank B, with B's refresh due 2       least one round, the replay after
+                             cycles before to 28 cycles after the failing RD; the stack that alert is the read to B behind
+                             hook fails the next command while a REFPB runs on the      its refresh, within 64 cycles, every
+                             bank of the oldest owed read; no valid gaps or stalls      read OKAY
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -246,14 +245,36 @@ cycles, the worst recovery of the test per PC. The interface specification
 holds the same bound when the stack is refreshing the bank of the oldest owed
 command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
 alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
-12 attempts waited behind a refresh. ``alert_refresh_owed`` makes the case
-with the stack hook ``owed_refresh_error`` (stack model document, Fault
-injection): once the refresh manager has refreshed the bank of the oldest
-owed read during a recovery, the next command fails, so the new recovery
-starts with that bank busy for up to ``t_rfc_pb``. It prints ``PERF alert to
-first replay, owed bank refreshing`` and fails if no round reaches the case. ``alert_window`` prints the time from
-the alert to the last replayed command of a full window as ``PERF
-replay_window`` without a target, because the requirements give none.
+12 attempts waited behind a refresh.
+
+A refresh can also start during a recovery. With ``REF_POSTPONE`` 1 a
+per-bank refresh is urgent from its rotation tick, and the refresh manager
+does not yield to recovery. ``alert_refresh_owed`` places bank B's tick
+between a read to B and the recovery's precharge-all, behind four older owed
+reads on other banks. The retry engine opens their banks first, so B's REFPB
+can go out before the read to B is replayed. With one owed read ahead, the
+engine opened B two cycles after the first replay's activate, ahead of the
+refresh, in every round. A failing read to B itself cannot reach the case at
+all, because the activate of the first replay goes ahead of the refresh.
+
+The test takes B's tick from the REFPBs it has seen, one per bank every
+``(t_refi >> log2(banks)) * banks`` cycles (1,536 on the large build, 1,552
+on the small one). Once that refresh runs under the oldest owed read, the
+stack hook ``owed_refresh_error`` (stack model document, Fault injection)
+fails the next command, so the next recovery starts with B busy for up to
+``t_rfc_pb``. That refresh was on the PHY before the failing command, so the
+bound of 64 cycles holds for it. The stack's ``owed_refresh_count`` and the
+record of the second alert show that a round reached the case, and the test
+fails when none does. It prints the worst of those recoveries as ``PERF
+alert_replay_owed_refresh`` and the worst of all its recoveries as ``PERF
+alert_replay_refresh_owed``. Its seed changes only the rows and columns of
+the reads, because their timing follows the refresh rotation. On the small
+build the read to B is not dropped, so the test fails there and is a listed
+known failure.
+
+``alert_window`` prints the time from the alert to the last replayed command
+of a full window as ``PERF replay_window`` without a target, because the
+requirements give none.
 
 ``FIRST_ALERT`` is checked against the command the stack failed, with the
 fields that the command does not carry (the row of a RD or WR among them) at
@@ -426,8 +447,18 @@ Running
 run them in parallel. The target fails on any FAIL, crash or missing PASS
 line. A run listed in ``TB_KNOWN_FAIL`` (``build:test:seed``) is still run and
 reports ``KNOWN`` while it fails, which does not fail the target. Once it
-passes it reports ``FIXED`` and should be taken off that list. One run is ``make tb-run TB_B=small TB_T=hazard TB_S=7``, and
-``+TIMEOUT=<cycles>`` changes the cycle limit.
+passes it reports ``FIXED`` and should be taken off that list. One run is
+``make tb-run TB_B=small TB_T=hazard TB_S=7``, and ``+TIMEOUT=<cycles>``
+changes the cycle limit.
+
+The seed starts the test's own generator, the generators of both AXI masters
+(valid gaps and ready stalls) and the fault generators of the stack models.
+The random tests (``random``, ``random_hash``, ``random_recovery``,
+``random_errors`` and ``random_errors_link``) run on three seeds per build.
+Every directed recovery test also takes something from the seed, whether
+background traffic, line addresses, waits between faults or the masters'
+gaps, so none of them is independent of it, and each runs on seeds 1 and 2
+on both builds. The other directed tests run on one seed.
 
 Not covered here
 ----------------

@@ -90,7 +90,11 @@ Two builds come from one top, `ilo_hbmc`:
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
 15.8 minutes: about 8 for the tests, lint, elab and formal run together and
-7.7 for `make mutants`.
+7.7 for `make mutants`. The top-level regression has 205 runs, with
+three seeds per build for the random tests and two for the directed
+recovery tests. On a shared, loaded machine its runs took 1,419 s in all (390 s for the 54
+runs of the extra seeds), 8.0 minutes of wall time at `-j3` with the builds
+already made, so the extra seeds add well under a minute at `-j8` in CI.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -109,6 +113,7 @@ Figures from `make test` on the large build with the test timing set
 | idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 76 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency (median of 8) | 4 cycles | at most 6 | `ecc_latency` |
 | alert to first replayed command | 21 to 32 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery`, `random_recovery` |
+| alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before) | 33 to 55 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait | 8 cycles | at most max(ALERT_LAT, WPE_LAT) + 4 = 10 | `lock_wait` |
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
@@ -150,17 +155,17 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `alert_refresh_owed` (both builds): the case of design review finding 10
-  where the stack really refreshes the bank of the oldest owed read at an
-  alert is not reached, so its alert-to-first-replay figure is not measured.
-  In all 24 rounds per PC (three stimulus shapes, eight lead times) the
-  retry engine replayed the owed read before the refresh manager took its
-  bank, so the stack hook never had a refresh to fail a command behind. A
-  single alert cannot reach the case at all, because a column command to a
-  bank comes at least `t_rfc_pb + t_rcd` after that bank's refresh, so the
-  refresh has ended before the alert that drops the command arrives. Only a
-  refresh between a recovery's PREA and its replay can make it. Every
-  recovery of the test replayed within 22 cycles.
+- `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
+  review finding 10, where the stack refreshes the bank of the oldest owed
+  read when its replay is due, is not reached on the small build, so its
+  figure comes from the large build only. In all 16 rounds the RD to the
+  bank about to refresh was not on the PHY before the alert, because the
+  five activates share one stack ID and wait for `t_rrd` and `t_faw`, so
+  that read was never dropped. Fewer reads ahead were not tried. In the one
+  stack ID the urgent REFPB also waits `t_rrefd` after every activate of the
+  replay, and the retry engine opens the bank of a later owed read as soon
+  as its activate is legal, so we expect the engine to open that bank ahead
+  of the refresh there.
 
 Targets and features:
 
@@ -217,7 +222,6 @@ Targets and features:
   end it reports no error in 392 s of CPU time). The enqueue same-cycle
   retire case has no directed test that forces that exact cycle
   (`hazard_retire_same_cycle` sweeps the write over 24 cycles around it).
-- Several tests of the recovery, data-error and maintenance groups were
-  written while their RTL was being built and ran first on the merged
-  design. Their checks come from the specification and the models, but
-  most have run on one seed only.
+- The directed tests of the data-error and maintenance groups run on one
+  seed each. The random tests run on three seeds per build and the directed
+  recovery tests on two.
