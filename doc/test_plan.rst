@@ -436,8 +436,8 @@ Random initial state
 Every build is compiled with ``--x-initial unique``. The runs of the list
 marked ``small_x`` use the small build with ``+verilator+rand+reset+2`` and
 ``+verilator+seed+<seed>``, so every register that the reset does not set
-starts from a random value. ``random``, ``first_access`` and
-``reset_traffic`` run that way.
+starts from a random value. ``random`` (on three seeds), ``first_access``
+and ``reset_traffic`` run that way.
 
 Running
 -------

@@ -48,7 +48,7 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               small:random:1 small:random:2 small:random:3 small:random:4 \
               $(foreach s,4 5 6,large:random_hash:$(s)) $(foreach s,5 6 7,small:random_hash:$(s)) \
               large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
-              small_x:random:11 small_x:first_access:12 small_x:reset_traffic:13
+              small_x:random:11 small_x:random:15 small_x:random:16 small_x:first_access:12 small_x:reset_traffic:13
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
