@@ -90,11 +90,12 @@ Two builds come from one top, `ilo_hbmc`:
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
 15.8 minutes: about 8 for the tests, lint, elab and formal run together and
-7.7 for `make mutants`. The top-level regression has 205 runs, with
+7.7 for `make mutants`. The top-level regression has 207 runs, with
 three seeds per build for the random tests and two for the directed
-recovery tests. On a shared, loaded machine its runs took 1,419 s in all (390 s for the 54
-runs of the extra seeds), 8.0 minutes of wall time at `-j3` with the builds
-already made, so the extra seeds add well under a minute at `-j8` in CI.
+recovery tests. On a shared, loaded machine its runs took 1,400 s in all
+(424 s for the 56 runs of the extra seeds) and 7.9 minutes of wall time at
+`-j3` with the builds already made, so the extra seeds add well under a
+minute at `-j8` in CI.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
