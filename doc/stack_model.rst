@@ -261,6 +261,12 @@ Hook                                 Use
 ``line_reads(addr)``,                executed RD and WR, and dropped RD and WR,
 ``line_writes(addr)``,               of one line
 ``line_drops(addr)``
+``set_cmd_log(on)``,                 every executed command and every write-parity
+``next_cmd_record(record)``          error (kind ``CMD_NOP``, with the cycle of its
+                                     WR) from now on, oldest first
+``probe_read(bank, row)``,           whether a RD to ``bank`` on ``row`` would have
+``read_was_legal(cycle)``            met every rule in a cycle, recorded each cycle
+                                     until ``probe_read(-1, row)``
 ``ref_debt(bank)``                   refreshes a bank owes now
 ``ref_worst_lag()``                  largest debt seen
 ``report()``                         summary lines

@@ -224,6 +224,11 @@ Test                         Stimulus                                           
                              large build), swept over 8 lead times; the stack hook
                              fails the next command while a REFPB runs on the bank of
                              the oldest owed read
+``alert_wpe_replay``         ``WL`` 2 and ``WPE_LAT`` 3 to ``t_rcd + 2`` (set while     in every round a RD of R on the PHY
+                             quiesced), one round each: a WR of W fails command parity, two or more cycles after W's error
+                             a RD of R in another bank group follows it within the      comes after W's resend, and in at
+                             alert latency, and W's replayed WR fails write parity      least one round R's RD was legal
+                                                                                        in that cycle
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -231,9 +236,18 @@ Test                         Stimulus                                           
 
 Three tests are the counterexamples of the recovery models (recovery model
 document, section Counterexamples): ``alert_ref_before_clear``,
-``alert_ref_open_bank`` and ``hazard_retire_same_cycle``. The models'
+``alert_ref_open_bank`` and ``hazard_retire_same_cycle``. ``alert_wpe_replay``
+is the open case of the cycle model in the retry engine (same document). The models'
 ``alert_clear_parity`` case is ``alert_clear_parity`` together with
 ``alert_clear_ref``, and ``merge_link_fail`` is the read-link test of that
+name. ``alert_wpe_replay`` reads the order from the stack model's command log
+and the cycles in which R's RD met every stack rule (stack model document,
+Other hooks). The retry engine takes a write-parity error in the cycle after
+it is on ``phy_wpe_i``, so a RD on the PHY in the cycle after the error was
+granted before the write was owed again and may go first. The test pushes R's
+AR 0 to 15 cycles after W's AW until the alert drops both, and keeps that
+delay for the next round. The stack raises no write-parity error before the
+data has come, so ``WPE_LAT`` starts above ``WL``.
 name. The cycle at which a write is compared at enqueue cannot be seen at the
 ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle
 around the retirement of the read instead of forcing that exact cycle.

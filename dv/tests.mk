@@ -33,6 +33,7 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
                  alert_lat_long alert_link_same_cycle alert_refresh_owed, \
                  large:$(t):1 small:$(t):1) \
                large:random_recovery:1 large:random_recovery:2 small:random_recovery:1 small:random_recovery:2
+TB_RECOVERY += large:alert_wpe_replay:1 small:alert_wpe_replay:1
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
                  dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
                large:random_errors:1 large:random_errors_link:2 small:random_errors:3 small:random_errors_link:4

@@ -218,6 +218,29 @@ module ilo_stack_model
     return 1'b1;
   endfunction
 
+  // Every executed command and write-parity error from now on, in order
+  function automatic void set_cmd_log(bit on);
+    stack.log_cmds = on;
+    stack.cmd_log.delete();
+  endfunction
+
+  function automatic bit next_cmd_record(output cmd_record_t record);
+    if (stack.cmd_log.size() == 0) return 1'b0;
+    record = stack.cmd_log.pop_front();
+    return 1'b1;
+  endfunction
+
+  // Per cycle, whether a RD to `bank` on `row` would meet every rule; -1 stops it
+  function automatic void probe_read(int bank, row_t row);
+    stack.probe_bank = bank;
+    stack.probe_row  = row;
+    stack.probe_legal.delete();
+  endfunction
+
+  function automatic bit read_was_legal(longint at);
+    return stack.probe_legal.exists(at) ? stack.probe_legal[at] : 1'b0;
+  endfunction
+
   // Statistics
   function automatic longint now();
     return stack.cycle;

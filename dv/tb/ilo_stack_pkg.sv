@@ -111,6 +111,16 @@ package ilo_stack_pkg;
     int     bit_index;
   } write_fault_t;
 
+  // One executed command, or the cycle of a write-parity error (kind CMD_NOP)
+  typedef struct {
+    longint cycle;
+    cmd_e   kind;
+    int     bank;
+    row_t   row;
+    col_t   col;
+    longint cmd_cycle;
+  } cmd_record_t;
+
   typedef struct {
     longint at;
     line_t  flip;
@@ -367,6 +377,12 @@ package ilo_stack_pkg;
     int ref_owed[STACK_BANKS];
     int refab_owed = 0;
     recovery_t recoveries[$];
+    // Opt-in command log and the read legality of one bank, cycle by cycle
+    bit log_cmds = 1'b0;
+    cmd_record_t cmd_log[$];
+    int probe_bank = -1;
+    row_t probe_row = '0;
+    bit probe_legal[longint];
     longint column_cycle = NEVER;
     cmd_e column_kind = CMD_RD;
     dram_addr_t column_addr = '0;
@@ -666,6 +682,22 @@ package ilo_stack_pkg;
       group_wr_bank[group] = bank;
     endfunction
 
+    // Whether a RD to `bank` on `row` in this cycle meets every rule against
+    // the commands of earlier cycles, without reporting anything
+    function bit read_legal(int bank, row_t row);
+      int group = bank >> BA_W;
+      last_cmd_t other = col_latest.group != group ? col_latest : col_other;
+      last_cmd_t other_wr = wr_latest.group != group ? wr_latest : wr_other;
+      if (in_error || !bank_open[bank] || bank_row[bank] != row) return 1'b0;
+      if (cycle - last_act[bank] < longint'(timing.t_rcd)) return 1'b0;
+      if (cycle - group_col[group] < longint'(timing.t_ccd_l)) return 1'b0;
+      if (cycle - other.cycle < longint'(timing.t_ccd_s)) return 1'b0;
+      if (cycle - group_wr[group] < longint'(timing.t_wtr_l)) return 1'b0;
+      if (cycle - other_wr.cycle < longint'(timing.t_wtr_s)) return 1'b0;
+      if (cycle - last_refab < longint'(timing.t_rfc_ab)) return 1'b0;
+      return cycle - last_mrw >= longint'(timing.t_mrd);
+    endfunction
+
     // REFPB to other banks of the stack ID, and ACT to them when `kind` is REFPB
     function void refresh_spacing(cmd_e kind, int bank);
       int first = bank - bank % BANKS_PER_SID;
@@ -910,6 +942,9 @@ package ilo_stack_pkg;
       endcase
       if (done) begin
         executed[c.cmd]++;
+        if (log_cmds)
+          cmd_log.push_back('{cycle: cycle, kind: c.cmd, bank: bank, row: c.cmd == CMD_ACT ? c.row : bank_row[bank],
+                              col: c.col, cmd_cycle: cycle});
         note_executed(c);
       end
     endfunction
@@ -1196,6 +1231,8 @@ package ilo_stack_pkg;
         if (when <= cycle) when = cycle + 1;
         wpe_due[when] = 1'b1;
         wpe_count++;
+        if (log_cmds)
+          cmd_log.push_back('{cycle: when, kind: CMD_NOP, bank: -1, row: '0, col: '0, cmd_cycle: due.cmd_cycle});
         // The fourth error ends the resends, and the write is confirmed
         if (!wpe_first.exists(due.key)) begin
           wpe_first[due.key]  = due.cmd_cycle;
@@ -1218,6 +1255,7 @@ package ilo_stack_pkg;
     function void step(phy_cmd_slots_t cmd, phy_data_t wdata, output phy_data_t rdata,
                        output phy_alert_t alert, output logic wpe);
       longint next = cycle + 1;
+      if (probe_bank >= 0) probe_legal[cycle] = read_legal(probe_bank, probe_row);
       if (listening) begin
         take_write_data(wdata);
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin

@@ -1318,3 +1318,174 @@ endtask
 `ILO_TEST("alert_lat_long", test_alert_lat_long())
 `ILO_TEST("alert_link_same_cycle", test_alert_link_same_cycle())
 `ILO_TEST("alert_refresh_owed", test_alert_refresh_owed())
+
+// Counterexample of the cycle model: write W and read R, in banks of two bank
+// groups, are dropped by an alert on W's WR. The recovery replays W, opens R's
+// bank while W waits, and W's replay fails write parity. Once that error is
+// taken, W is owed again and older than R, so its resend must reach the PHY
+// ahead of R's replay. WPE_LAT is swept so that in one round R's RD becomes
+// legal in exactly the cycle in which the error is taken.
+
+function automatic void wpe_replay_log(int unsigned pc, bit on, int bank, row_t row);
+  if (pc == 0) begin
+    u_stack0.set_cmd_log(on);
+    u_stack0.probe_read(on ? bank : -1, row);
+  end else begin
+    u_stack1.set_cmd_log(on);
+    u_stack1.probe_read(on ? bank : -1, row);
+  end
+endfunction
+
+function automatic bit wpe_replay_record(int unsigned pc, output ilo_stack_pkg::cmd_record_t record);
+  return pc == 0 ? u_stack0.next_cmd_record(record) : u_stack1.next_cmd_record(record);
+endfunction
+
+function automatic bit wpe_replay_legal(int unsigned pc, longint at);
+  return pc == 0 ? u_stack0.read_was_legal(at) : u_stack1.read_was_legal(at);
+endfunction
+
+task automatic test_alert_wpe_replay();
+  localparam int unsigned DELAYS = 16;
+  // The engine registers phy_wpe_i and marks the write in the next cycle. A
+  // command granted in that cycle is on the PHY two cycles after the error.
+  localparam int unsigned MARK_TO_PHY = 2;
+  timing_cfg_t timing = test_timing();
+  int unsigned reached[NUM_PC];
+  int unsigned checked[NUM_PC];
+  int unsigned rounds[NUM_PC];
+  int unsigned delay[NUM_PC];
+  recovery_start();
+  // WL at its minimum lets WPE_LAT start at 3, because the stack cannot
+  // raise a write-parity error before the data has arrived
+  timing.wl = 2;
+  for (int p = 0; p < NUM_PC; p++) begin
+    reached[p] = 0;
+    checked[p] = 0;
+    rounds[p]  = 0;
+    delay[p]   = 0;
+  end
+
+  for (int unsigned wpe_lat = timing.wl + 1; wpe_lat <= timing.t_rcd + 2; wpe_lat++) begin
+    timing.wpe_lat = wpe_lat;
+    apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+    write_quiesced(REG_LATENCY, {3'd0, 5'(timing.wpe_lat), 3'd0, 5'(timing.alert_lat), 3'd0, 5'(timing.wl), 3'd0,
+                                 5'(timing.rl)});
+    for (int p = 0; p < NUM_PC; p++) stack_setup(p, timing, 8);
+    apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
+
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned     w_bank = rng.range(0, NUM_BANKS - 1);
+      int unsigned     r_bank = w_bank ^ (1 << BA_W);
+      longint unsigned w_addr = bank_line(w_bank, rng.range(0, 4095), rng.range(0, 15));
+      longint unsigned r_addr = bank_line(r_bank, rng.range(0, 4095), rng.range(0, 15));
+      dram_addr_t      w_at = stack_addr(p, w_addr);
+      dram_addr_t      r_at = stack_addr(p, r_addr);
+      bit              set_up = 0;
+
+      // R's AR is pushed a few cycles after W's AW, so that its RD follows
+      // W's WR within the alert latency. The first delay that does is kept.
+      for (int attempt = 0; attempt < DELAYS && !set_up; attempt++) begin
+        int unsigned start = stk_recoveries(p);
+        int unsigned w_drops = stk_line(p, w_at, CMD_NOP);
+        int unsigned r_drops = stk_line(p, r_at, CMD_NOP);
+        int unsigned w_writes = stk_line(p, w_at, CMD_WR);
+        int unsigned wpe0 = stk_wpe(p);
+        int unsigned d = (delay[p] + attempt) % DELAYS;
+        ilo_axi_txn  wr;
+        ilo_axi_txn  rd;
+        longint      w_replay = -1;
+        longint      w_resend = -1;
+        longint      r_replay = -1;
+        longint      error_at = -1;
+        longint      first_legal = -1;
+        longint      w_act = -1;
+        longint      r_act = -1;
+        ilo_stack_pkg::cmd_record_t record;
+
+        wpe_replay_log(p, 1'b1, int'(r_at.bank), r_at.row);
+        stk_fault(p, SLOT_COL, int'(CMD_WR), 0, int'(w_at.bank));
+        stk_wpe_fault(p, rng.range(0, RS_K - 1), rng.range(0, 3));
+        wr = line_write(axi_id_t'(1), w_addr);
+        rd = line_read(axi_id_t'(2), r_addr);
+        axi[p].push(wr);
+        wait_cycles(d);
+        axi[p].push(rd);
+        wait_done(wr, 3000, "write W");
+        wait_done(rd, 3000, "read R");
+        wait_recovered(p, 3000);
+        for (int waited = 0; waited < 500 && stk_line(p, w_at, CMD_WR) - w_writes < 2; waited++) @(posedge clk);
+        wait_cycles(60);
+        stk_clear_faults(p);
+        require(rd.slverr_beats == 0, "R answers OKAY");
+
+        // Both dropped by the one alert on W's WR
+        if (stk_recoveries(p) - start != 1 || stk_line(p, w_at, CMD_NOP) - w_drops != 1 ||
+            stk_line(p, r_at, CMD_NOP) - r_drops != 1) begin
+          $display("PC%0d WPE_LAT %0d delay %0d: %0d alerts, W dropped %0d, R dropped %0d, not the case", p, wpe_lat,
+                   d, stk_recoveries(p) - start, stk_line(p, w_at, CMD_NOP) - w_drops,
+                   stk_line(p, r_at, CMD_NOP) - r_drops);
+          wpe_replay_log(p, 1'b0, -1, '0);
+          continue;
+        end
+        set_up   = 1;
+        delay[p] = d;
+        rounds[p]++;
+
+        // W's replay, its write-parity error, R's replay and W's resend
+        while (wpe_replay_record(p, record)) begin
+          bit w_line = record.bank == int'(w_at.bank) && record.row == w_at.row && record.col == w_at.col;
+          bit r_line = record.bank == int'(r_at.bank) && record.row == r_at.row && record.col == r_at.col;
+          if (record.kind == CMD_ACT && record.bank == int'(w_at.bank) && w_replay < 0) w_act = record.cycle;
+          if (record.kind == CMD_ACT && record.bank == int'(r_at.bank) && r_replay < 0) r_act = record.cycle;
+          if (record.kind == CMD_WR && w_line) begin
+            if (w_replay < 0) w_replay = record.cycle;
+            else if (w_resend < 0) w_resend = record.cycle;
+          end
+          if (record.kind == CMD_RD && r_line && r_replay < 0) r_replay = record.cycle;
+          if (record.kind == CMD_NOP && record.cmd_cycle == w_replay && error_at < 0) error_at = record.cycle;
+        end
+        if (w_replay >= 0) begin
+          for (longint c = w_replay + 1; c <= w_replay + 40 && first_legal < 0; c++)
+            if (wpe_replay_legal(p, c)) first_legal = c;
+        end
+        wpe_replay_log(p, 1'b0, -1, '0);
+        $display("PC%0d WPE_LAT %0d delay %0d: W ACT @%0d WR @%0d, error @%0d, R ACT @%0d RD legal from @%0d, R RD @%0d, W resend @%0d",
+                 p, wpe_lat, d, w_act, w_replay, error_at, r_act, first_legal, r_replay, w_resend);
+        require(stk_wpe(p) - wpe0 == 1, "W's replay failed write parity");
+        require(w_replay >= 0 && error_at == w_replay + longint'(wpe_lat) && r_replay >= 0 && w_resend >= 0,
+                "W replayed and resent, R replayed");
+        if (w_replay < 0 || error_at < 0 || r_replay < 0 || w_resend < 0) continue;
+
+        // A replay on the PHY before the engine could take the error may go first
+        if (r_replay >= error_at + MARK_TO_PHY) begin
+          checked[p]++;
+          if (wpe_replay_legal(p, error_at + MARK_TO_PHY)) begin
+            reached[p]++;
+            $display("PC%0d WPE_LAT %0d: R's RD was legal in the cycle in which W's error was taken", p, wpe_lat);
+          end
+          if (w_resend > r_replay)
+            tb_error($sformatf("PC%0d WPE_LAT %0d: R's replay RD @%0d reached the PHY ahead of W's resend WR @%0d (W's write-parity error @%0d)",
+                               p, wpe_lat, r_replay, w_resend, error_at));
+        end
+      end
+      require(set_up, "an alert on W's WR dropped R's RD too");
+    end
+  end
+
+  // Back to the test timing set
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  timing = test_timing();
+  write_quiesced(REG_LATENCY, {3'd0, 5'(timing.wpe_lat), 3'd0, 5'(timing.alert_lat), 3'd0, 5'(timing.wl), 3'd0,
+                               5'(timing.rl)});
+  for (int p = 0; p < NUM_PC; p++) stack_setup(p, timing, 8);
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
+  for (int p = 0; p < NUM_PC; p++) begin
+    $display("PC%0d: %0d rounds set up, %0d with R's replay after W's error was taken, %0d with R's RD legal then",
+             p, rounds[p], checked[p], reached[p]);
+    require(reached[p] > 0, "R's replay was legal in the cycle in which W's write-parity error was taken");
+    collect_latency(p, rec_base[p]);
+  end
+  recovery_finish("");
+endtask
+
+`ILO_TEST("alert_wpe_replay", test_alert_wpe_replay())
