@@ -428,10 +428,14 @@ not see the case, because it compares a grant with the owed marks of the same
 cycle, which do not hold W yet, and the issue-stage testbench counts only
 dropped commands as owed.
 
-The top-level test for it (``alert_wpe_replay``, not written yet) sends a
-write W and a read R to two lines in different banks, so that R's column
-command follows W's within the alert latency, and fails W's column command
-on command parity. It fails W's replay on write parity and repeats the run
-for every ``WPE_LAT`` from 1 to ``t_rcd + 2``, so that in one of the runs the
-error is marked in the cycle in which R's replay becomes legal. In every run
-the stack must execute W's resend before R's replay.
+The top-level test for it, ``alert_wpe_replay``, sends a write W and a read
+R to two lines in different bank groups, so that R's column command follows
+W's within the alert latency, and fails W's column command on command
+parity. It fails W's replay on write parity and repeats the run for every
+``WPE_LAT`` from 3 to ``t_rcd + 2`` with ``WL`` at 2, so that in one of the
+runs the error is marked in the cycle in which R's replay becomes legal. In
+every run a replay of R that the engine granted after the mark must reach the
+stack after W's resend. On the present engine it fails as the model does:
+with ``WPE_LAT`` 3, R's RD becomes legal two cycles after the write-parity
+error, the cycle after the engine registered it, and R reaches the PHY six
+cycles ahead of W's resend.

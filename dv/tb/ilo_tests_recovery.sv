@@ -1400,6 +1400,7 @@ task automatic test_alert_wpe_replay();
         longint      first_legal = -1;
         longint      w_act = -1;
         longint      r_act = -1;
+        bit          legal_then;
         ilo_stack_pkg::cmd_record_t record;
 
         wpe_replay_log(p, 1'b1, int'(r_at.bank), r_at.row);
@@ -1448,6 +1449,7 @@ task automatic test_alert_wpe_replay();
           for (longint c = w_replay + 1; c <= w_replay + 40 && first_legal < 0; c++)
             if (wpe_replay_legal(p, c)) first_legal = c;
         end
+        legal_then = error_at >= 0 && wpe_replay_legal(p, error_at + MARK_TO_PHY);
         wpe_replay_log(p, 1'b0, -1, '0);
         $display("PC%0d WPE_LAT %0d delay %0d: W ACT @%0d WR @%0d, error @%0d, R ACT @%0d RD legal from @%0d, R RD @%0d, W resend @%0d",
                  p, wpe_lat, d, w_act, w_replay, error_at, r_act, first_legal, r_replay, w_resend);
@@ -1459,7 +1461,7 @@ task automatic test_alert_wpe_replay();
         // A replay on the PHY before the engine could take the error may go first
         if (r_replay >= error_at + MARK_TO_PHY) begin
           checked[p]++;
-          if (wpe_replay_legal(p, error_at + MARK_TO_PHY)) begin
+          if (legal_then) begin
             reached[p]++;
             $display("PC%0d WPE_LAT %0d: R's RD was legal in the cycle in which W's error was taken", p, wpe_lat);
           end
