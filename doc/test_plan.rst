@@ -244,9 +244,10 @@ name. ``alert_wpe_replay`` reads the order from the stack model's command log
 and the cycles in which R's RD met every stack rule (stack model document,
 Other hooks). The retry engine takes a write-parity error in the cycle after
 it is on ``phy_wpe_i``, so a RD on the PHY in the cycle after the error was
-granted before the write was owed again and may go first. The test pushes R's
-AR 0 to 15 cycles after W's AW until the alert drops both, and keeps that
-delay for the next round. The stack raises no write-parity error before the
+granted before the write was owed again and may go first. The test turns off
+the valid gaps of the AXI master, pushes R's AR 0 to 15 cycles after W's AW
+(two passes at most) until the alert drops both, and keeps that delay for the
+next round. The stack raises no write-parity error before the
 data has come, so ``WPE_LAT`` starts above ``WL``.
 name. The cycle at which a write is compared at enqueue cannot be seen at the
 ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle

@@ -1346,6 +1346,7 @@ endfunction
 
 task automatic test_alert_wpe_replay();
   localparam int unsigned DELAYS = 16;
+  localparam int unsigned ATTEMPTS = 2 * DELAYS;
   // The engine registers phy_wpe_i and marks the write in the next cycle. A
   // command granted in that cycle is on the PHY two cycles after the error.
   localparam int unsigned MARK_TO_PHY = 2;
@@ -1358,7 +1359,9 @@ task automatic test_alert_wpe_replay();
   // WL at its minimum lets WPE_LAT start at 3, because the stack cannot
   // raise a write-parity error before the data has arrived
   timing.wl = 2;
+  // No valid gaps, so that one delay of R's AR gives one PHY order
   for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
     reached[p] = 0;
     checked[p] = 0;
     rounds[p]  = 0;
@@ -1384,7 +1387,7 @@ task automatic test_alert_wpe_replay();
 
       // R's AR is pushed a few cycles after W's AW, so that its RD follows
       // W's WR within the alert latency. The first delay that does is kept.
-      for (int attempt = 0; attempt < DELAYS && !set_up; attempt++) begin
+      for (int attempt = 0; attempt < ATTEMPTS && !set_up; attempt++) begin
         int unsigned start = stk_recoveries(p);
         int unsigned w_drops = stk_line(p, w_at, CMD_NOP);
         int unsigned r_drops = stk_line(p, r_at, CMD_NOP);
