@@ -435,7 +435,7 @@ parity. It fails W's replay on write parity and repeats the run for every
 ``WPE_LAT`` from 3 to ``t_rcd + 2`` with ``WL`` at 2, so that in one of the
 runs the error is marked in the cycle in which R's replay becomes legal. In
 every run a replay of R that the engine granted after the mark must reach the
-stack after W's resend. On the present engine it fails as the model does:
-with ``WPE_LAT`` 3, R's RD becomes legal two cycles after the write-parity
-error, the cycle after the engine registered it, and R reaches the PHY six
-cycles ahead of W's resend.
+stack after W's resend. On the present engine it fails as the model does.
+With ``WPE_LAT`` 3 the earliest legal cycle of R's RD on the PHY is two
+cycles after the write-parity error, so the engine grants R in the cycle in
+which it marks W, and R reaches the PHY six cycles ahead of W's resend.
