@@ -614,6 +614,58 @@ module ilo_stack_tb;
 
   // Alert: drop until the clearing write
 
+  // Command log and read probe: RD to bank C legal once tRCD and tWTR_S have passed
+  task automatic command_log();
+    longint act_cycle;
+    longint write_cycle;
+    longint failed_write;
+    int unsigned total;
+    ilo_stack_pkg::cmd_record_t record;
+    ilo_stack_pkg::cmd_record_t expected[$];
+    settle();
+    total = u_large.violation_count();
+    u_large.set_cmd_log(1'b1);
+    u_large.probe_read(BANK_C, 5);
+    put(make(CMD_ACT, BANK_A, 3));
+    tick();
+    act_cycle = cur;
+    wait_gap(2);
+    put(make(CMD_ACT, BANK_C, 5));
+    tick();
+    wait_gap(4);
+    put_write(BANK_A, 1, random_data(), random_check());
+    tick();
+    write_cycle = cur;
+    wait_gap(6);
+    u_large.write_parity_error();
+    put_write(BANK_A, 2, random_data(), random_check());
+    tick();
+    failed_write = cur;
+    idle(10);
+    check(!u_large.read_was_legal(act_cycle + 1), "probe: RD to a closed bank not legal");
+    check(!u_large.read_was_legal(write_cycle + 4), "probe: RD not legal within tWTR_S");
+    check(u_large.read_was_legal(write_cycle + 5), "probe: RD legal at tWTR_S after the WR");
+    u_large.probe_read(-1, 5);
+    check(!u_large.read_was_legal(write_cycle + 5), "probe cleared");
+
+    expected = '{
+        '{cycle: act_cycle, kind: CMD_ACT, bank: BANK_A, row: 3, col: 0, cmd_cycle: act_cycle},
+        '{cycle: act_cycle + 2, kind: CMD_ACT, bank: BANK_C, row: 5, col: 0, cmd_cycle: act_cycle + 2},
+        '{cycle: write_cycle, kind: CMD_WR, bank: BANK_A, row: 3, col: 1, cmd_cycle: write_cycle},
+        '{cycle: failed_write, kind: CMD_WR, bank: BANK_A, row: 3, col: 2, cmd_cycle: failed_write},
+        '{cycle: failed_write + 6, kind: CMD_NOP, bank: -1, row: 0, col: 0, cmd_cycle: failed_write}
+    };
+    foreach (expected[index]) begin
+      bit got = u_large.next_cmd_record(record);
+      check(got && record == expected[index], $sformatf(
+            "command log entry %0d: %s @%0d, got %s @%0d", index, expected[index].kind.name(), expected[index].cycle,
+            record.kind.name(), record.cycle));
+    end
+    check(!u_large.next_cmd_record(record), "command log holds nothing more");
+    u_large.set_cmd_log(1'b0);
+    check(u_large.violation_count() == total, "command log run breaks no rule");
+  endtask
+
   task automatic alert_sequence();
     line_data_t data = random_data();
     check_t check_bits = random_check();
@@ -1230,6 +1282,7 @@ module ilo_stack_tb;
     foreach (state_rules[index]) state_rule(state_rules[index]);
 
     round_trip();
+    command_log();
     alert_sequence();
     owed_tracking();
     write_parity_injection();
