@@ -293,7 +293,8 @@ and one cycle closer (exactly one violation of that rule and nothing else),
 and it breaks each state, slot, field, parity and write-data rule once. It
 also covers the alert sequence, the counted, clearing-write and replay
 faults with the owed list and the recovery record, the write and read round
-trip with ``wl``, ``rl`` and a PHY read delay, the backdoor and the address map, every directed
+trip with ``wl``, ``rl`` and a PHY read delay, the command log and the read
+probe, the backdoor and the address map, every directed
 fault and every random rate on a fixed seed, and the refresh count with its
 credit limit. Expected data and parity come from an independent pin and beat
 view of the data word in the testbench. The expected violations are printed
