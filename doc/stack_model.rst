@@ -263,6 +263,12 @@ Hook                                 Use
 ``line_reads(addr)``,                executed RD and WR, and dropped RD and WR,
 ``line_writes(addr)``,               of one line
 ``line_drops(addr)``
+``set_cmd_log(on)``,                 every executed command and every write-parity
+``next_cmd_record(record)``          error (kind ``CMD_NOP``, with the cycle of its
+                                     WR) from now on, oldest first
+``probe_read(bank, row)``,           whether a RD to ``bank`` on ``row`` would have
+``read_was_legal(cycle)``            met every rule in a cycle, recorded each cycle
+                                     until ``probe_read(-1, row)``
 ``ref_debt(bank)``                   refreshes a bank owes now
 ``ref_worst_lag()``                  largest debt seen
 ``report()``                         summary lines
@@ -289,7 +295,8 @@ and one cycle closer (exactly one violation of that rule and nothing else),
 and it breaks each state, slot, field, parity and write-data rule once. It
 also covers the alert sequence, the counted, clearing-write and replay
 faults with the owed list and the recovery record, the write and read round
-trip with ``wl``, ``rl`` and a PHY read delay, the backdoor and the address map, every directed
+trip with ``wl``, ``rl`` and a PHY read delay, the command log and the read
+probe, the backdoor and the address map, every directed
 fault and every random rate on a fixed seed, and the refresh count with its
 credit limit. Expected data and parity come from an independent pin and beat
 view of the data word in the testbench. The expected violations are printed

@@ -35,6 +35,7 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
                  alert_lat_long alert_link_same_cycle alert_refresh_owed, \
                  large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
                $(foreach s,1 2 3,large:random_recovery:$(s) small:random_recovery:$(s))
+TB_RECOVERY += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
                  dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
                $(foreach s,1 2 3,large:random_errors:$(s) small:random_errors:$(s)) \
@@ -54,6 +55,7 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
+TB_KNOWN_FAIL += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)
