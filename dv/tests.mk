@@ -4,13 +4,17 @@ TB_DIR     := dv/tb
 TB_BUILD   ?= $(BUILD)/tb
 TB_JOBS    ?= 4
 TB_TOP     := ilo_tb_top
+
+# Every build counts lines, branches and cover points, so that make coverage
+# takes its figures from the runs of make test
+TB_COV     := --coverage-line --coverage-user
 TB_SRC     := $(TB_DIR)/ilo_ref_model.sv $(TB_DIR)/ilo_axi_master.sv $(TB_DIR)/ilo_scoreboard.sv \
               $(TB_DIR)/ilo_apb_master.sv $(TB_DIR)/ilo_stack_pkg.sv $(TB_DIR)/ilo_stack_model.sv \
               $(TB_DIR)/ilo_tb_top.sv
 TB_DEPS    := $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) $(RTL_F) $(shell sed -n 's/^\([^-+].*\.sv\)$$/\1/p' $(RTL_F) 2>/dev/null)
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps --x-initial unique -Wno-fatal -Wno-lint \
               -Wno-style -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) --build-jobs $(TB_JOBS) \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 $(TB_COV)
 
 # Builds. Every build leaves unreset state to +verilator+rand+reset, so the
 # random-initial-state runs (small_x) use the small build with random values.
@@ -79,9 +83,9 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
                           $$(dir $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))))regs.txt tb-force
 	@mkdir -p $(@D)
 	@set -o pipefail; b=$(word 1,$(subst ., ,$*)); t=$(word 2,$(subst ., ,$*)); s=$(word 3,$(subst ., ,$*)); \
-	  start=$$(date +%s); \
+	  start=$$(date +%s); rm -f $(TB_BUILD)/run/$*.dat; \
 	  timeout $$(case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) echo 120;; *) echo 900;; esac) $< +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
-	    $(TB_RUN_$(word 1,$(subst ., ,$*))) \
+	    +verilator+coverage+file+$(TB_BUILD)/run/$*.dat $(TB_RUN_$(word 1,$(subst ., ,$*))) \
 	    > $(TB_BUILD)/run/$*.log 2>&1; rc=$$?; \
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t " $(TB_BUILD)/run/$*.log && ! grep -q "^FAIL" $(TB_BUILD)/run/$*.log; \
@@ -102,7 +106,7 @@ tb-test: $(TB_RESULTS)
 # Single run: make tb-run TB_B=small TB_T=hazard TB_S=7
 tb-run: $(call tb_bin,$(TB_B)) $(dir $(call tb_bin,$(TB_B)))regs.txt
 	$< +TEST=$(TB_T) +SEED=$(TB_S) +verilator+seed+$(TB_S) +verilator+error+limit+20 +REGS_FILE=$(dir $<)regs.txt \
-	  $(TB_RUN_$(TB_B)) $(TB_ARGS)
+	  $(TB_RUN_$(TB_B)) +verilator+coverage+file+$(TB_BUILD)/tb-run.dat $(TB_ARGS)
 
 tb-clean:
 	rm -rf $(TB_BUILD)

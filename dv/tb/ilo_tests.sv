@@ -386,6 +386,7 @@ task automatic test_bursts();
     wait_idle();
     require(sb[p].cov_burst[BURST_WRAP] > 0 && sb[p].cov_burst[BURST_FIXED] > 0 && sb[p].cov_narrow > 0,
             "every burst type and narrow sizes");
+    cov_bursts_types: cover (sb[p].cov_burst[BURST_WRAP] > 0 && sb[p].cov_burst[BURST_FIXED] > 0 && sb[p].cov_narrow > 0);
   end
 endtask
 
@@ -417,6 +418,7 @@ task automatic test_narrow_wrap();
       wait_idle();
     end
     require(sb[p].cov_revisit >= 10, "narrow WRAP bursts that revisit their first line");
+    cov_narrow_wrap_revisits: cover (sb[p].cov_revisit >= 10);
   end
 endtask
 
@@ -435,6 +437,9 @@ task automatic test_partial();
     for (int l = 0; l < 16; l++) axi[p].push(line_read(9, shape.hot_base + l * 5 * LINE_BYTES));
   wait_idle();
   for (int p = 0; p < NUM_PC; p++) require(sb[p].cov_partial >= 100, "partial line writes");
+  for (int p = 0; p < NUM_PC; p++) begin
+    cov_partial_visits: cover (sb[p].cov_partial >= 100);
+  end
 endtask
 
 // Reads and writes of many IDs meeting on a few lines
@@ -449,6 +454,8 @@ task automatic test_hazard();
   for (int p = 0; p < NUM_PC; p++) begin
     require(sb[p].cov_race > 0, "reads in flight with a write to their line");
     require(sb[p].cov_old_seen > 0 && sb[p].cov_new_seen > 0, "races resolved both ways");
+    cov_hazard_race: cover (sb[p].cov_race > 0);
+    cov_hazard_both_ways: cover (sb[p].cov_old_seen > 0 && sb[p].cov_new_seen > 0);
   end
 endtask
 
@@ -493,9 +500,11 @@ task automatic test_refresh(bit all_bank);
     if (all_bank) begin
       require(pb == 0, "no per-bank refresh in all-bank mode");
       require(ab >= intervals - 2 * POSTPONE - 1, "all-bank refreshes keep up");
+      cov_refresh_ab: cover (pb == 0 && ab >= intervals - 2 * POSTPONE - 1);
     end else begin
       require(ab == 0, "no all-bank refresh in per-bank mode");
       require(pb >= NUM_BANKS * (intervals - 2 * POSTPONE - 1), "per-bank refreshes keep up");
+      cov_refresh_pb: cover (ab == 0 && pb >= NUM_BANKS * (intervals - 2 * POSTPONE - 1));
     end
     require(sb[p].reads_done > 1000, "traffic during refresh");
   end
@@ -529,6 +538,7 @@ task automatic test_drain_hiwater();
   for (int p = 0; p < NUM_PC; p++) begin
     $display("PC%0d: at least %0d writes queued at once", p, backlog_max[p]);
     require(backlog_max[p] >= WR_HI_MARK, "write queue at the high watermark");
+    cov_drain_hiwater: cover (backlog_max[p] >= WR_HI_MARK);
   end
 endtask
 
@@ -560,6 +570,7 @@ task automatic test_drain_wait_read();
       while (!rd.accepted) @(posedge clk);
       wait_done(rd, 800, "read waiting on a queued write");
       $display("PC%0d: waiting read took %0d cycles", p, rd.done_cycle - rd.addr_cycle);
+      cov_drain_wait_read: cover (rd.done && rd.done_cycle - rd.addr_cycle <= 800);
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
@@ -593,6 +604,7 @@ task automatic test_drain_r1wr2();
       axi[p].push(r2);
       wait_done(r1, 3000, "first read");
       wait_done(r2, 3000, "second read");
+      cov_drain_r1wr2: cover (r1.done && wr.done && r2.done);
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
@@ -636,6 +648,11 @@ task automatic test_reset_traffic();
     wait_idle();
     foreach (first[i]) require(first[i].done, "access from the first cycle after reset performed");
     require(init_on_phy, "initialization after the reset");
+    begin
+      int unsigned done = 0;
+      foreach (first[i]) done += first[i].done;
+      cov_reset_first_access: cover (first.size() > 0 && done == first.size());
+    end
     for (int p = 0; p < NUM_PC; p++) feed_on[p] = 1;
   end
   wait_cycles(2000);
@@ -661,6 +678,7 @@ task automatic test_first_access();
   require(id == 32'h494C_4F48, "ID register readable right after reset");
   wait_idle();
   require(init_on_phy, "initialization sequence on the PHY");
+  cov_first_access: cover (id == 32'h494C_4F48 && open_work() == 0 && init_on_phy);
 endtask
 
 // Locked registers refuse writes unless quiesced
@@ -738,6 +756,7 @@ task automatic test_reg_lock();
   wait_idle();
   apb.read(REG_STATUS, value, slverr);
   require(!slverr && value[STATUS_INIT_DONE], "STATUS readable");
+  cov_reg_lock: cover (tb_errors == 0);
 endtask
 
 // Uncorrectable words from the galois vector file (both codewords' status
@@ -808,6 +827,7 @@ task automatic test_poison(bit check_log);
     axi[p].push(line_read(4, addr[1]));
     wait_idle();
     require(rd.slverr_beats == 1, "poisoned read ahead of the write answers SLVERR");
+    cov_poison_ahead: cover (rd.slverr_beats == 1);
 
     // A partial write keeps the poison until a full-line write
     wr = line_write(5, addr[2]);
@@ -818,12 +838,14 @@ task automatic test_poison(bit check_log);
     axi[p].push(rd);
     wait_idle();
     require(rd.slverr_beats == 1, "partial write leaves the line poisoned");
+    cov_poison_partial_keeps: cover (rd.slverr_beats == 1);
     axi[p].push(line_write(7, addr[2]));
     wait_idle();
     rd = line_read(8, addr[2]);
     axi[p].push(rd);
     wait_idle();
     require(rd.slverr_beats == 0, "full-line write clears the poison");
+    cov_poison_full_clears: cover (rd.slverr_beats == 0);
 
     // Read and write of a poisoned line on two IDs at once
     axi[p].push(line_write(9, addr[3]));
@@ -839,6 +861,8 @@ task automatic test_poison(bit check_log);
       require(count >= sb[p].cov_slverr && count <= sb[p].cov_slverr + 1, "uncorrectable reads counted");
       require(merges == 1, "uncorrectable merge read counted");
       require(first[31] && first[24:0] == 25'(line[0]), "first uncorrectable line captured");
+      cov_poison_log: cover (count >= sb[p].cov_slverr && count <= sb[p].cov_slverr + 1 && merges == 1 &&
+                             first[31] && first[24:0] == 25'(line[0]));
     end
     require(sb[p].cov_slverr >= 4, "SLVERR visits");
   end
@@ -870,6 +894,7 @@ task automatic test_disable_traffic();
     require(sb[p].aw_count + sb[p].ar_count == accepted[p], "nothing accepted while disabled");
   end
   wait_status(STATUS_QUIESCED, 1'b1, 2000);
+  cov_disable_traffic: cover (tb_errors == 0);
   apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
   wait_idle();
 endtask
@@ -896,6 +921,10 @@ task automatic test_random(bit bank_hash);
   end
   wait_idle();
   for (int p = 0; p < NUM_PC; p++) require(sb[p].reads_done > 0 && sb[p].writes_done > 0, "traffic both ways");
+  for (int p = 0; p < NUM_PC; p++) begin
+    if (bank_hash) cov_random_hash: cover (sb[p].reads_done > 0 && sb[p].writes_done > 0);
+    else cov_random: cover (sb[p].reads_done > 0 && sb[p].writes_done > 0);
+  end
 endtask
 
 // Performance: streaming reads across bank groups
@@ -1333,6 +1362,7 @@ task automatic test_link_retry();
     require(value == 32'h0, "FIRST_CE_SYMC empty");
     apb.read_ok(errlog_reg(p, REG_FIRST_UE_ADDR), value);
     require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[5])), "FIRST_UE_ADDR holds the uncorrectable line");
+    cov_link_retry: cover (tb_errors == 0);
   end
   col_log_on = 0;
 endtask
@@ -1403,6 +1433,7 @@ task automatic test_link_retry_order();
       require(younger[0].done_cycle > older.done_cycle, "older read answered first");
       for (int i = 1; i < YOUNGER; i++)
         require(younger[i].done_cycle > younger[i-1].done_cycle, "younger reads answered in AR order");
+      cov_link_retry_order: cover (before_retry > 0 && older.slverr_beats == 0 && tb_errors == 0);
     end
   end
   col_log_on = 0;
@@ -1474,6 +1505,7 @@ task automatic test_merge_link_fail();
     axi[p].push(rd);
     wait_idle();
     require(rd.slverr_beats == 0, "full-line write clears the poison");
+    cov_merge_link_fail: cover (rd.slverr_beats == 0 && tb_errors == 0);
   end
   col_log_on = 0;
 endtask

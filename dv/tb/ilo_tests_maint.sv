@@ -228,6 +228,7 @@ task automatic test_reg_header();
 
   apb.write_ok(REG_CTRL, 32'h0000_0883);
   foreach (checked[kind]) $display("%s registers checked: %0d", kind, checked[kind]);
+  cov_reg_header: cover (checked.num() == 7 && tb_errors == 0);
 
   // The channel still works with every register back at its reset value
   for (int p = 0; p < NUM_PC; p++) push_random(p, 200, default_shape());
@@ -600,6 +601,7 @@ task automatic test_errlog();
     push_random(p, 100, default_shape());
   end
   wait_idle();
+  cov_errlog: cover (tb_errors == 0);
 endtask
 
 // PHY training and read-data alignment
@@ -688,6 +690,7 @@ task automatic test_train_align();
     retrain(4000, took);
     $display("retraining to PHY read delay %0d took %0d cycles", order[i], took);
     require(train_requests == requests + 1, "one training request per retraining");
+    cov_train_align: cover (train_requests == requests + 1);
     require(train_cmds == 0, "no command on the PHY while the training request is high");
     train_result(order[i], $sformatf("after training to delay %0d", order[i]));
     ctrl_enable(1'b1);
@@ -746,6 +749,7 @@ task automatic test_train_traffic();
     check_traffic(40);
     no_link_retries($sformatf("in round %0d", round));
   end
+  cov_train_traffic: cover (tb_errors == 0);
 endtask
 
 // A controller reset while the training request is high, and one during the
@@ -795,6 +799,11 @@ task automatic test_train_reset();
     set_reset(1'b1);
     wait_idle();
     foreach (first[i]) require(first[i].done, "access from the first cycle after reset performed");
+    begin
+      int unsigned done = 0;
+      foreach (first[i]) done += first[i].done;
+      cov_train_reset: cover (first.size() > 0 && done == first.size());
+    end
     require(phy_train_req === 1'b0, "no training request after reset");
     apb.read_ok(REG_STATUS, value);
     require(!value[STATUS_TRAIN_BUSY], "STATUS.TRAIN_BUSY clear after reset");
@@ -869,6 +878,7 @@ task automatic test_train_timeout();
   wait_train_request(5000);
   apb.read_ok(REG_STATUS, value);
   require(!value[STATUS_TRAIN_TIMEOUT], "STATUS.TRAIN_TIMEOUT cleared by the next request");
+  cov_train_timeout: cover (!value[STATUS_TRAIN_TIMEOUT] && tb_errors == 0);
   begin
     logic [31:0] cmd_value;
     do begin
@@ -950,6 +960,7 @@ task automatic test_train_refresh();
     require(p == 0 ? u_stack0.ref_accounting() : u_stack1.ref_accounting(), "refresh seen by the stack");
   end
   check_traffic(40);
+  cov_train_refresh: cover (tb_errors == 0);
 endtask
 
 // Patrol scrubber
@@ -1078,6 +1089,7 @@ task automatic test_scrub_walk();
       require(reads >= window / interval - 2 && reads <= window / interval + 1, "one scrub read per INTERVAL");
       require(first_cycle >= start + interval, "first scrub request INTERVAL cycles after the start");
       require(pos + 1 == next_line[p], "SCRUB_POS is the last line read");
+      cov_scrub_walk: cover (reads >= window / interval - 2 && reads <= window / interval + 1 && in_order);
     end
   end
 
@@ -1176,6 +1188,7 @@ task automatic test_scrub_correct();
                 $sformatf("line %0d holds its corrected codeword after the scrub", fixed[i]));
       end
       require(writes == 4, "no write on a clean line");
+      cov_scrub_correct: cover (writes == 4);
       require(logged(p, CMD_WR, uncorrectable) == 0, "no write on an uncorrectable line");
       begin
         line_data_t data;
@@ -1273,6 +1286,7 @@ task automatic test_scrub_race();
              sent[p].size(), races[p], value);
     require(races[p] >= 5, "AXI writes meet scrubs of their line");
     require(value >= 20, "scrub write-backs among the AXI writes");
+    cov_scrub_race: cover (races[p] >= 5 && value >= 20);
   end
   wait_idle();
 endtask
@@ -1328,6 +1342,7 @@ task automatic test_scrub_traffic();
     $display("PC%0d: %0d scrubs taken in %0d cycles under traffic at interval %0d (%0d on an idle channel)", p, taken,
              WINDOW, INTERVAL, WINDOW / INTERVAL);
     require(taken >= WINDOW / INTERVAL / 2, "AXI traffic does not stop the scrubber");
+    cov_scrub_traffic: cover (taken >= WINDOW / INTERVAL / 2);
     void'(stack_peek(p, fixed, data, check));
     require(data == good_data[p] && check == good_check[p], "cell error ahead of the scrubber corrected under traffic");
     apb.read_ok(errlog_reg(p, REG_CNT_SCRUB_CORRECTED), value);
@@ -1430,6 +1445,7 @@ task automatic test_scrub_dead_pin();
     require(seen[CNT_WPE_REPLAY] == 0, "write-backs carry the parity of the marked pin");
     require(seen[CNT_LINK_EXHAUSTED] <= LINES / 4, "only lines with a second bad symbol go through link retries");
     require(seen[CNT_SCRUB_CORRECTED] >= LINES / 4, "scrub corrections");
+    cov_scrub_dead_pin: cover (seen[CNT_SCRUB_CORRECTED] >= LINES / 4 && seen[CNT_UNCORRECTABLE] == 0);
     for (int l = 0; l < LINES; l++) axi[p].push(line_read(axi_id_t'(l % 8), 64 * l));
   end
   require(late_count >= LINES / 8, "cell errors while write-backs were on their way");
@@ -1485,6 +1501,11 @@ task automatic test_reset_scrub();
   set_reset(1'b1);
   wait_idle();
   foreach (first[i]) require(first[i].done, "access from the first cycle after reset performed");
+  begin
+    int unsigned done = 0;
+    foreach (first[i]) done += first[i].done;
+    cov_reset_scrub: cover (first.size() > 0 && done == first.size());
+  end
 
   apb.read_ok(REG_SCRUB_CTRL, value);
   require(value == 0, "SCRUB_CTRL cleared by the reset");
@@ -1584,6 +1605,7 @@ task automatic test_lock_wait();
   $display("%0d locked writes, %0d held with PREADY low, longest wait %0d cycles, %0d refused", WRITES, held, worst,
            refused);
   require(held >= 10, "locked writes held while a refresh was in the command window");
+  cov_lock_wait: cover (held >= 10);
   perf("locked write wait (longest)", 0, real'(worst), "cycles", "<=", real'(bound));
 
   // A scrub read taken just before CTRL.ENABLE was cleared must finish first
@@ -1729,6 +1751,7 @@ task automatic test_init_align();
     check_traffic(60);
     no_link_retries("after a failed alignment at initialization");
   end
+  cov_init_align: cover (tb_errors == 0);
 endtask
 
 `ILO_TEST("init_align", test_init_align())

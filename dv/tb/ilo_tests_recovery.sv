@@ -378,6 +378,11 @@ task automatic test_alert_kind(cmd_e kind);
     read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
     collect_latency(p, rec_base[p]);
     require(column_drops[p] > 0, "an alert dropped reads or writes in flight");
+    case (kind)
+      CMD_RD:  cov_alert_read: cover (column_drops[p] > 0 && tb_errors == 0);
+      CMD_WR:  cov_alert_write: cover (column_drops[p] > 0 && tb_errors == 0);
+      default: cov_alert_refresh: cover (column_drops[p] > 0 && tb_errors == 0);
+    endcase
   end
   wait_idle();
   recovery_finish("alert_replay");
@@ -428,6 +433,7 @@ task automatic test_alert_window();
   for (int p = 0; p < NUM_PC; p++) begin
     collect_latency(p, rec_base[p]);
     require(column_drops[p] > 0, "an alert dropped a full window of column commands");
+    cov_alert_window: cover (column_drops[p] > 0);
   end
   recovery_finish("alert_replay_stream");
 endtask
@@ -484,6 +490,13 @@ task automatic test_alert_restart(string variant);
       end
       wait_recovered(p, 3000);
       require(stk_recoveries(p) - start == steps.size() + 1, "one alert per injected fault");
+      case (variant)
+        "clear":     cov_alert_clear_parity: cover (stk_recoveries(p) - start == 2 && tb_errors == 0);
+        "clear_ref": cov_alert_clear_ref: cover (stk_recoveries(p) - start == 2 && tb_errors == 0);
+        "replay":    cov_alert_replayed: cover (stk_recoveries(p) - start == 2 && tb_errors == 0);
+        "chain":     cov_alert_recovery: cover (stk_recoveries(p) - start == 5 && stk_owed(p) == 0);
+        default: ;
+      endcase
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
@@ -539,6 +552,7 @@ task automatic test_alert_edge();
   for (int p = 0; p < NUM_PC; p++) begin
     collect_latency(p, rec_base[p]);
     require(beside[p] == ROUNDS, "every round failed a refresh beside a column command");
+    cov_alert_edge: cover (beside[p] == ROUNDS && tb_errors == 0);
   end
   recovery_finish("");
 endtask
@@ -631,6 +645,7 @@ task automatic test_alert_reset();
     for (int q = 0; q < NUM_PC; q++) feed_on[q] = 1;
   end
   require(hits > 0, "a reset came between an alert and its clearing write");
+  cov_alert_reset: cover (hits > 0 && tb_errors == 0);
   wait_cycles(1500);
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
   wait_idle();
@@ -720,6 +735,7 @@ task automatic test_fatal();
   check_reset_sequence(8);
   apb.read_ok(REG_STATUS, status);
   require(status[9:8] == 2'b00, "STATUS.FATAL clear after reset");
+  cov_fatal: cover (tb_errors == 0);
   foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
   write_lines(p, lines);
   foreach (lines[i]) axi[p].push(line_read(axi_id_t'(i % 8), lines[i]));
@@ -772,11 +788,13 @@ task automatic test_wpe(bit exhaust);
     end
     log_count(p, LOG_WPE_REPLAY, count);
     require(count == replays, "CNT_WPE_REPLAY counts every resend");
+    if (!exhaust) cov_wpe_resend: cover (replays > 0 && count == replays);
     if (exhaust) begin
       log_count(p, LOG_WPE_EXHAUSTED, count);
       require(count == exhausted, "CNT_WPE_EXHAUSTED counts writes confirmed after the third resend failed");
       apb.read_ok(errlog_reg(p, LOG_INT_STATUS), value);
       require(value[INT_WPE_EXHAUSTED], "PC_INT_STATUS.WPE_EXHAUSTED set");
+      cov_wpe_exhaust: cover (exhausted > 0 && value[INT_WPE_EXHAUSTED]);
     end
     log_count(p, REG_CNT_LINK_EXHAUSTED, count);
     require(count == 0, "CNT_LINK_EXHAUSTED does not count writes");
@@ -882,6 +900,7 @@ task automatic test_alert_ref_writes();
   wait_idle();
   for (int p = 0; p < NUM_PC; p++) begin
     require(queued_rounds[p] > 0, "writes to the refreshing bank queued at the alert");
+    cov_alert_ref_writes: cover (queued_rounds[p] > 0);
     foreach (bank_writes[p][i]) axi[p].push(line_read(63, bank_writes[p][i].ax.addr));
     collect_latency(p, rec_base[p]);
   end
@@ -918,6 +937,7 @@ task automatic test_alert_ref_before_clear();
       for (int waited = 0; waited < int'(test_timing().t_refi) && stk_refresh_owed(p, -1) == 0 &&
            !all_refreshes_paid(p); waited++) @(posedge clk);
       require(all_refreshes_paid(p), "the dropped refresh issues again");
+      cov_alert_ref_before_clear: cover (rec.kind == CMD_REFPB && all_refreshes_paid(p));
     end
   end
   for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
@@ -987,6 +1007,7 @@ task automatic test_alert_ref_open_bank();
       end
     end
     require(during > 0, "bank B's refresh issued during a recovery");
+    cov_alert_ref_open_bank: cover (during > 0);
     if (waits > 0) perf("alert_replay_refresh", p, real'(worst_wait), "cycles", "<=", real'(ALERT_TARGET));
     else
       $display("NOTE PC%0d: in %0d attempts no replay waited behind a refresh of its bank", p, ATTEMPTS);
@@ -1024,6 +1045,7 @@ task automatic test_hazard_retire_same_cycle();
       wait_done(r1, 1000, "first read");
       wait_done(r2, 1000, "second read");
       require(r1.done && wr.done && r2.done, "R1, W and R2 complete");
+      cov_hazard_retire_same_cycle: cover (r1.done && wr.done && r2.done);
     end
   end
 endtask
@@ -1061,6 +1083,7 @@ task automatic test_random_recovery();
     require(replays == stk_wpe(p) - wpe0[p], "CNT_WPE_REPLAY counts every write-parity error");
     apb.read_ok(REG_STATUS, status);
     require(status[9:8] == 2'b00, "no PC fatal");
+    cov_random_recovery: cover (stk_alerts(p) - alert_base[p] > 0 && stk_wpe(p) - wpe0[p] > 0 && replays > 0);
   end
   recovery_finish("alert_replay_random");
 endtask
@@ -1138,6 +1161,7 @@ task automatic test_alert_lat_long();
         require((executed == 1 && dropped == 1) || (executed == 2 && dropped == 0), "each read replayed or retried once");
         if (round == 0) require(dropped == 1, "the dropped read is replayed");
         if (round == 1) require(executed == 2, "the lost read is read again");
+        cov_alert_lat_long: cover (round == 2 && i == 1 && rd[i].slverr_beats == 0 && tb_errors == 0);
       end
     end
     collect_latency(p, rec_base[p]);
@@ -1178,6 +1202,7 @@ task automatic test_alert_link_same_cycle();
       require(retries == 1, "the link retry is counted");
       require(alerts == 1, "the alert is counted");
       require(rd.slverr_beats == 0, "the burst answers OKAY");
+      cov_alert_link_same_cycle: cover (retries == 1 && alerts == 1 && rd.slverr_beats == 0);
       if (stk_recoveries(p) > start) check_first_alert(p, start);
     end
   end
@@ -1289,6 +1314,7 @@ task automatic test_alert_refresh_owed();
     $display("PC%0d: %0d of %0d rounds reached an alert with the owed read's bank refreshing", p, reached[p],
              ROUNDS);
     require(reached[p] > 0, "an alert came while the stack refreshed the bank of the oldest owed read");
+    cov_alert_refresh_owed: cover (reached[p] > 0);
     if (reached[p] > 0)
       perf("alert to first replay, owed bank refreshing", p, real'(worst_reached[p]), "cycles", "<=",
            real'(ALERT_TARGET));

@@ -7,13 +7,14 @@ JOBS  ?= 2
 SOURCES := $(REPO)/rtl/pkg/ilo_pkg.sv $(REPO)/rtl/seq/ilo_phy_seq.sv \
            $(REPO)/dv/unit/seq/ilo_phy_seq_tb.sv
 VFLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-           -I$(REPO)/rtl/prim --top-module ilo_phy_seq_tb -j $(JOBS)
+           -I$(REPO)/rtl/prim --top-module ilo_phy_seq_tb -j $(JOBS) $(COVERAGE)
 
 .PHONY: test clean
 
 test: $(BUILD)/large/Vilo_phy_seq_tb $(BUILD)/small/Vilo_phy_seq_tb
 	@for b in large small; do \
-	  $(BUILD)/$$b/Vilo_phy_seq_tb +verilator+seed+1 > $(BUILD)/$$b/run.log 2>&1; status=$$?; \
+	  $(BUILD)/$$b/Vilo_phy_seq_tb +verilator+seed+1 +verilator+coverage+file+$(BUILD)/$$b/coverage.dat \
+	    > $(BUILD)/$$b/run.log 2>&1; status=$$?; \
 	  tail -n 3 $(BUILD)/$$b/run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q "^PASS ilo_phy_seq_tb" $(BUILD)/$$b/run.log || \
 	     grep -q "%Error" $(BUILD)/$$b/run.log; then \
