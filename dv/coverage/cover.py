@@ -146,15 +146,16 @@ def main():
 
     # Per-file table
     report = []
-    report.append(f"{'file':44} {'lines':>15} {'branches':>15}")
+    report.append(f"{'file':44} {'lines':>23} {'branches':>23}")
     for name in sorted(shipped):
         file_lines = {k: v for k, v in lines.items() if k[0] == name}
         file_branches = {k: v for k, v in branches.items() if k[0] == name}
         if not file_lines and not file_branches:
             continue
-        lh, lt, _ = figure(file_lines)
-        bh, bt, _ = figure(file_branches)
-        report.append(f"{name:44} {lh:>7}/{lt:<7} {bh:>7}/{bt:<7}")
+        lh, lt, lp = figure(file_lines)
+        bh, bt, bp = figure(file_branches)
+        report.append(f"{name:44} {lh:>7}/{lt:<7} {lp:5.1f} % {bh:>7}/{bt:<7} {bp:5.1f} %")
+    table_rows = len(report)
 
     # Points not hit, for the test writer
     report.append("")
@@ -179,7 +180,7 @@ def main():
     line_hit, line_total, line_pct = figure(lines)
     branch_hit, branch_total, branch_pct = figure(branches)
     cover_hit, cover_total, _ = figure(covers)
-    print("\n".join(report[:len(shipped) + 1]))
+    print("\n".join(report[:table_rows]))
     for key, count in sorted(covers.items()):
         if count == 0:
             print(f"coverage: cover point {key[4]} never hit ({key[0]}:{key[1]})")

@@ -1,0 +1,65 @@
+Coverage
+========
+
+We measure code coverage of the shipped RTL (the files of
+``rtl/ilo_hbmc.f``) with Verilator's own counters, from the runs that
+``make test`` already makes. Every top-level testbench build is compiled with
+``--coverage-line --coverage-user``, and every run of ``TB_TESTS`` writes its
+counts beside its log (``build/tb/run/<build>.<test>.<seed>.dat``). The
+register, scrubber, sequencer and ECC unit testbenches are small, so
+``make coverage`` builds them a second time with the same flags under
+``build/coverage/unit`` and runs them once. The front-end, scheduler and
+issue unit testbenches are not counted, because their builds are large and
+the top-level runs reach the same units.
+
+``make coverage`` then merges every data file with ``verilator_coverage
+--write`` and hands the result to ``dv/coverage/cover.py``. The script keeps
+the points of the shipped files and the cover points of the testbench, drops
+the points of the exclusion list, writes the kept points to
+``build/coverage/counted.dat`` and runs ``verilator_coverage --annotate`` on
+it. The figures and a per-file table are printed and written with every
+point not hit to ``build/coverage/report.txt``.
+
+Running ``make test coverage`` (as CI does) runs each test once. ``make
+coverage-report`` only merges the data that is already there.
+
+What is counted
+---------------
+
+Verilator gives every point a type. We count them as follows.
+
+================ ==================================================================
+Figure           Points
+================ ==================================================================
+lines            every point of type ``line``: the body of each ``always``,
+                 ``initial``, function and task, and each arm of an ``if``,
+                 ``else`` or ``case`` (its ``default`` included)
+branches         the arms among those points (comment ``if``, ``else``,
+                 ``elsif`` or ``case``) and both arms of every ``?:``
+                 (type ``branch``)
+cover points     every point of type ``user``: the ``ILO_COVER`` properties of
+                 the RTL and the ``cov_`` statements of the testbench (test plan,
+                 section Cover points)
+================ ==================================================================
+
+A point is a place in the source: file, line, column, type and comment. The
+counts of every instance, build and run are added, so a point is hit when any
+instance hits it in any run. Code that only one build elaborates (a generate
+branch on ``NUM_PC`` or ``NUM_SID``) must be hit by that build. Toggle,
+expression and FSM coverage are not measured.
+
+The target fails when lines or branches are below 90 %, when a cover point
+has no count, when a run of the list left no data file (a failing run writes
+none), or when a row of the exclusion list matches no point.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds one row per excluded group: the kind,
+the file, a pattern and the reason. The pattern is a regular expression that
+must match the source line of the point, or ``cover:<name>`` for a cover
+point, so rows survive edits that move lines. Kind ``exclude`` drops the
+point from the figures. Kind ``known`` reports a cover point that only a run
+of ``TB_KNOWN_FAIL`` can reach as ``KNOWN`` (or ``FIXED`` once it has a
+count) without failing the target. The README lists the rows and their
+reasons.
