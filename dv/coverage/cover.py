@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point figures of the shipped RTL from merged Verilator coverage."""
 import argparse
+import fnmatch
 import re
 import subprocess
 import sys
@@ -9,9 +10,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 
-# Arms of an if, else or case among Verilator's line points
-ARM_KINDS = {"if", "else", "elsif", "case"}
-
+# The arm that an if, elsif or case item takes, as opposed to the implied else
+ARM_KINDS = {"if", "elsif", "case"}
 
 def shipped_files(filelist):
     files = set()
@@ -56,13 +56,18 @@ def relative(name):
 
 
 def matches(row, point, source):
-    if row["file"] != point["f"]:
+    if not fnmatch.fnmatch(point["f"], row["file"]):
         return False
-    if row["pattern"].startswith("cover:"):
-        return point["t"] == "user" and point["o"] == row["pattern"][len("cover:"):]
-    lines = source[point["f"]]
+    pattern = row["pattern"]
+    if pattern.startswith("cover:"):
+        return point["t"] == "user" and point["o"] == pattern[len("cover:"):]
+    if pattern.startswith("arm:"):
+        if point["t"] == "user" or point.get("o") not in ARM_KINDS:
+            return False
+        pattern = pattern[len("arm:"):]
+    lines = source.get(point["f"], [])
     index = int(point["l"]) - 1
-    return 0 <= index < len(lines) and re.search(row["pattern"], lines[index]) is not None
+    return 0 <= index < len(lines) and re.search(pattern, lines[index]) is not None
 
 
 def figure(points):
@@ -97,8 +102,8 @@ def main():
     source = {name: (ROOT / name).read_text().splitlines() for name in shipped}
     for row in exclusions:
         tb_cover = row["file"].startswith("dv/tb/") and row["pattern"].startswith("cover:")
-        if row["file"] not in source and not tb_cover:
-            sys.exit(f"{row['where']}: {row['file']} is neither a shipped RTL file nor a testbench cover point")
+        if not fnmatch.filter(source, row["file"]) and not tb_cover:
+            sys.exit(f"{row['where']}: {row['file']} names neither a shipped RTL file nor a testbench cover point")
 
     # One point per place in the source: instances, builds and runs add up
     counted = defaultdict(int)
@@ -127,8 +132,7 @@ def main():
 
     kept = {key: count for key, count in counted.items() if key not in dropped}
     lines = {key: count for key, count in kept.items() if key[3] == "line"}
-    branches = {key: count for key, count in kept.items()
-                if key[3] == "branch" or (key[3] == "line" and key[4] in ARM_KINDS)}
+    branches = {key: count for key, count in kept.items() if key[3] == "branch"}
     covers = {key: count for key, count in kept.items() if key[3] == "user"}
     known = {key: count for key, count in counted.items() if dropped.get(key, {}).get("kind") == "known"}
 
@@ -143,6 +147,16 @@ def main():
             handle.write(f"C '{key}' {count}\n")
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-all",
                     "--annotate-points", str(counted_dat)], check=True, cwd=ROOT, stdout=subprocess.DEVNULL)
+
+    # The figures are the tool's own summary of the counted points
+    summary = subprocess.run(["verilator_coverage", "--report", "summary", str(counted_dat)], check=True,
+                             capture_output=True, text=True).stdout
+    tool = {}
+    for kind in ("line", "branch", "user"):
+        found = re.search(rf"^\s*{kind}\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", summary, re.M)
+        if not found:
+            sys.exit(f"coverage: no {kind} figure in the verilator_coverage summary")
+        tool[kind] = (int(found.group(1)), int(found.group(2)))
 
     # Per-file table
     report = []
@@ -180,6 +194,9 @@ def main():
     line_hit, line_total, line_pct = figure(lines)
     branch_hit, branch_total, branch_pct = figure(branches)
     cover_hit, cover_total, _ = figure(covers)
+    if tool != {"line": (line_hit, line_total), "branch": (branch_hit, branch_total),
+                "user": (cover_hit, cover_total)}:
+        sys.exit(f"coverage: the verilator_coverage summary {tool} disagrees with the points read")
     print("\n".join(report[:table_rows]))
     for key, count in sorted(covers.items()):
         if count == 0:

@@ -22,10 +22,11 @@ COV_UNIT_DATA  := $(addprefix $(COV_DIR)/unit/,regs/large/coverage.dat regs/smal
 coverage: $(TB_RESULTS) coverage-units
 	$(MAKE) --no-print-directory coverage-report
 
+# One unit build at a time, each with its own two compile jobs
 coverage-units:
-	$(MAKE) -C dv/unit/regs test BUILD=$(COV_DIR)/unit/regs COVERAGE="$(COV_FLAGS)"
-	$(MAKE) -C dv/unit/seq test BUILD=$(COV_DIR)/unit/seq COVERAGE="$(COV_FLAGS)"
-	$(MAKE) -C dv/unit/ecc run BUILD=$(COV_DIR)/unit/ecc COVERAGE="$(COV_FLAGS)"
+	$(MAKE) -j1 -C dv/unit/regs test BUILD=$(COV_DIR)/unit/regs COVERAGE="$(COV_FLAGS)"
+	$(MAKE) -j1 -C dv/unit/seq test BUILD=$(COV_DIR)/unit/seq COVERAGE="$(COV_FLAGS)"
+	$(MAKE) -j1 -C dv/unit/ecc run BUILD=$(COV_DIR)/unit/ecc COVERAGE="$(COV_FLAGS)"
 
 coverage-report:
 	python3 dv/coverage/cover.py --filelist $(RTL_F) --exclusions $(COV_EXCLUSIONS) --out $(COV_DIR) \
