@@ -6,10 +6,10 @@ We measure code coverage of the shipped RTL (the files of
 ``make test`` already makes. Every top-level testbench build is compiled with
 ``--coverage-line --coverage-user``, and every run of ``TB_TESTS`` writes its
 counts beside its log (``build/tb/run/<build>.<test>.<seed>.dat``). The
-register, scrubber, sequencer and ECC unit testbenches are small, so
-``make coverage`` builds them a second time with the same flags under
-``build/coverage/unit`` and runs them once. The front-end, scheduler and
-issue unit testbenches are not counted, because their builds are large and
+register, scrubber and sequencer unit testbenches are small, so ``make
+coverage`` builds them a second time with the same flags under
+``build/coverage/unit`` and runs them once. The front-end, scheduler, issue
+and ECC unit testbenches are not counted, because their builds take long and
 the top-level runs reach the same units.
 
 ``make coverage`` then merges every data file with ``verilator_coverage
@@ -26,21 +26,26 @@ coverage-report`` only merges the data that is already there.
 What is counted
 ---------------
 
-Verilator gives every point a type. We count them as follows.
+Verilator gives every point a type, and the figures are its own summary
+(``verilator_coverage --report summary``) of the counted points.
 
 ================ ==================================================================
 Figure           Points
 ================ ==================================================================
 lines            every point of type ``line``: the body of each ``always``,
-                 ``initial``, function and task, and each arm of an ``if``,
-                 ``else`` or ``case`` (its ``default`` included)
-branches         the arms among those points (comment ``if``, ``else``,
-                 ``elsif`` or ``case``) and both arms of every ``?:``
-                 (type ``branch``)
+                 ``initial``, function and task, each ``case`` item (its
+                 ``default`` included) and each arm of an ``if`` and
+                 ``else if`` chain
+branches         every point of type ``branch``: both arms of a plain ``if``
+                 (the implied ``else`` included) and both arms of a ``?:``
 cover points     every point of type ``user``: the ``ILO_COVER`` properties of
                  the RTL and the ``cov_`` statements of the testbench (test plan,
                  section Cover points)
 ================ ==================================================================
+
+Verilator 5.052 decides the type of an arm, not us. It puts the arms of
+chains and the ``case`` items among the line points, so every arm of every
+decision is in one of the two figures, and none is in both.
 
 A point is a place in the source: file, line, column, type and comment. The
 counts of every instance, build and run are added, so a point is hit when any
