@@ -591,6 +591,25 @@ module ilo_phy_seq_tb;
     clear_logs();
   endtask
 
+  // A refresh that falls owed in the hold cycle keeps the request down
+  task automatic test_request_retried();
+    int rises_before;
+    rises_before = rises;
+    fork
+      retrain(2000);
+      begin
+        while (u_seq.state_q.name() != "SEQ_TRAIN_HOLD") @(negedge clk);
+        ref_owed[0] = 1'b1;
+        wait_cycles(50);
+        check(rises == rises_before, "no request while the refresh owed since the hold cycle waits");
+        ref_owed = '0;
+      end
+    join
+    check(rises == rises_before + 1, "one request once the refresh is paid");
+    check(!end_timeout, "no time-out after a retried request");
+    clear_logs();
+  endtask
+
   // Budget of max(REF_POSTPONE - 1, 1) intervals
   task automatic test_request_timeout(int postpone, int refi);
     sched_cfg.ref_postpone = 4'(postpone);
@@ -753,6 +772,7 @@ module ilo_phy_seq_tb;
     test_alignment_reopen();
     test_read_drain();
     test_request_conditions();
+    test_request_retried();
     test_request_timeout(3, 40);
     test_request_timeout(1, 50);
     test_request_timeout(2, 37);

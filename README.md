@@ -75,7 +75,7 @@ Two builds come from one top, `ilo_hbmc`:
 ## Using it
 
 `make test` is the test command (CI runs `.ci/run`, which runs `make lint`,
-`make elab`, `make formal`, `make test` and `make mutants`).
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants`).
 
 | target | what it runs |
 |---|---|
@@ -83,6 +83,7 @@ Two builds come from one top, `ilo_hbmc`:
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
 | `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
 | `make test` | unit testbenches and the top-level regression, both builds |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register and sequencer unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
@@ -208,8 +209,7 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- Coverage and layout targets (`make coverage`, `make pnr`) are not written
-  yet. `make formal` proves three small blocks only (`doc/formal.rst`).
+- The layout target (`make pnr`) is not written yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
   document). The cycle model does not contain the back-to-back replay or
   the bank look-ahead of the retry engine, and on a loaded machine
