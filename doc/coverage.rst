@@ -6,11 +6,11 @@ We measure code coverage of the shipped RTL (the files of
 ``make test`` already makes. Every top-level testbench build is compiled with
 ``--coverage-line --coverage-user``, and every run of ``TB_TESTS`` writes its
 counts beside its log (``build/tb/run/<build>.<test>.<seed>.dat``). The
-register, scrubber and sequencer unit testbenches are small, so ``make
-coverage`` builds them a second time with the same flags under
-``build/coverage/unit`` and runs them once. The front-end, scheduler, issue
-and ECC unit testbenches are not counted, because their builds take long and
-the top-level runs reach the same units.
+register, scrubber, sequencer, ECC and issue-stage unit testbenches are
+built a second time with the same flags under ``build/coverage/unit`` and run
+as their own make files run them. The front-end and scheduler unit
+testbenches are not counted, because their builds take long and the
+top-level runs reach the same units.
 
 ``make coverage`` then merges every data file with ``verilator_coverage
 --write`` and hands the result to ``dv/coverage/cover.py``. The script keeps
@@ -68,3 +68,8 @@ point from the figures. Kind ``known`` reports a cover point that only a run
 of ``TB_KNOWN_FAIL`` can reach as ``KNOWN`` (or ``FIXED`` once it has a
 count) without failing the target. The README lists the rows and their
 reasons.
+
+Only ``--coverage-line`` and ``--coverage-user`` are on. Performance figures
+are counted in cycles, so the counters do not change them. The counters make
+the generated C++ of a top-level build larger and its compile longer, but they
+save a second build and a second run of the whole regression.

@@ -430,6 +430,10 @@ reports ``KNOWN`` while it fails, which does not fail the target. Once it
 passes it reports ``FIXED`` and should be taken off that list. One run is ``make tb-run TB_B=small TB_T=hazard TB_S=7``, and
 ``+TIMEOUT=<cycles>`` changes the cycle limit.
 
+Every build carries Verilator's line and cover-point counters, and every run
+leaves its counts beside its log, so ``make test coverage`` measures coverage
+from the same runs (coverage document).
+
 Not covered here
 ----------------
 

@@ -19,7 +19,7 @@ DATA_RTL := $(ROOT)/rtl/prim/ilo_ram_1r1w.sv \
             $(ROOT)/rtl/data/ilo_rd_return.sv
 
 VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-UNUSEDPARAM \
-          -j $(JOBS) -I$(ROOT)/rtl/prim
+          -j $(JOBS) -I$(ROOT)/rtl/prim $(COVERAGE)
 
 DEC_SIM  := $(BUILD)/dec/Vilo_rs_dec_tb
 DATA_SIM := $(BUILD)/data/Vilo_datapath_tb
@@ -43,10 +43,10 @@ $(DATA_SIM): $(RTL) $(DATA_RTL) ilo_datapath_tb.sv
 	  $(RTL) $(DATA_RTL) ilo_datapath_tb.sv
 
 run-dec: $(DEC_SIM)
-	$(DEC_SIM) +VECTORS=$(VECTORS) +SEED=$(SEED)
+	$(DEC_SIM) +VECTORS=$(VECTORS) +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/dec/coverage.dat
 
 run-data: $(DATA_SIM)
-	$(DATA_SIM) +SEED=$(SEED)
+	$(DATA_SIM) +SEED=$(SEED) +verilator+coverage+file+$(BUILD)/data/coverage.dat
 
 # Regenerating needs the galois Python package
 vectors:

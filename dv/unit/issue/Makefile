@@ -21,7 +21,7 @@ SRCS := $(ROOT)/rtl/pkg/ilo_pkg.sv \
         $(ROOT)/dv/unit/issue/tb_issue.sv
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          -I$(ROOT)/rtl/prim --top-module tb_issue
+          -I$(ROOT)/rtl/prim --top-module tb_issue $(COVERAGE)
 
 # build:test:seed:postpone[:write-parity failures]
 RUNS := large:random:1:8 large:random:2:2 large:random:3:1 large:allbank:1:8 \
@@ -49,7 +49,8 @@ test: build
 	for r in $(RUNS); do \
 	  set -- $$(echo $$r | tr ':' ' '); \
 	  log=$(BUILD)/$$1_$$2_$$3_$$4$${5:+_$$5}.log; \
-	  timeout 600 $(BUILD)/$$1/tb_issue +TEST=$$2 +SEED=$$3 +POSTPONE=$$4 +FAILS=$${5:-1} > $$log 2>&1; \
+	  timeout 600 $(BUILD)/$$1/tb_issue +TEST=$$2 +SEED=$$3 +POSTPONE=$$4 +FAILS=$${5:-1} \
+	    +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; \
 	  case " $(KNOWN) " in *" $$r "*) known=1;; *) known=0;; esac; \
 	  if grep -q '^PASS' $$log; then \
 	    if [ $$known = 1 ]; then echo "FIXED $$r"; else echo "PASS $$r"; fi; \
@@ -85,7 +86,7 @@ extra: build
 	for r in $(EXTRA_RUNS); do \
 	  set -- $$(echo $$r | tr ':' ' '); b=$$1; shift; \
 	  log=$(BUILD)/extra_$$(echo $$r | tr ':+=' '___').log; \
-	  timeout 600 $(BUILD)/$$b/tb_issue "$$@" > $$log 2>&1; \
+	  timeout 600 $(BUILD)/$$b/tb_issue "$$@" +verilator+coverage+file+$${log%.log}.dat > $$log 2>&1; \
 	  if grep -q '^PASS' $$log && ! grep -q '^%Error' $$log; then echo "PASS $$r"; \
 	  else echo "FAIL $$r (see $$log)"; fail=1; fi; \
 	done; \
