@@ -91,7 +91,11 @@ Two builds come from one top, `ilo_hbmc`:
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
 15.8 minutes: about 8 for the tests, lint, elab and formal run together and
-7.7 for `make mutants`.
+7.7 for `make mutants`. That was before the test builds carried the coverage
+counters and before `make coverage` joined the run, and `.ci/run` has not been
+timed since. On the shared machine (load near 17 on 8 cores), with two compile
+jobs, the counted large build took 28 minutes and the small one 7, and the 151
+runs at three at a time took 35 minutes.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -123,6 +127,23 @@ replays 33 owed column commands in 62 cycles, and its run `alert_refresh`
 measures 45 cycles from the alert to the first replay when the stack is
 refreshing the bank of the oldest owed command (refresh 25 cycles before
 the alert, target 64).
+
+Coverage of the shipped RTL from `make coverage` (every run of `make test`
+on both builds plus the register, sequencer, ECC and issue unit tests, merged
+with `verilator_coverage`; counting rules in `doc/coverage.rst`):
+
+| figure | measured | target |
+|---|---|---|
+| lines (Verilator line points) | 98.5 % (516 of 524) | at least 90 % |
+| branches (Verilator branch points) | 98.4 % (688 of 699) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 91 of 92, `rd_dropped_after_replay` never hit | all |
+
+Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
+`ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
+is a `return` inside a function, because Verilator 5.052 places their
+counter after the return and never counts them. `cov_alert_refresh_owed` is
+reported as known, because only the known failure `alert_refresh_owed`
+reaches it.
 
 Unit synthesis of the large build at 2,500 ps, slow corner, each line from
 `make synth-unit UNIT=<unit> UNIT_BUILD=large`, with `UNIT_G=` for the
@@ -164,6 +185,15 @@ Failing tests:
   recovery of the test replayed within 22 cycles.
 
 Targets and features:
+
+- `make coverage` fails on one cover point. `rd_dropped_after_replay` of
+  `ilo_rd_return` (a read dropped by an alert whose replay is issued while
+  the dropped read's tag is still in the return pipeline, so the tag is
+  marked superseded) is hit by no top-level run and no unit run, and the
+  marking arm itself (`tag_q[s].superseded <= 1'b1`) is never taken. It needs
+  a latency set where the recovery's replay comes before the data slot of the
+  dropped read (a short `ALERT_LAT` with a long `RL` and PHY read delay), and
+  no test drives that set yet. Lines and branches pass.
 
 - 400 MHz is not shown for the large build. `make synth` now gets past the
   flow's KLayout version query, but the whole run does not finish in a
