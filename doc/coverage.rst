@@ -61,9 +61,10 @@ Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` holds one row per excluded group: the kind,
-the file, a pattern and the reason. The pattern is a regular expression that
-must match the source line of the point, or ``cover:<name>`` for a cover
-point, so rows survive edits that move lines. Kind ``exclude`` drops the
+a file glob, a pattern and the reason. The pattern is a regular expression
+that must match the source line of the point, ``arm:<regex>`` for only the
+taken arm of an ``if``, ``else if`` or ``case`` item on such a line, or
+``cover:<name>`` for a cover point, so rows survive edits that move lines. Kind ``exclude`` drops the
 point from the figures. Kind ``known`` reports a cover point that only a run
 of ``TB_KNOWN_FAIL`` can reach as ``KNOWN`` (or ``FIXED`` once it has a
 count) without failing the target. The README lists the rows and their
