@@ -75,7 +75,7 @@ Two builds come from one top, `ilo_hbmc`:
 ## Using it
 
 `make test` is the test command (CI runs `.ci/run`, which runs `make lint`,
-`make elab`, `make formal`, `make test` and `make mutants`).
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants`).
 
 | target | what it runs |
 |---|---|
@@ -83,6 +83,7 @@ Two builds come from one top, `ilo_hbmc`:
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
 | `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
 | `make test` | unit testbenches and the top-level regression, both builds |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register and sequencer unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
@@ -90,12 +91,10 @@ Two builds come from one top, `ilo_hbmc`:
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
 15.8 minutes: about 8 for the tests, lint, elab and formal run together and
-7.7 for `make mutants`. The top-level regression has 207 runs, with
-three seeds per build for the random tests and two for the directed
-recovery tests. On a shared, loaded machine its runs took 1,400 s in all
-(424 s for the 56 runs of the extra seeds) and 7.9 minutes of wall time at
-`-j3` with the builds already made, so the extra seeds add well under a
-minute at `-j8` in CI.
+7.7 for `make mutants`. That was before the test builds carried the coverage
+counters, before `make coverage` joined the run and before the top-level
+regression grew to three seeds per build for the random tests and two for the
+directed recovery tests.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -128,6 +127,23 @@ replays 33 owed column commands in 62 cycles, and its run `alert_refresh`
 measures 45 cycles from the alert to the first replay when the stack is
 refreshing the bank of the oldest owed command (refresh 25 cycles before
 the alert, target 64).
+
+Coverage of the shipped RTL from `make coverage` (every run of `make test`
+on both builds plus the register, sequencer, ECC and issue unit tests, merged
+with `verilator_coverage`; counting rules in `doc/coverage.rst`):
+
+| figure | measured | target |
+|---|---|---|
+| lines (Verilator line points) | 98.5 % (516 of 524) | at least 90 % |
+| branches (Verilator branch points) | 98.4 % (688 of 699) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 91 of 92, `rd_dropped_after_replay` never hit | all |
+
+Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
+`ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
+is a `return` inside a function, because Verilator 5.052 places their
+counter after the return and never counts them. `cov_alert_refresh_owed` is
+reported as known, because only the known failure `alert_refresh_owed`
+reaches it.
 
 Unit synthesis of the large build at 2,500 ps, slow corner, each line from
 `make synth-unit UNIT=<unit> UNIT_BUILD=large`, with `UNIT_G=` for the
@@ -178,6 +194,15 @@ Failing tests:
 
 Targets and features:
 
+- `make coverage` fails on one cover point. `rd_dropped_after_replay` of
+  `ilo_rd_return` (a read dropped by an alert whose replay is issued while
+  the dropped read's tag is still in the return pipeline, so the tag is
+  marked superseded) is hit by no top-level run and no unit run, and the
+  marking arm itself (`tag_q[s].superseded <= 1'b1`) is never taken. It needs
+  a latency set where the recovery's replay comes before the data slot of the
+  dropped read (a short `ALERT_LAT` with a long `RL` and PHY read delay), and
+  no test drives that set yet. Lines and branches pass.
+
 - 400 MHz is not shown for the large build. `make synth` now gets past the
   flow's KLayout version query, but the whole run does not finish in a
   working session on a shared machine: it was stopped after 54 minutes in
@@ -222,8 +247,7 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- Coverage and layout targets (`make coverage`, `make pnr`) are not written
-  yet. `make formal` proves three small blocks only (`doc/formal.rst`).
+- The layout target (`make pnr`) is not written yet. `make formal` proves three small blocks only (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
   document). The cycle model does not contain the back-to-back replay or
   the bank look-ahead of the retry engine, and on a loaded machine
