@@ -15,6 +15,7 @@ rtl/sched/ilo_sched_lowest.sv
 rtl/sched/ilo_sched_pick_mux.sv
 rtl/sched/ilo_sched_age.sv
 rtl/sched/ilo_sched_mode.sv
+rtl/sched/ilo_sched_bank_decode.sv
 rtl/sched/ilo_sched_rdq.sv
 rtl/sched/ilo_sched_wrq.sv
 rtl/sched/ilo_hazard.sv

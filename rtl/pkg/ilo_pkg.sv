@@ -328,6 +328,81 @@ package ilo_pkg;
     bank_addr_t bank;
   } pre_pick_t;
 
+  // What the commands in the slot registers hold back for one cycle beyond
+  // their own banks, from ilo_timing. Each flag names the rule's scope: the
+  // whole channel, the bank group or stack ID of a slot's bank, or the bank
+  // of the column slot.
+  typedef struct packed {
+    logic rd_all;
+    logic wr_all;
+    logic act_all;
+    logic pre_all;
+    logic rd_group;
+    logic wr_group;
+    logic act_group;
+    logic act_sid;
+    logic ref_sid;
+    logic pre_col_bank;
+  } slot_hold_t;
+
+  // What the issue stage keeps from the pickers this cycle, from ilo_cmd_issue
+  typedef struct packed {
+    logic       col;
+    logic       act;
+    logic       pre;
+    logic       pre_bank_valid;
+    bank_addr_t pre_bank;
+    logic       ref_bank_valid;
+    bank_addr_t ref_bank;
+    logic       ref_sid_valid;
+  } pick_block_t;
+
+  // Stage-two check of one queue, compared with each entry's own bank. A busy
+  // bank takes no pick at all, and the other fields hold back one kind.
+  localparam int unsigned NUM_BUSY = 5;
+  localparam int unsigned NUM_SID_HOLD = 2;
+
+  typedef struct packed {
+    logic                      busy_all;
+    logic [NUM_BUSY-1:0]       busy_valid;
+    bank_addr_t [NUM_BUSY-1:0] busy_bank;
+    logic                      col_group;
+    logic                      pre_col;
+    bank_addr_t                col_bank;
+    logic                      act_group;
+    logic                      act_sid;
+    bank_addr_t                act_bank;
+    logic [NUM_SID_HOLD-1:0]   sid_valid;
+    sid_t [NUM_SID_HOLD-1:0]   sid;
+  } stage2_t;
+
+  // Kinds of a stage-two check
+  typedef struct packed {
+    logic col;
+    logic act;
+    logic pre;
+  } stage2_ok_t;
+
+  function automatic stage2_ok_t stage2_check(bank_addr_t bank, stage2_t check);
+    stage2_ok_t ok;
+    logic busy;
+    logic sid_held;
+    busy = check.busy_all;
+    for (int unsigned k = 0; k < NUM_BUSY; k++) begin
+      busy = busy | (check.busy_valid[k] && (check.busy_bank[k] == bank));
+    end
+    sid_held = check.act_sid && (check.act_bank.sid == bank.sid);
+    for (int unsigned k = 0; k < NUM_SID_HOLD; k++) begin
+      sid_held = sid_held | (check.sid_valid[k] && (check.sid[k] == bank.sid));
+    end
+    ok.col = !busy && !(check.col_group && ({check.col_bank.sid, check.col_bank.bg} ==
+                                             {bank.sid, bank.bg}));
+    ok.act = !busy && !sid_held && !(check.act_group && ({check.act_bank.sid, check.act_bank.bg} ==
+                                                         {bank.sid, bank.bg}));
+    ok.pre = !busy && !(check.pre_col && (check.col_bank == bank));
+    return ok;
+  endfunction
+
   // Issued column command, from the issue stage to the data paths and window
   typedef struct packed {
     logic        valid;

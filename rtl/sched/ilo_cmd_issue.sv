@@ -59,11 +59,7 @@ module ilo_cmd_issue
     input  logic                          mrw_legal_i,
     input  logic                          clear_legal_i,
     // Banks, stack IDs and slots the pickers must leave to the sources ahead
-    output logic                          col_block_o,
-    output logic                          act_block_o,
-    output logic                          pre_block_o,
-    output logic           [NumBanks-1:0] bank_block_o,
-    output logic           [ NUM_SID-1:0] act_sid_block_o,
+    output pick_block_t                   block_o,
     // Slot registers and the column command tags
     output phy_cmd_slots_t                slots_o,
     output col_issue_t                    col_now_o,
@@ -283,11 +279,14 @@ module ilo_cmd_issue
     if (urgent_refpb) sid_block[ref_cmd_i.bank.sid[SidIdxW-1:0]] = 1'b1;
   end
 
-  assign col_block_o     = all_block || !win_room_i;
-  assign act_block_o     = all_block;
-  assign pre_block_o     = all_block || urgent_pre;
-  assign bank_block_o    = bank_block;
-  assign act_sid_block_o = sid_block;
+  assign block_o.col            = all_block || !win_room_i;
+  assign block_o.act            = all_block;
+  assign block_o.pre            = all_block || urgent_pre;
+  assign block_o.pre_bank_valid = urgent_pre;
+  assign block_o.pre_bank       = ref_pre_i.bank;
+  assign block_o.ref_bank_valid = urgent_ref;
+  assign block_o.ref_bank       = ref_cmd_i.bank;
+  assign block_o.ref_sid_valid  = urgent_refpb;
 
   // Clashes between every pair of requests
   logic [NumReq-1:0][NumReq-1:0] clashes;
@@ -418,12 +417,12 @@ module ilo_cmd_issue
 
   `ILO_ASSERT(picks_clash_free, pick_clash == '0)
   `ILO_ASSERT(col_pick_unblocked,
-              col_pick_i.valid |-> !col_block_o && !bank_block_o[col_pick_i.bank[BankIdxW-1:0]])
+              col_pick_i.valid |-> !block_o.col && !bank_block[col_pick_i.bank[BankIdxW-1:0]])
   `ILO_ASSERT(
       act_pick_unblocked,
-      act_pick_i.valid |-> !act_block_o && !bank_block_o[act_pick_i.bank[BankIdxW-1:0]] && !act_held)
+      act_pick_i.valid |-> !block_o.act && !bank_block[act_pick_i.bank[BankIdxW-1:0]] && !sid_block[act_pick_i.bank.sid[SidIdxW-1:0]] && !act_held)
   `ILO_ASSERT(pre_pick_unblocked,
-              pre_pick_i.valid |-> !pre_block_o && !bank_block_o[pre_pick_i.bank[BankIdxW-1:0]])
+              pre_pick_i.valid |-> !block_o.pre && !bank_block[pre_pick_i.bank[BankIdxW-1:0]])
 
   `ILO_ASSERT(col_issue_aligned, col_issue_q.valid |-> slots_q[SLOT_COL].valid)
   `ILO_ASSERT(col_issue_kind,

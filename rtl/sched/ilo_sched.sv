@@ -33,27 +33,20 @@ module ilo_sched
     output wr_tag_t  wr_free_entry_o,
 
     // Bank state, timing and refresh
-    input  logic [NumBanks-1:0] bank_open_i,
-    input  row_t [NumBanks-1:0] bank_row_i,
-    input  logic [NumBanks-1:0] idle_expired_i,
-    input  logic [NumBanks-1:0] act_ok_i,
-    input  logic [NumBanks-1:0] pre_ok_i,
-    input  logic [NumBanks-1:0] rd_ok_i,
-    input  logic [NumBanks-1:0] wr_ok_i,
-    input  logic [NumBanks-1:0] act_ok_now_i,
-    input  logic [NumBanks-1:0] pre_ok_now_i,
-    input  logic [NumBanks-1:0] rd_ok_now_i,
-    input  logic [NumBanks-1:0] wr_ok_now_i,
-    input  logic [NumBanks-1:0] ref_block_i,
-    input  logic [NumBanks-1:0] ref_claim_i,
-    output logic [NumBanks-1:0] bank_pending_o,
+    input  logic       [NumBanks-1:0] bank_open_i,
+    input  row_t       [NumBanks-1:0] bank_row_i,
+    input  logic       [NumBanks-1:0] idle_expired_i,
+    input  logic       [NumBanks-1:0] act_ok_i,
+    input  logic       [NumBanks-1:0] pre_ok_i,
+    input  logic       [NumBanks-1:0] rd_ok_i,
+    input  logic       [NumBanks-1:0] wr_ok_i,
+    input  slot_hold_t                slot_hold_i,
+    input  logic       [NumBanks-1:0] ref_block_i,
+    input  logic       [NumBanks-1:0] ref_claim_i,
+    output logic       [NumBanks-1:0] bank_pending_o,
 
     // What the issue stage keeps for sources ahead of the pickers this cycle
-    input logic                col_block_i,
-    input logic                act_block_i,
-    input logic                pre_block_i,
-    input logic [NumBanks-1:0] bank_block_i,
-    input logic [ NUM_SID-1:0] act_sid_block_i,
+    input pick_block_t block_i,
 
     // Picks and same-cycle grants
     output col_pick_t col_pick_o,
@@ -108,7 +101,6 @@ module ilo_sched
   logic                      mnt_one;
   logic       [NumBanks-1:0] closing;
   logic       [NumBanks-1:0] opening;
-  logic       [NumBanks-1:0] busy_now;
   logic       [NumBanks-1:0] accessed;
   logic       [NumBanks-1:0] open_eff;
 
@@ -124,11 +116,9 @@ module ilo_sched
   assign mnt_one = slots_i[SLOT_MNT].valid && (slots_i[SLOT_MNT].cmd == CMD_REFPB);
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    assign closing[b] = close_all || (close_one && (pre_bank == bank_addr_t'(b)));
-    assign opening[b] = open_one && (act_bank == bank_addr_t'(b));
+    assign closing[b]  = close_all || (close_one && (pre_bank == bank_addr_t'(b)));
+    assign opening[b]  = open_one && (act_bank == bank_addr_t'(b));
     assign accessed[b] = slots_i[SLOT_COL].valid && (slots_i[SLOT_COL].bank == bank_addr_t'(b));
-    assign busy_now[b] = closing[b] || opening[b] || mnt_all ||
-        (mnt_one && (mnt_bank == bank_addr_t'(b)));
 
     // Bank state after this cycle's slots, whether or not bank_open_i has them yet
     assign open_eff[b] = opening[b] || (bank_open_i[b] && !closing[b]);
@@ -246,6 +236,8 @@ module ilo_sched
   logic [NumBanks-1:0] act_aged_ok;
   logic [NumBanks-1:0] pre_ok;
   logic [NumBanks-1:0] pre_aged_ok;
+  logic [NumBanks-1:0] miss_ok;
+  logic [NumBanks-1:0] miss_aged_ok;
   logic [NumBanks-1:0] idle_d;
   logic [NumBanks-1:0] bank_pending_q;
 
@@ -265,6 +257,11 @@ module ilo_sched
   assign act_aged_ok = act_ok_i & ~ref_block_i & ~ref_claim_i & claim_q;
   assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~(rd_hit_bank | wr_hit_bank);
   assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q;
+
+  // A miss needs an activate or a precharge, whichever its bank's state asks
+  // for, so each entry selects one term per bank instead of two
+  assign miss_ok = (open_eff & pre_ok) | (~open_eff & act_ok);
+  assign miss_aged_ok = (open_eff & pre_aged_ok) | (~open_eff & act_aged_ok);
 
   // Idle-close candidates
   assign idle_d = idle_expired_i & open_eff & ~pend_now & pre_ok_i & ~ref_claim_i & ~claim_q;
@@ -292,24 +289,52 @@ module ilo_sched
 
   assign bank_pending_o = bank_pending_q;
 
-  // Stage-two terms per bank, with the blocks of the issue stage, so that
-  // every pick is granted as it comes
-  logic [NumBanks-1:0] col_now_rd;
-  logic [NumBanks-1:0] col_now_wr;
-  logic [NumBanks-1:0] act_now;
-  logic [NumBanks-1:0] pre_now;
-  logic [NumBanks-1:0] free_now;
-  logic [NumBanks-1:0] sid_free;
+  // Stage two. Each entry compares its own bank with the banks of the slot
+  // registers and of the urgent refresh requests, which are all registers,
+  // so no per-bank vector is selected on the pick path. Rules of the whole
+  // channel and the blocks of the issue stage kill a picker's output instead
+  // of entering every entry, which keeps the late issue requests out of the
+  // age matrix. Together this is the old per-bank check, and every pick is
+  // still granted as it comes.
+  stage2_t rd_stage2;
+  stage2_t wr_stage2;
+  logic    col_rd_kill;
+  logic    col_wr_kill;
+  logic    act_kill;
+  logic    pre_kill;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_sid_free
-    assign sid_free[b] = !act_sid_block_i[b/BANKS_PER_SID];
+  always_comb begin
+    rd_stage2               = '0;
+    rd_stage2.busy_all      = close_all || mnt_all;
+    rd_stage2.busy_valid[0] = close_one;
+    rd_stage2.busy_bank[0]  = pre_bank;
+    rd_stage2.busy_valid[1] = open_one;
+    rd_stage2.busy_bank[1]  = act_bank;
+    rd_stage2.busy_valid[2] = mnt_one;
+    rd_stage2.busy_bank[2]  = mnt_bank;
+    rd_stage2.busy_valid[3] = block_i.pre_bank_valid;
+    rd_stage2.busy_bank[3]  = block_i.pre_bank;
+    rd_stage2.busy_valid[4] = block_i.ref_bank_valid;
+    rd_stage2.busy_bank[4]  = block_i.ref_bank;
+    rd_stage2.col_group     = slot_hold_i.rd_group;
+    rd_stage2.pre_col       = slot_hold_i.pre_col_bank;
+    rd_stage2.col_bank      = slots_i[SLOT_COL].bank;
+    rd_stage2.act_group     = slot_hold_i.act_group;
+    rd_stage2.act_sid       = slot_hold_i.act_sid;
+    rd_stage2.act_bank      = act_bank;
+    rd_stage2.sid_valid[0]  = slot_hold_i.ref_sid;
+    rd_stage2.sid[0]        = mnt_bank.sid;
+    rd_stage2.sid_valid[1]  = block_i.ref_sid_valid;
+    rd_stage2.sid[1]        = block_i.ref_bank.sid;
+
+    wr_stage2               = rd_stage2;
+    wr_stage2.col_group     = slot_hold_i.wr_group;
   end
 
-  assign free_now   = ~busy_now & ~bank_block_i;
-  assign col_now_rd = rd_ok_now_i & free_now & {NumBanks{!col_block_i}};
-  assign col_now_wr = wr_ok_now_i & free_now & {NumBanks{!col_block_i}};
-  assign act_now    = act_ok_now_i & free_now & sid_free & {NumBanks{!act_block_i}};
-  assign pre_now    = pre_ok_now_i & free_now & {NumBanks{!pre_block_i}};
+  assign col_rd_kill = hold_i || block_i.col || slot_hold_i.rd_all;
+  assign col_wr_kill = hold_i || block_i.col || slot_hold_i.wr_all;
+  assign act_kill    = hold_i || block_i.act || slot_hold_i.act_all;
+  assign pre_kill    = hold_i || block_i.pre || slot_hold_i.pre_all;
 
   // Queues
   col_pick_t rd_col_pick;
@@ -357,15 +382,11 @@ module ilo_sched
       .blocked_i       (rd_blocked),
       .write_mode_i    (write_mode),
       .col_ok_i        (col_ok_rd),
-      .act_ok_i        (act_ok),
-      .act_aged_ok_i   (act_aged_ok),
-      .pre_ok_i        (pre_ok),
-      .pre_aged_ok_i   (pre_aged_ok),
+      .miss_ok_i       (miss_ok),
+      .miss_aged_ok_i  (miss_aged_ok),
       .act_first_i     (act_first_q),
       .pre_first_i     (pre_first_q),
-      .col_now_i       (col_now_rd),
-      .act_now_i       (act_now),
-      .pre_now_i       (pre_now),
+      .stage2_i        (rd_stage2),
       .hit_bank_o      (rd_hit_bank),
       .aged_miss_bank_o(rd_aged_miss_bank),
       .pend_bank_o     (rd_pend_bank),
@@ -406,15 +427,11 @@ module ilo_sched
       .waited_i        (wr_waited),
       .write_mode_i    (write_mode),
       .col_ok_i        (col_ok_wr),
-      .act_ok_i        (act_ok),
-      .act_aged_ok_i   (act_aged_ok),
-      .pre_ok_i        (pre_ok),
-      .pre_aged_ok_i   (pre_aged_ok),
+      .miss_ok_i       (miss_ok),
+      .miss_aged_ok_i  (miss_aged_ok),
       .act_first_i     (act_first_q),
       .pre_first_i     (pre_first_q),
-      .col_now_i       (col_now_wr),
-      .act_now_i       (act_now),
-      .pre_now_i       (pre_now),
+      .stage2_i        (wr_stage2),
       .hit_bank_o      (wr_hit_bank),
       .aged_miss_bank_o(wr_aged_miss_bank),
       .pend_bank_o     (wr_pend_bank),
@@ -459,12 +476,16 @@ module ilo_sched
   // merge read has aged, so a stream of write hits cannot starve it. In read
   // mode only AXI reads are candidates.
   logic use_wr_col;
+  logic rd_col_valid;
+  logic wr_col_valid;
 
-  assign use_wr_col = wr_col_pick.valid && !wr_pick_hold_i && !(rd_col_pick.valid && rd_col_aged);
+  assign rd_col_valid = rd_col_pick.valid && !col_rd_kill;
+  assign wr_col_valid = wr_col_pick.valid && !col_wr_kill;
+  assign use_wr_col   = wr_col_valid && !wr_pick_hold_i && !(rd_col_valid && rd_col_aged);
 
   always_comb begin
     col_pick_o       = use_wr_col ? wr_col_pick : rd_col_pick;
-    col_pick_o.valid = !hold_i && (use_wr_col || rd_col_pick.valid);
+    col_pick_o.valid = use_wr_col || rd_col_valid;
   end
 
   assign rd_col_gnt = col_gnt_i && !use_wr_col;
@@ -474,7 +495,7 @@ module ilo_sched
   always_comb begin
     if (write_mode) act_pick_o = wr_act_pick.valid ? wr_act_pick : rd_act_pick;
     else act_pick_o = rd_act_pick.valid ? rd_act_pick : wr_act_pick;
-    act_pick_o.valid = !hold_i && (rd_act_pick.valid || wr_act_pick.valid);
+    act_pick_o.valid = !act_kill && (rd_act_pick.valid || wr_act_pick.valid);
   end
 
   // Idle-close choice, made in stage one: banks after the last one served
@@ -526,17 +547,25 @@ module ilo_sched
   end
 
   // Precharge pick: queues by mode, then the idle bank
-  assign idle_sel = idle_valid_q && pre_now[idle_bank_q] && !rd_pre_pick.valid &&
-      !wr_pre_pick.valid;
+  bank_addr_t idle_bank;
+  // An idle bank only ever takes a precharge
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage2_ok_t idle_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    idle_bank               = '0;
+    idle_bank[BankIdxW-1:0] = idle_bank_q;
+  end
+
+  assign idle_now = stage2_check(idle_bank, rd_stage2);
+  assign idle_sel = idle_valid_q && idle_now.pre && !rd_pre_pick.valid && !wr_pre_pick.valid;
 
   always_comb begin
     if (write_mode) pre_pick_o = wr_pre_pick.valid ? wr_pre_pick : rd_pre_pick;
     else pre_pick_o = rd_pre_pick.valid ? rd_pre_pick : wr_pre_pick;
-    if (idle_sel) begin
-      pre_pick_o.bank = '0;
-      pre_pick_o.bank[BankIdxW-1:0] = idle_bank_q;
-    end
-    pre_pick_o.valid = !hold_i && (rd_pre_pick.valid || wr_pre_pick.valid || idle_sel);
+    if (idle_sel) pre_pick_o.bank = idle_bank;
+    pre_pick_o.valid = !pre_kill && (rd_pre_pick.valid || wr_pre_pick.valid || idle_sel);
   end
 
   // Free entries after this cycle's retirements, with and without the entry
@@ -694,6 +723,11 @@ module ilo_sched
   end
 
   `ILO_ASSERT(sched_col_gnt_open_row, col_gnt_i |-> col_bank_ok)
+
+  // Entries follow their banks exactly, so an activate finds its bank closed
+  // and a precharge finds it open by the bank state machines too
+  `ILO_ASSERT(sched_act_gnt_closed, act_gnt_i |-> !open_eff[act_pick_o.bank[BankIdxW-1:0]])
+  `ILO_ASSERT(sched_pre_gnt_open, pre_gnt_i |-> open_eff[pre_pick_o.bank[BankIdxW-1:0]])
 `endif
 
 endmodule

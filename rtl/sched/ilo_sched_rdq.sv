@@ -8,9 +8,8 @@
 module ilo_sched_rdq
   import ilo_pkg::*;
 #(
-    parameter  int unsigned N         = 99,
-    parameter  int unsigned NUM_BANKS = 64,
-    localparam int unsigned BankIdxW  = $clog2(NUM_BANKS)
+    parameter int unsigned N         = 99,
+    parameter int unsigned NUM_BANKS = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,20 +39,17 @@ module ilo_sched_rdq
     input logic [N-1:0] blocked_i,
     input logic         write_mode_i,
 
-    // Stage one bank conditions
+    // Stage one bank conditions: column for a hit, and activate or
+    // precharge for a miss, whichever the bank's state asks for
     input logic [NUM_BANKS-1:0] col_ok_i,
-    input logic [NUM_BANKS-1:0] act_ok_i,
-    input logic [NUM_BANKS-1:0] act_aged_ok_i,
-    input logic [NUM_BANKS-1:0] pre_ok_i,
-    input logic [NUM_BANKS-1:0] pre_aged_ok_i,
+    input logic [NUM_BANKS-1:0] miss_ok_i,
+    input logic [NUM_BANKS-1:0] miss_aged_ok_i,
 
-    // Stage two bank conditions, and whether the current mode's class had
-    // activate or precharge candidates in stage one
-    input logic                 act_first_i,
-    input logic                 pre_first_i,
-    input logic [NUM_BANKS-1:0] col_now_i,
-    input logic [NUM_BANKS-1:0] act_now_i,
-    input logic [NUM_BANKS-1:0] pre_now_i,
+    // Stage two check, and whether the current mode's class had activate or
+    // precharge candidates in stage one
+    input logic    act_first_i,
+    input logic    pre_first_i,
+    input stage2_t stage2_i,
 
     // Per-bank summaries for the shared stage-one terms
     output logic [NUM_BANKS-1:0] hit_bank_o,
@@ -97,45 +93,56 @@ module ilo_sched_rdq
     logic [9:0] wait_count;
   } rd_entry_t;
 
-  rd_entry_t                       entry_q   [N];
-  rd_entry_t                       entry_d   [N];
-  logic      [N-1:0]               valid_q;
-  logic      [N-1:0]               valid_d;
+  rd_entry_t                        entry_q   [N];
+  rd_entry_t                        entry_d   [N];
+  logic      [N-1:0]                valid_q;
+  logic      [N-1:0]                valid_d;
 
-  logic      [N-1:0]               alloc_hot;
-  logic      [N-1:0]               done_hot;
-  logic      [N-1:0]               open_now;
-  logic      [N-1:0]               hit_now;
-  logic      [N-1:0]               pending;
-  logic      [N-1:0]               ready;
-  logic      [N-1:0]               merge;
-  logic      [N-1:0]               aged;
-  logic      [N-1:0]               hit_ready;
-  logic      [N-1:0]               aged_miss;
-  logic      [N-1:0]               first;
-  logic      [N-1:0]               first_q;
-  logic      [N-1:0]               last_try;
+  logic      [N-1:0]                alloc_hot;
+  logic      [N-1:0]                done_hot;
+  logic      [N-1:0]                open_now;
+  logic      [N-1:0]                hit_now;
+  logic      [N-1:0]                pending;
+  logic      [N-1:0]                ready;
+  logic      [N-1:0]                merge;
+  logic      [N-1:0]                aged;
+  logic      [N-1:0]                hit_ready;
+  logic      [N-1:0]                aged_miss;
+  logic      [N-1:0]                first;
+  logic      [N-1:0]                first_q;
+  logic      [N-1:0]                last_try;
 
-  logic      [N-1:0]               col_d;
-  logic      [N-1:0]               act_d;
-  logic      [N-1:0]               pre_d;
-  logic      [N-1:0]               col_q;
-  logic      [N-1:0]               act_q;
-  logic      [N-1:0]               pre_q;
+  logic      [N-1:0]                col_d;
+  logic      [N-1:0]                act_d;
+  logic      [N-1:0]                pre_d;
+  logic      [N-1:0]                col_q;
+  logic      [N-1:0]                act_q;
+  logic      [N-1:0]                pre_q;
 
-  logic      [  2:0][       N-1:0] cand;
-  logic      [  2:0][       N-1:0] win;
+  logic      [  2:0][        N-1:0] cand;
+  logic      [  2:0][        N-1:0] win;
 
-  logic      [N-1:0][BankIdxW-1:0] bank_of;
+  logic      [N-1:0][NUM_BANKS-1:0] bank_hot;
 
   // Per-entry terms
   for (genvar e = 0; e < N; e++) begin : g_entry
-    logic [BankIdxW-1:0] bank;
-    logic                closing;
-    logic                opening;
+    logic       closing;
+    logic       opening;
+    logic       col_ok;
+    logic       miss_ok;
+    logic       miss_aged_ok;
+    logic       miss;
+    stage2_ok_t now_ok;
 
-    assign bank = entry_q[e].addr.bank[BankIdxW-1:0];
-    assign bank_of[e] = bank;
+    ilo_sched_bank_decode #(
+        .NUM_BANKS(NUM_BANKS)
+    ) u_decode (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .bank_i(entry_q[e].addr.bank),
+        .hot_o (bank_hot[e])
+    );
+
     assign alloc_hot[e] = alloc_i && (alloc_idx_i == rd_tag_t'(e));
     assign done_hot[e] = done_i.valid && (done_i.entry == rd_tag_t'(e));
 
@@ -157,18 +164,19 @@ module ilo_sched_rdq
     assign aged_miss[e] = ready[e] && !hit_now[e] && aged[e];
 
     // Stage one
-    assign col_d[e] = hit_ready[e] && col_ok_i[bank];
-    assign act_d[e] = ready[e] && !open_now[e] &&
-        (act_ok_i[bank] || (aged[e] && act_aged_ok_i[bank]));
-    assign pre_d[e] = ready[e] && open_now[e] && !hit_now[e] &&
-        (pre_ok_i[bank] || (aged[e] && pre_aged_ok_i[bank]));
+    assign col_ok = |(bank_hot[e] & col_ok_i);
+    assign miss_ok = |(bank_hot[e] & miss_ok_i);
+    assign miss_aged_ok = |(bank_hot[e] & miss_aged_ok_i);
+    assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged[e] && miss_aged_ok));
+    assign col_d[e] = hit_ready[e] && col_ok;
+    assign act_d[e] = miss && !open_now[e];
+    assign pre_d[e] = miss && open_now[e];
 
     // Stage two
-    assign cand[PickCol][e] = col_q[e] && pending[e] && col_now_i[bank];
-    assign cand[PickAct][e] = act_q[e] && pending[e] && act_now_i[bank] &&
-        (first_q[e] || !act_first_i);
-    assign cand[PickPre][e] = pre_q[e] && pending[e] && pre_now_i[bank] &&
-        (first_q[e] || !pre_first_i);
+    assign now_ok = stage2_check(entry_q[e].addr.bank, stage2_i);
+    assign cand[PickCol][e] = col_q[e] && pending[e] && now_ok.col;
+    assign cand[PickAct][e] = act_q[e] && pending[e] && now_ok.act && (first_q[e] || !act_first_i);
+    assign cand[PickPre][e] = pre_q[e] && pending[e] && now_ok.pre && (first_q[e] || !pre_first_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,11 +195,10 @@ module ilo_sched_rdq
 
   // Per-bank summaries
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    localparam logic [BankIdxW-1:0] Bank = BankIdxW'(b);
     logic [N-1:0] here;
 
     for (genvar e = 0; e < N; e++) begin : g_match
-      assign here[e] = (bank_of[e] == Bank);
+      assign here[e] = bank_hot[e][b];
     end
 
     assign hit_bank_o[b] = |(hit_ready & here);

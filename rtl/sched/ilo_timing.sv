@@ -35,11 +35,8 @@ module ilo_timing
     output logic           [NumBanks-1:0] pre_ok_o,
     output logic           [NumBanks-1:0] rd_ok_o,
     output logic           [NumBanks-1:0] wr_ok_o,
-    // Stage two: legal next cycle against the slots now
-    output logic           [NumBanks-1:0] act_ok_now_o,
-    output logic           [NumBanks-1:0] pre_ok_now_o,
-    output logic           [NumBanks-1:0] rd_ok_now_o,
-    output logic           [NumBanks-1:0] wr_ok_now_o,
+    // Stage two: what the slots now hold back, beyond their own banks
+    output slot_hold_t                    hold_o,
     // Issue stage: legal next cycle against everything
     output logic           [NumBanks-1:0] act_legal_o,
     output logic           [NumBanks-1:0] pre_legal_o,
@@ -298,23 +295,39 @@ module ilo_timing
     assign refpb_legal_o[b] = bank_act_legal_i[b] && ref_sid_rule[Sid].legal && quiet.legal;
   end
 
-  assign act_ok_o      = bank_act_ok_i & act_rule_ok;
-  assign act_ok_now_o  = bank_act_ok_now_i & act_rule_ok_now;
-  assign act_legal_o   = bank_act_legal_i & act_rule_legal;
-  assign rd_ok_o       = bank_col_ok_i & rd_rule_ok;
-  assign rd_ok_now_o   = bank_col_ok_now_i & rd_rule_ok_now;
-  assign rd_legal_o    = bank_col_legal_i & rd_rule_legal;
-  assign wr_ok_o       = bank_col_ok_i & wr_rule_ok;
-  assign wr_ok_now_o   = bank_col_ok_now_i & wr_rule_ok_now;
-  assign wr_legal_o    = bank_col_legal_i & wr_rule_legal;
-  assign pre_ok_o      = bank_pre_ok_i & {NumBanks{quiet.ok}};
-  assign pre_ok_now_o  = bank_pre_ok_now_i & {NumBanks{quiet.ok_now}};
-  assign pre_legal_o   = bank_pre_legal_i & {NumBanks{quiet.legal}};
+  assign act_ok_o    = bank_act_ok_i & act_rule_ok;
+  assign act_legal_o = bank_act_legal_i & act_rule_legal;
+  assign rd_ok_o     = bank_col_ok_i & rd_rule_ok;
+  assign rd_legal_o  = bank_col_legal_i & rd_rule_legal;
+  assign wr_ok_o     = bank_col_ok_i & wr_rule_ok;
+  assign wr_legal_o  = bank_col_legal_i & wr_rule_legal;
+  assign pre_ok_o    = bank_pre_ok_i & {NumBanks{quiet.ok}};
+  assign pre_legal_o = bank_pre_legal_i & {NumBanks{quiet.legal}};
+
+  // Stage-two holds. Every rule of the slots now has the scope of one slot's
+  // bank group, stack ID or bank, or the whole channel, so the pickers
+  // compare each entry's bank with the slots instead of selecting per-bank
+  // vectors. The same-bank rules of an ACT, PRE or REFPB are left out,
+  // because the pickers keep every bank in those slots busy anyway.
+  logic faw_full;
+
+  assign faw_full = faw_q[act_sid][FawDepth-2] > 2;
+
+  assign hold_o.rd_all = !rd_chan.ok_now;
+  assign hold_o.wr_all = !wr_chan.ok_now;
+  assign hold_o.act_all = !quiet.ok_now;
+  assign hold_o.pre_all = !quiet.ok_now;
+  assign hold_o.rd_group = (col_ev && (timing_i.t_ccd_l > 1)) || (wr_ev && (timing_i.t_wtr_l > 1));
+  assign hold_o.wr_group = col_ev && (timing_i.t_ccd_l > 1);
+  assign hold_o.act_group = act_ev && (timing_i.t_rrd_l > 1);
+  assign hold_o.act_sid = act_ev && ((timing_i.t_rrd_s > 1) || faw_full);
+  assign hold_o.ref_sid = refpb_ev && (timing_i.t_rrefd > 1);
+  assign hold_o.pre_col_bank = (rd_ev && (timing_i.t_rtp > 1)) || (wr_ev && (timing_i.t_wr > 1));
 
   // The clearing write waits for a mode-register write but not for tRFCab
-  assign prea_legal_o  = bank_prea_legal_i && quiet.legal;
+  assign prea_legal_o = bank_prea_legal_i && quiet.legal;
   assign refab_legal_o = bank_settled_i && quiet.legal;
-  assign mrw_legal_o   = bank_settled_i && quiet.legal;
+  assign mrw_legal_o = bank_settled_i && quiet.legal;
   assign clear_legal_o = mrd_rule.legal;
 
   // Stage one and stage two together equal the issue-stage check
@@ -329,6 +342,54 @@ module ilo_timing
               $stable(timing_i) && !$past(refab_cancel_i) |->
               (($past(wr_rule_ok) & wr_rule_ok_now) == wr_rule_legal))
   // verilog_format: on
+
+`ifndef SYNTHESIS
+  // The holds, decoded per bank, equal the per-bank stage-two checks on every
+  // bank that the slots leave free
+  logic [NumBanks-1:0] act_ok_now;
+  logic [NumBanks-1:0] pre_ok_now;
+  logic [NumBanks-1:0] rd_ok_now;
+  logic [NumBanks-1:0] wr_ok_now;
+  logic [NumBanks-1:0] slot_free;
+  logic [NumBanks-1:0] act_hold_ok;
+  logic [NumBanks-1:0] pre_hold_ok;
+  logic [NumBanks-1:0] rd_hold_ok;
+  logic [NumBanks-1:0] wr_hold_ok;
+
+  assign act_ok_now = bank_act_ok_now_i & act_rule_ok_now;
+  assign pre_ok_now = bank_pre_ok_now_i & {NumBanks{quiet.ok_now}};
+  assign rd_ok_now  = bank_col_ok_now_i & rd_rule_ok_now;
+  assign wr_ok_now  = bank_col_ok_now_i & wr_rule_ok_now;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_hold_check
+    bank_addr_t bank;
+    logic same_col_group;
+    logic same_act_group;
+
+    assign bank = bank_addr_t'(b);
+    assign slot_free[b] =
+        !(slots_i[SLOT_PRE].valid && ((slots_i[SLOT_PRE].cmd == CMD_PREA) ||
+                                      (slots_i[SLOT_PRE].bank == bank))) &&
+        !(act_ev && (slots_i[SLOT_ACT].bank == bank)) &&
+        !(refpb_ev && (slots_i[SLOT_MNT].bank == bank)) && !refab_ev && !mrw_ev;
+    assign same_col_group = {slots_i[SLOT_COL].bank.sid, slots_i[SLOT_COL].bank.bg} ==
+        {bank.sid, bank.bg};
+    assign same_act_group = {slots_i[SLOT_ACT].bank.sid, slots_i[SLOT_ACT].bank.bg} ==
+        {bank.sid, bank.bg};
+    assign rd_hold_ok[b] = !hold_o.rd_all && !(hold_o.rd_group && same_col_group);
+    assign wr_hold_ok[b] = !hold_o.wr_all && !(hold_o.wr_group && same_col_group);
+    assign act_hold_ok[b] = !hold_o.act_all && !(hold_o.act_group && same_act_group) &&
+        !(hold_o.act_sid && (slots_i[SLOT_ACT].bank.sid == bank.sid)) &&
+        !(hold_o.ref_sid && (slots_i[SLOT_MNT].bank.sid == bank.sid));
+    assign pre_hold_ok[b] = !hold_o.pre_all &&
+        !(hold_o.pre_col_bank && (slots_i[SLOT_COL].bank == bank));
+  end
+
+  `ILO_ASSERT(act_hold_exact, (act_hold_ok & slot_free) == (act_ok_now & slot_free))
+  `ILO_ASSERT(pre_hold_exact, (pre_hold_ok & slot_free) == (pre_ok_now & slot_free))
+  `ILO_ASSERT(rd_hold_exact, (rd_hold_ok & slot_free) == (rd_ok_now & slot_free))
+  `ILO_ASSERT(wr_hold_exact, (wr_hold_ok & slot_free) == (wr_ok_now & slot_free))
+`endif
 
   // Commands on the PHY met every channel rule the cycle before
   logic [NumBanks-1:0] act_hot;

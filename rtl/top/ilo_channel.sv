@@ -126,10 +126,7 @@ module ilo_channel
   logic [NumBanks-1:0] pre_ok;
   logic [NumBanks-1:0] rd_ok;
   logic [NumBanks-1:0] wr_ok;
-  logic [NumBanks-1:0] act_ok_now;
-  logic [NumBanks-1:0] pre_ok_now;
-  logic [NumBanks-1:0] rd_ok_now;
-  logic [NumBanks-1:0] wr_ok_now;
+  slot_hold_t          slot_hold;
   logic [NumBanks-1:0] act_legal;
   logic [NumBanks-1:0] pre_legal;
   logic [NumBanks-1:0] rd_legal;
@@ -162,11 +159,7 @@ module ilo_channel
   pre_pick_t      pre_pick;
   logic           pre_gnt;
   phy_cmd_slots_t slots;
-  logic           col_block;
-  logic           act_block;
-  logic           pre_block;
-  logic [NumBanks-1:0] bank_block;
-  logic [NUM_SID-1:0]  act_sid_block;
+  pick_block_t    pick_block;
   // The data paths start from the registered col_issue, so the same-cycle
   // grant is not used in the channel
   /* verilator lint_off UNUSEDSIGNAL */
@@ -312,18 +305,11 @@ module ilo_channel
       .pre_ok_i         (pre_ok),
       .rd_ok_i          (rd_ok),
       .wr_ok_i          (wr_ok),
-      .act_ok_now_i     (act_ok_now),
-      .pre_ok_now_i     (pre_ok_now),
-      .rd_ok_now_i      (rd_ok_now),
-      .wr_ok_now_i      (wr_ok_now),
+      .slot_hold_i      (slot_hold),
       .ref_block_i      (ref_block_sched),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
-      .col_block_i      (col_block),
-      .act_block_i      (act_block),
-      .pre_block_i      (pre_block),
-      .bank_block_i     (bank_block),
-      .act_sid_block_i  (act_sid_block),
+      .block_i          (pick_block),
       .col_pick_o       (col_pick),
       .col_gnt_i        (col_gnt),
       .act_pick_o       (act_pick),
@@ -392,10 +378,7 @@ module ilo_channel
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
-      .act_ok_now_o     (act_ok_now),
-      .pre_ok_now_o     (pre_ok_now),
-      .rd_ok_now_o      (rd_ok_now),
-      .wr_ok_now_o      (wr_ok_now),
+      .hold_o           (slot_hold),
       .act_legal_o      (act_legal),
       .pre_legal_o      (pre_legal),
       .rd_legal_o       (rd_legal),
@@ -481,11 +464,7 @@ module ilo_channel
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
-      .col_block_o     (col_block),
-      .act_block_o     (act_block),
-      .pre_block_o     (pre_block),
-      .bank_block_o    (bank_block),
-      .act_sid_block_o (act_sid_block),
+      .block_o         (pick_block),
       .slots_o         (slots),
       .col_now_o       (col_now),
       .col_issue_o     (col_issue)
