@@ -41,7 +41,10 @@ Check      Asked in cycle T  Legal for a command on the PHY in ...
 
 ``ok`` of cycle T - 1 and ``ok_now`` of cycle T together equal ``legal`` of
 cycle T. Both modules assert this for every timer, so stage one and stage two
-never disagree with the issue stage.
+never disagree with the issue stage. The ``ok`` and ``legal`` checks leave
+the modules as vectors of one bit per bank. ``ok_now`` leaves ``ilo_timing``
+in its compact form, ``slot_hold`` (see Channel rules), because stage two
+compares each entry's bank with the slots rather than select from a vector.
 
 Bank state
 ----------
@@ -112,6 +115,41 @@ The all-bank checks are ``prea_legal``, ``refab_legal`` and ``mrw_legal``
 (every bank settled) and ``clear_legal`` for the clearing write, which waits
 only for tMRD. Requiring tRP before an MRW is stricter than the stack rules.
 
+Every rule behind ``ok_now`` has the scope of the whole channel, or of the
+bank group, stack ID or bank of one slot's command. ``slot_hold`` therefore
+carries one flag per rule and scope, and the scheduler compares each entry's
+bank with the bank fields of the slots. A flag set means that no command of
+its kind may reach the PHY next cycle within its scope:
+
+================= ================================ ============================
+Flag              Set by the slots now             Scope
+================= ================================ ============================
+``rd_all``        RD or WR within tCCD_S, WR       channel, reads
+                  within tWTR_S, tRFCab, tMRD
+``wr_all``        RD or WR within tCCD_S, RD       channel, writes
+                  within tRTW, tRFCab, tMRD
+``act_all``       tRFCab, tMRD                     channel, activates
+``pre_all``       tRFCab, tMRD                     channel, precharges
+``rd_group``      RD or WR within tCCD_L, WR       bank group of the column
+                  within tWTR_L                    slot, reads
+``wr_group``      RD or WR within tCCD_L           bank group of the column
+                                                   slot, writes
+``act_group``     ACT within tRRD_L                bank group of the ACT slot
+``act_sid``       ACT within tRRD_S, or an ACT     stack ID of the ACT slot
+                  that makes four in the tFAW
+                  window
+``ref_sid``       REFPB within tRREFD              stack ID of the REFPB slot,
+                                                   activates
+``pre_col_bank``  RD within tRTP, WR within tWR    bank of the column slot,
+                                                   precharges
+================= ================================ ============================
+
+"Within" means that the spacing is more than one cycle. The same-bank rules
+of an ACT, PRE or REFPB in the slots have no flag, because the scheduler
+keeps every bank in those slots, and every bank under a PREA, REFAB or MRW,
+out of stage two anyway. ``ilo_timing`` asserts that the flags, decoded for
+each bank, equal ``ok_now`` on every bank that the slots leave free.
+
 Issue stage
 -----------
 
@@ -132,23 +170,28 @@ commands are in the slot registers in the next cycle.
 
 Picks are granted as they come, without a clash check. Instead the issue
 stage tells stage two what the sources ahead of the pickers could take this
-cycle, and stage two leaves those banks out before the oldest-first pick.
-That keeps the picked bank and row, which come out of the widest multiplexer
-of the channel, off the path of the grants. The blocks are made from the
-requests alone, granted or not:
+cycle (``block``), and stage two leaves those banks out before the
+oldest-first pick, or clears the picker's output for a block of a whole
+kind. That keeps the picked bank and row, which come out of the widest
+multiplexer of the channel, off the path of the grants. The blocks are made
+from the requests alone, granted or not:
 
 =================================== ===========================================
-Request ahead of the pickers        Blocks
+Request ahead of the pickers        Blocks (fields of ``block``)
 =================================== ===========================================
-retry engine, any command           every pick (``col_block``, ``act_block``,
-                                    ``pre_block``)
+retry engine, any command           every pick (``col``, ``act``, ``pre``)
 PHY sequencer, any command          every pick
 urgent PREA or REFAB                every pick
 urgent PRE                          precharge picks, and every pick to its bank
-urgent REFPB                        every pick to its bank, and activates in its
-                                    stack ID (``act_sid_block``)
+                                    (``pre_bank``)
+urgent REFPB                        every pick to its bank (``ref_bank``), and
+                                    activates in its stack ID
+                                    (``ref_sid_valid``)
 no room in the command window       column picks
 =================================== ===========================================
+
+The banks are those of the refresh manager's request registers, so stage two
+compares them with each entry's bank like the slots.
 
 Blocking on a request that is not yet legal costs a pick now and then, but
 only while recovery, a write-parity resend, the sequencer or an urgent
@@ -255,12 +298,12 @@ Signal                        From                 To
                                                    part)
 ``act_legal`` (same-bank)     ``ilo_bank_state``   ``bank_ready`` of
                                                    ``ilo_refresh``
-``*_ok``, ``*_ok_now``        ``ilo_timing``       scheduler
+``*_ok``, ``slot_hold``       ``ilo_timing``       scheduler
 ``*_legal``                   ``ilo_timing``       ``ilo_cmd_issue``,
                                                    ``ilo_refresh``
 ``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler
 ``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
-``*_block``                   ``ilo_cmd_issue``    scheduler (stage two)
+``block``                     ``ilo_cmd_issue``    scheduler (stage two)
 ``busy``                      ``ilo_retry``        ``hold`` of the pickers
 ============================= ==================== =============================
 
@@ -285,8 +328,9 @@ Unit testbench
 them with a small scheduler model, which follows the two-stage convention
 (stage one registers eligibility from its own view of the bank state and the
 ``ok`` vectors, stage two picks at random among the eligible banks masked by
-``ok_now``), with random read and write phases. A sequencer model runs the
-init sequence. ``issue_rule_checker`` keeps its own record of every command
+``ok_now``, which the model decodes from ``slot_hold`` and the same-bank
+part of ``ilo_bank_state``), with random read and write phases. A sequencer
+model runs the init sequence. ``issue_rule_checker`` keeps its own record of every command
 by cycle and checks each slot against every stack rule, the refresh debt of
 every bank as the stack counts it, slot classes and parity. The testbench
 also checks that every write is confirmed exactly once, in order, after both

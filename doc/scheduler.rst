@@ -9,20 +9,22 @@ pick is first-ready, first-come first-served (FR-FCFS): a row hit goes ahead
 of an older miss, and among equals the oldest entry wins. Writes are
 collected and drained in batches so that the bus turns around rarely.
 
-================== ==========================================================
-Module             Job
-================== ==========================================================
-``ilo_sched``      Enqueue, allocation and occupancy, per-bank terms shared by
-                   both queues, final choice between the queues, idle-close
-                   precharges.
-``ilo_hazard``     Same-line chains: line compare at enqueue, predecessor
-                   links, release at retirement.
-``ilo_sched_rdq``  Read queue entries, their stage-one eligibility and the
-                   three read pickers.
-``ilo_sched_wrq``  Write queue entries, the same for writes.
-``ilo_sched_age``  Age matrix of one queue and its oldest-first pickers.
-``ilo_sched_mode`` Read mode and write mode.
-================== ==========================================================
+========================= ===================================================
+Module                    Job
+========================= ===================================================
+``ilo_sched``             Enqueue, allocation and occupancy, per-bank terms
+                          shared by both queues, final choice between the
+                          queues, idle-close precharges.
+``ilo_hazard``            Same-line chains: line compare at enqueue,
+                          predecessor links, release at retirement.
+``ilo_sched_rdq``         Read queue entries, their stage-one eligibility and
+                          the three read pickers.
+``ilo_sched_wrq``         Write queue entries, the same for writes.
+``ilo_sched_age``         Age matrix of one queue and its oldest-first
+                          pickers.
+``ilo_sched_bank_decode`` One-hot bank of an entry.
+``ilo_sched_mode``        Read mode and write mode.
+========================= ===================================================
 
 Queues
 ------
@@ -158,14 +160,48 @@ precharge   ready, bank open on another row, ``pre_ok``, and either no pending
 A bank in ``ref_claim`` drops all its candidates. The class of the current
 mode is AXI reads in read mode, and writes and merge reads in write mode.
 
-Stage two in cycle T + 1 keeps a candidate when its bank's ``*_ok_now`` bit
-is high, the slot registers hold no PRE, PREA, ACT, REFPB, REFAB or MRW for
-its bank, and the issue stage does not block it. The first two masks cover
-commands picked in cycle T, which stage one could not see, and commands of
-other sources. The blocks (``col_block``, ``act_block``, ``pre_block``,
-``bank_block`` and ``act_sid_block``) keep the picks clear of requests that
-the issue stage takes ahead of them in the same cycle, so that every pick is
-granted as it comes (issue document, Issue stage). The oldest
+``ilo_sched`` folds the per-bank terms before the entries see them. A miss
+needs an activate when its bank is closed and a precharge when it is open,
+so one miss term per bank (and one for aged entries) carries whichever
+applies, and an entry selects three terms of its bank (column, miss, aged
+miss) instead of five. Each entry decodes its bank to one-hot once, and the
+selects and the per-bank summaries (pending hit, aged miss, pending entry)
+all use that decode.
+
+Stage two in cycle T + 1 keeps a candidate that is still pending when
+nothing in the slot registers, and nothing that the issue stage takes ahead
+of the pickers, holds its bank back. It covers the commands picked in cycle
+T, which stage one could not see, and the commands of other sources. Every
+field it needs is a register (the slots, and the urgent refresh requests
+behind the blocks), so each entry compares its own bank with them instead of
+selecting a per-bank vector, and the path from the slots to the age matrix
+is a few gates deep:
+
+================= =============================================================
+Candidate         Dropped when
+================= =============================================================
+any kind          the slots hold a PRE, ACT or REFPB to the entry's bank, or a
+                  PREA, REFAB or MRW, or the issue stage blocks the bank for
+                  an urgent refresh precharge or refresh (``block``)
+column            ``rd_group`` (reads) or ``wr_group`` (writes) of
+                  ``slot_hold`` is set and the bank is in the bank group of the
+                  column slot
+activate          ``act_group`` and the bank group of the ACT slot,
+                  ``act_sid`` and the stack ID of the ACT slot, ``ref_sid`` and
+                  the stack ID of the REFPB slot, or an urgent REFPB request in
+                  its stack ID
+precharge         ``pre_col_bank`` and the bank of the column slot
+================= =============================================================
+
+The rules of the whole channel (``rd_all``, ``wr_all``, ``act_all`` and
+``pre_all`` of ``slot_hold``), the kind blocks of the issue stage and
+``hold`` do not enter the entries. They clear the picker's output, which
+keeps the requests of the retry engine and the sequencer, which arrive
+late, out of the age matrix. ``ilo_timing`` computes ``slot_hold`` (issue
+document, Channel rules), and together with the busy banks it is exactly the
+per-bank check ``ok_now`` of every bank. The blocks keep the picks clear of
+requests that the issue stage takes ahead of them in the same cycle, so that
+every pick is granted as it comes (issue document, Issue stage). The oldest
 candidate of each kind wins, by an age matrix per queue that is written at
 allocation. Between the queues:
 
@@ -268,13 +304,12 @@ Port                    Dir   Type                   Meaning
 ``bank_row_i``          in    ``row_t`` [NUM_BANKS]  open rows
 ``idle_expired_i``      in    [NUM_BANKS]            idle-close candidates
 ``*_ok_i``              in    [NUM_BANKS]            stage-one legality (act, pre, rd, wr)
-``*_ok_now_i``          in    [NUM_BANKS]            stage-two legality (act, pre, rd, wr)
+``slot_hold_i``         in    ``slot_hold_t``        stage-two holds of the slots, by scope
 ``ref_block_i``         in    [NUM_BANKS]            refresh due, no new activate
 ``ref_claim_i``         in    [NUM_BANKS]            refresh takes the bank, drop candidates
 ``bank_pending_o``      out   [NUM_BANKS]            some queued entry targets the bank
-``*_block_i``           in    logic                  no column, activate or precharge pick
-``bank_block_i``        in    [NUM_BANKS]            no pick to these banks
-``act_sid_block_i``     in    [NUM_SID]              no activate in these stack IDs
+``block_i``             in    ``pick_block_t``       kinds, banks and stack ID left to the
+                                                     sources ahead of the pickers
 ``col_pick_o``          out   ``col_pick_t``         column pick with its tag
 ``act_pick_o``          out   ``act_pick_t``         activate pick
 ``pre_pick_o``          out   ``pre_pick_t``         precharge pick
@@ -298,17 +333,17 @@ No stage should hold more than about two adder depths at 400 MHz in ASAP7.
 The hazard compare, the free-entry search and the occupancy counts end in
 registers, and the enqueue only selects between two free-entry searches made
 without it. Stage one is a slot compare, a per-bank OR over the entries for
-the pending-hit term, a 64-to-1 select of the per-bank terms and a few gates.
-Stage two is a 64-to-1 select of the ``*_ok_now`` terms, the age-matrix pick
-(an AND-OR over the queue) and the one-hot select of the winner's fields.
-Every wide OR is written as a reduction or a prefix so that it maps to a
-tree. The age counters are 10-bit down-counters.
+the pending-hit term, a one-hot select of the per-bank terms and a few gates.
+Stage two is a compare of the entry's bank with the slot and block banks,
+the age-matrix pick (an AND-OR over the queue) and the one-hot select of the
+winner's fields. Every wide OR is written as a reduction or a prefix so that
+it maps to a tree. The age counters are 10-bit down-counters.
 
 The path to watch at the top level runs from the slot registers through
-``ilo_timing``, stage two, ``ilo_cmd_issue`` and the column grant back to the
-entry state. If it fails timing, the grant can update the entry a cycle
-later while stage two masks the entry picked in the cycle before, at no loss
-of rate.
+stage two, ``ilo_cmd_issue`` and the column grant back to the entry state and
+the slot registers. Before the compares replaced the per-bank vectors it
+also ran through the ``ok_now`` vectors of ``ilo_timing`` and a 64-to-1
+select per entry.
 
 A generic gate-level synthesis (Yosys ``synth`` and ABC to two-input gates,
 no cell library and no delay target) of ``ilo_sched`` alone gave these

@@ -5,7 +5,7 @@ module ilo_sched_bank_decode
   import ilo_pkg::*;
 #(
     parameter  int unsigned NUM_BANKS = 64,
-    localparam int unsigned NumSid    = NUM_BANKS / BANKS_PER_SID,
+    localparam int unsigned NumSid    = (NUM_BANKS + BANKS_PER_SID - 1) / BANKS_PER_SID,
     localparam int unsigned NumBg     = 1 << BG_W,
     localparam int unsigned NumBa     = 1 << BA_W
 ) (
@@ -37,6 +37,6 @@ module ilo_sched_bank_decode
   end
 
   `ILO_ASSERT_ONEHOT0(bank_decode_onehot, hot_o)
-  `ILO_ASSERT(bank_decode_in_range, (32'(bank_i.sid) < NumSid) |-> (hot_o != '0))
+  `ILO_ASSERT(bank_decode_in_range, (32'(bank_i) < NUM_BANKS) |-> (hot_o != '0))
 
 endmodule

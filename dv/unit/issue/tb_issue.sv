@@ -39,6 +39,7 @@ module tb_issue
   logic [NumBanks-1:0] b_pre_ok, b_pre_ok_now, b_pre_legal;
   logic b_prea_legal, b_settled;
   logic [NumBanks-1:0] act_ok, pre_ok, rd_ok, wr_ok;
+  slot_hold_t slot_hold;
   logic [NumBanks-1:0] act_ok_now, pre_ok_now, rd_ok_now, wr_ok_now;
   logic [NumBanks-1:0] act_legal, pre_legal, rd_legal, wr_legal, refpb_legal;
   logic prea_legal, refab_legal, mrw_legal, clear_legal;
@@ -73,6 +74,7 @@ module tb_issue
   col_pick_t   col_pick;
   act_pick_t   act_pick;
   pre_pick_t   pre_pick;
+  pick_block_t pick_block;
   logic        col_block;
   logic        act_block;
   logic        pre_block;
@@ -131,10 +133,7 @@ module tb_issue
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
-      .act_ok_now_o     (act_ok_now),
-      .pre_ok_now_o     (pre_ok_now),
-      .rd_ok_now_o      (rd_ok_now),
-      .wr_ok_now_o      (wr_ok_now),
+      .hold_o           (slot_hold),
       .act_legal_o      (act_legal),
       .pre_legal_o      (pre_legal),
       .rd_legal_o       (rd_legal),
@@ -215,11 +214,7 @@ module tb_issue
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
-      .col_block_o     (col_block),
-      .act_block_o     (act_block),
-      .pre_block_o     (pre_block),
-      .bank_block_o    (bank_block),
-      .act_sid_block_o (act_sid_block),
+      .block_o         (pick_block),
       .slots_o         (slots),
       .col_now_o       (col_now),
       .col_issue_o     (col_issue)
@@ -430,6 +425,47 @@ module tb_issue
   int col_bank, act_bank, pre_bank;
   logic [NumBanks-1:0] col_cand;
   logic [NumBanks-1:0] act_free;
+
+  // Per-bank stage-two checks: the same-bank part of ilo_bank_state and the
+  // channel holds of ilo_timing, decoded by their scope as the issue document
+  // states it
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_addr_t bank;
+      logic same_col_group;
+      logic same_act_group;
+      bank = bank_addr(b);
+      same_col_group = slots[SLOT_COL].bank.sid == bank.sid && slots[SLOT_COL].bank.bg == bank.bg;
+      same_act_group = slots[SLOT_ACT].bank.sid == bank.sid && slots[SLOT_ACT].bank.bg == bank.bg;
+      rd_ok_now[b] = b_col_ok_now[b] && !slot_hold.rd_all &&
+          !(slot_hold.rd_group && same_col_group);
+      wr_ok_now[b] = b_col_ok_now[b] && !slot_hold.wr_all &&
+          !(slot_hold.wr_group && same_col_group);
+      act_ok_now[b] = b_act_ok_now[b] && !slot_hold.act_all &&
+          !(slot_hold.act_group && same_act_group) &&
+          !(slot_hold.act_sid && slots[SLOT_ACT].bank.sid == bank.sid) &&
+          !(slot_hold.ref_sid && slots[SLOT_MNT].bank.sid == bank.sid);
+      pre_ok_now[b] = b_pre_ok_now[b] && !slot_hold.pre_all &&
+          !(slot_hold.pre_col_bank && slots[SLOT_COL].bank == bank);
+    end
+  end
+
+  // Blocked banks and stack IDs of the issue stage
+  function automatic logic [NumBanks+NUM_SID-1:0] block_vectors(pick_block_t block);
+    logic [NumBanks-1:0] banks;
+    logic [NUM_SID-1:0] sids;
+    for (int b = 0; b < NumBanks; b++) begin
+      banks[b] = (block.pre_bank_valid && int'(block.pre_bank) == b) ||
+                 (block.ref_bank_valid && int'(block.ref_bank) == b);
+    end
+    for (int s = 0; s < NUM_SID; s++) sids[s] = block.ref_sid_valid && int'(block.ref_bank.sid) == s;
+    return {banks, sids};
+  endfunction
+
+  always_comb begin
+    {col_block, act_block, pre_block} = {pick_block.col, pick_block.act, pick_block.pre};
+    {bank_block, act_sid_block} = block_vectors(pick_block);
+  end
 
   // The issue stage grants every pick, so stage two leaves out what it blocks
   function automatic logic [NumBanks-1:0] sid_free(logic [NUM_SID-1:0] block);
@@ -803,9 +839,16 @@ module tb_issue
   col_pick_t r_col_pick_raw;
   act_pick_t r_act_pick_raw;
   pre_pick_t r_pre_pick_raw;
+  pick_block_t r_pick_block;
   logic r_col_block, r_act_block, r_pre_block;
   logic [NumBanks-1:0] r_bank_block;
   logic [NUM_SID-1:0] r_act_sid_block;
+
+  always_comb begin
+    {r_col_block, r_act_block, r_pre_block} =
+        {r_pick_block.col, r_pick_block.act, r_pick_block.pre};
+    {r_bank_block, r_act_sid_block} = block_vectors(r_pick_block);
+  end
   logic r_col_gnt, r_act_gnt, r_pre_gnt;
   logic r_ref_pre_valid, r_ref_pre_urgent, r_ref_pre_gnt;
   logic r_ref_valid, r_ref_urgent, r_ref_gnt;
@@ -854,11 +897,7 @@ module tb_issue
       .refab_legal_i   (r_refab_legal),
       .mrw_legal_i     (r_mrw_legal),
       .clear_legal_i   (r_clear_legal),
-      .col_block_o     (r_col_block),
-      .act_block_o     (r_act_block),
-      .pre_block_o     (r_pre_block),
-      .bank_block_o    (r_bank_block),
-      .act_sid_block_o (r_act_sid_block),
+      .block_o         (r_pick_block),
       .slots_o         (r_slots),
       .col_now_o       (r_col_now),
       .col_issue_o     (r_col_issue)

@@ -7,6 +7,7 @@ SRCS = $(ROOT)/rtl/pkg/ilo_pkg.sv \
        $(ROOT)/rtl/sched/ilo_sched_age.sv \
        $(ROOT)/rtl/sched/ilo_sched_pick_mux.sv \
        $(ROOT)/rtl/sched/ilo_sched_lowest.sv \
+       $(ROOT)/rtl/sched/ilo_sched_bank_decode.sv \
        $(ROOT)/rtl/sched/ilo_sched_rdq.sv \
        $(ROOT)/rtl/sched/ilo_sched_wrq.sv \
        $(ROOT)/rtl/sched/ilo_sched_mode.sv \

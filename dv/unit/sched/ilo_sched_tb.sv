@@ -62,6 +62,7 @@ module ilo_sched_tb
   logic [NumBanks-1:0] pre_ok;
   logic [NumBanks-1:0] rd_ok;
   logic [NumBanks-1:0] wr_ok;
+  slot_hold_t slot_hold;
   logic [NumBanks-1:0] act_ok_now;
   logic [NumBanks-1:0] pre_ok_now;
   logic [NumBanks-1:0] rd_ok_now;
@@ -69,6 +70,7 @@ module ilo_sched_tb
   logic [NumBanks-1:0] ref_block;
   logic [NumBanks-1:0] ref_claim;
   logic [NumBanks-1:0] bank_pending;
+  pick_block_t pick_block;
   logic col_block;
   logic act_block;
   logic pre_block;
@@ -120,18 +122,11 @@ module ilo_sched_tb
       .pre_ok_i         (pre_ok),
       .rd_ok_i          (rd_ok),
       .wr_ok_i          (wr_ok),
-      .act_ok_now_i     (act_ok_now),
-      .pre_ok_now_i     (pre_ok_now),
-      .rd_ok_now_i      (rd_ok_now),
-      .wr_ok_now_i      (wr_ok_now),
+      .slot_hold_i      (slot_hold),
       .ref_block_i      (ref_block),
       .ref_claim_i      (ref_claim),
       .bank_pending_o   (bank_pending),
-      .col_block_i      (col_block),
-      .act_block_i      (act_block),
-      .pre_block_i      (pre_block),
-      .bank_block_i     (bank_block),
-      .act_sid_block_i  (act_sid_block),
+      .block_i          (pick_block),
       .col_pick_o       (col_pick),
       .col_gnt_i        (col_gnt),
       .act_pick_o       (act_pick),
@@ -149,6 +144,41 @@ module ilo_sched_tb
       .wr_pending_o     (wr_pending),
       .idle_o           (idle)
   );
+
+  // Stage-two rules per bank, decoded from the slots, the holds and the
+  // blocks as the scheduler document states them
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_addr_t bank;
+      logic busy;
+      logic same_col_group;
+      logic same_act_group;
+      bank = bank_addr_t'(b);
+      busy = (slots[SLOT_PRE].valid && (slots[SLOT_PRE].cmd == CMD_PREA ||
+                                        slots[SLOT_PRE].bank == bank)) ||
+             (slots[SLOT_ACT].valid && slots[SLOT_ACT].bank == bank) ||
+             (slots[SLOT_MNT].valid && (slots[SLOT_MNT].cmd != CMD_REFPB ||
+                                        slots[SLOT_MNT].bank == bank));
+      same_col_group = slots[SLOT_COL].bank.sid == bank.sid && slots[SLOT_COL].bank.bg == bank.bg;
+      same_act_group = slots[SLOT_ACT].bank.sid == bank.sid && slots[SLOT_ACT].bank.bg == bank.bg;
+      rd_ok_now[b] = !busy && !slot_hold.rd_all && !(slot_hold.rd_group && same_col_group);
+      wr_ok_now[b] = !busy && !slot_hold.wr_all && !(slot_hold.wr_group && same_col_group);
+      act_ok_now[b] = !busy && !slot_hold.act_all && !(slot_hold.act_group && same_act_group) &&
+          !(slot_hold.act_sid && slots[SLOT_ACT].bank.sid == bank.sid) &&
+          !(slot_hold.ref_sid && slots[SLOT_MNT].bank.sid == bank.sid);
+      pre_ok_now[b] = !busy && !slot_hold.pre_all &&
+          !(slot_hold.pre_col_bank && slots[SLOT_COL].bank == bank);
+      bank_block[b] = (pick_block.pre_bank_valid && pick_block.pre_bank == bank) ||
+                      (pick_block.ref_bank_valid && pick_block.ref_bank == bank);
+    end
+    for (int s = 0; s < NUM_SID; s++) begin
+      act_sid_block[s] = pick_block.ref_sid_valid && int'(pick_block.ref_bank.sid) == s;
+    end
+  end
+
+  assign col_block = pick_block.col;
+  assign act_block = pick_block.act;
+  assign pre_block = pick_block.pre;
 
   // Address map of the specification, line to bank, row and column
   function automatic dram_addr_t map_line(line_addr_t line);
@@ -606,6 +636,7 @@ module ilo_sched_tb
   // Per-cycle process
   always @(posedge clk) begin
     phy_cmd_slots_t next;
+    next = '0;
     cycle <= cycle + 1;
     if (!rst_n) begin
       slots <= '0;
@@ -662,8 +693,11 @@ module ilo_sched_tb
         prea_ok = 1'b1;
         for (int k = 0; k < NumBanks; k++)
         if (timed && now_open[k] && cycle + 1 < pre_from(k)) prea_ok = 1'b0;
-        if ($urandom_range(1) == 0) begin
+        if ($urandom_range(2) == 0) begin
           if (prea_ok) next[SLOT_PRE] = '{valid: 1'b1, cmd: CMD_PREA, default: '0};
+        end else if ($urandom_range(1) == 0) begin
+          if (!now_open[b] && (!timed || cycle + 1 >= act_from(b)))
+            next[SLOT_MNT] = '{valid: 1'b1, cmd: CMD_REFPB, bank: bank_addr_t'(b), default: '0};
         end else if (!now_open[b] && (!timed || cycle + 1 >= act_from(b))) begin
           next[SLOT_ACT] = '{
               valid: 1'b1,
@@ -707,36 +741,45 @@ module ilo_sched_tb
     hold_q <= hold;
 
     begin
-      logic [NumBanks-1:0] t_act, t_pre, t_col, n_act, n_pre, n_col;
+      logic [NumBanks-1:0] t_act, t_pre, t_col;
       longint now;
 
-      // Stage one looks two cycles ahead against everything, stage two one cycle ahead against the coming slots
+      // Stage one looks two cycles ahead against everything
       now = cycle + 1;
       for (int b = 0; b < NumBanks; b++) begin
         t_act[b] = !timed || (now + 2 >= act_from(b));
         t_pre[b] = !timed || (now + 2 >= pre_from(b));
         t_col[b] = !timed || (now + 2 >= col_from(b));
-        n_act[b] = !timed || (last_act[b] != now && last_pre[b] != now);
-        n_pre[b] = !timed || (last_act[b] != now && last_pre[b] != now &&
-                              last_wr[b] != now && (last_rd[b] != now || TRtp <= 1));
-        n_col[b] = !timed || (last_act[b] != now && last_pre[b] != now);
       end
       act_ok <= rand_vec(ok_pct) & t_act;
       pre_ok <= rand_vec(ok_pct) & ~pre_force_off & t_pre;
       rd_ok <= rand_vec(ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct) & ~rd_force_off & t_col;
       wr_ok <= rand_vec(ok_pct) & t_col;
-      act_ok_now <= rand_vec(ok_pct) & n_act;
-      pre_ok_now <= rand_vec(ok_pct) & ~pre_force_off & n_pre;
-      rd_ok_now <= rand_vec(ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct) & ~rd_force_off & n_col;
-      wr_ok_now <= rand_vec(ok_pct) & n_col;
+      // Stage two: the holds of the coming slots. The same-bank rules of
+      // an ACT or PRE are the scheduler's own busy banks, and a column
+      // command holds precharges to its bank back through tWR or tRTP.
+      slot_hold.rd_all <= ($urandom_range(99) >= (ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct));
+      slot_hold.wr_all <= ($urandom_range(99) >= ok_pct);
+      slot_hold.act_all <= ($urandom_range(99) >= ok_pct);
+      slot_hold.pre_all <= ($urandom_range(99) >= ok_pct);
+      slot_hold.rd_group <= ($urandom_range(99) >= ok_pct);
+      slot_hold.wr_group <= ($urandom_range(99) >= ok_pct);
+      slot_hold.act_group <= ($urandom_range(99) >= ok_pct);
+      slot_hold.act_sid <= ($urandom_range(99) >= ok_pct);
+      slot_hold.ref_sid <= ($urandom_range(99) >= ok_pct);
+      slot_hold.pre_col_bank <= ($urandom_range(99) >= ok_pct) ||
+          (timed && next[SLOT_COL].valid && (next[SLOT_COL].cmd == CMD_WR || TRtp > 1));
     end
     ref_block  <= rand_vec(ref_pct);
     ref_claim  <= rand_vec(ref_pct);
-    col_block  <= ($urandom_range(99) < block_pct);
-    act_block  <= ($urandom_range(99) < block_pct);
-    pre_block  <= ($urandom_range(99) < block_pct);
-    bank_block <= rand_vec(block_pct);
-    for (int s = 0; s < NUM_SID; s++) act_sid_block[s] <= ($urandom_range(99) < block_pct);
+    pick_block.col <= ($urandom_range(99) < block_pct);
+    pick_block.act <= ($urandom_range(99) < block_pct);
+    pick_block.pre <= ($urandom_range(99) < block_pct);
+    pick_block.pre_bank_valid <= ($urandom_range(99) < 4 * block_pct);
+    pick_block.pre_bank <= bank_addr_t'($urandom_range(NumBanks - 1));
+    pick_block.ref_bank_valid <= ($urandom_range(99) < 4 * block_pct);
+    pick_block.ref_bank <= bank_addr_t'($urandom_range(NumBanks - 1));
+    pick_block.ref_sid_valid <= ($urandom_range(99) < 2 * block_pct);
     hold <= ($urandom_range(99) < hold_pct) || !rst_n;
     wr_pick_hold <= ($urandom_range(99) < wph_pct);
     col_gnt_en <= ($urandom_range(99) < gnt_pct);
