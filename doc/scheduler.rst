@@ -340,10 +340,9 @@ winner's fields. Every wide OR is written as a reduction or a prefix so that
 it maps to a tree. The age counters are 10-bit down-counters.
 
 The path to watch at the top level runs from the slot registers through
-stage two, ``ilo_cmd_issue`` and the column grant back to the entry state and
-the slot registers. Before the compares replaced the per-bank vectors it
-also ran through the ``ok_now`` vectors of ``ilo_timing`` and a 64-to-1
-select per entry.
+the stage-two compares, the age matrix, the pick multiplexer and
+``ilo_cmd_issue`` back to the slot registers and, through the column grant,
+to the entry state.
 
 A generic gate-level synthesis (Yosys ``synth`` and ABC to two-input gates,
 no cell library and no delay target) of ``ilo_sched`` alone gave these

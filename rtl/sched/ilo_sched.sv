@@ -292,10 +292,9 @@ module ilo_sched
   // Stage two. Each entry compares its own bank with the banks of the slot
   // registers and of the urgent refresh requests, which are all registers,
   // so no per-bank vector is selected on the pick path. Rules of the whole
-  // channel and the blocks of the issue stage kill a picker's output instead
-  // of entering every entry, which keeps the late issue requests out of the
-  // age matrix. Together this is the old per-bank check, and every pick is
-  // still granted as it comes.
+  // channel and the blocks of the issue stage clear a picker's output rather
+  // than enter every entry, to keep the late retry and sequencer requests out
+  // of the age matrix.
   stage2_t rd_stage2;
   stage2_t wr_stage2;
   logic    col_rd_kill;
