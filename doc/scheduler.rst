@@ -344,18 +344,69 @@ the stage-two compares, the age matrix, the pick multiplexer and
 ``ilo_cmd_issue`` back to the slot registers and, through the column grant,
 to the entry state.
 
-A generic gate-level synthesis (Yosys ``synth`` and ABC to two-input gates,
-no cell library and no delay target) of ``ilo_sched`` alone gave these
-figures. They count gates, not picoseconds, and are only a guide until the
-ASAP7 run. In the large build the longest path is the free-entry search from
-``rd_done``, in the small build the column pick from the slot registers.
+Implementation cost
+-------------------
 
-======== ============= ========== ==========================================
-Build    Cells         Flops      Longest path between registers and ports
-======== ============= ========== ==========================================
-small    58,700        5,440      34 gates
-large    396,100       19,610     47 gates
-======== ============= ========== ==========================================
+Every figure below comes from ``make synth-unit`` with the parameters of
+the large build: ASAP7 RVT cells of the slow corner, ``abc -D 2500``, the
+unit flattened and timed alone with 40 % of the cycle on each side of its
+ports. The submodules were run as their own units with ``UNIT_G`` set, and
+``ilo_sched`` includes both queues, both age matrices, the hazard chains and
+the shared terms. A flattened unit is optimized across its submodules, so
+the parts do not add up to the whole.
+
+Most of the logic of a queue went into per-entry bank look-ups. Each read
+entry selected eight 64-bit vectors with its own 64-to-1 multiplexers, five
+in stage one and three in stage two, and the per-bank summaries compared
+every entry's bank with all 64 banks. Now an entry decodes its bank to
+one-hot once, selects three stage-one terms with that decode, and the
+summaries take their bank match from the same decode. Stage two compares
+the entry's bank with six registered banks.
+
+========================= ====================================== ========= ======== ========= ========
+Unit                      ``make synth-unit`` arguments          Cells     Flops    Cells     Flops
+                                                                 before    before   after     after
+========================= ====================================== ========= ======== ========= ========
+``ilo_sched`` (hazards)   ``UNIT=ilo_sched UNIT_BUILD=large``    247,279   19,612   207,085   19,612
+``ilo_sched_rdq``         ``UNIT=ilo_sched_rdq UNIT_BUILD=large  171,513   10,791   141,352   10,791
+                          UNIT_G="-GN=99 -GNUM_BANKS=64"``
+``ilo_sched_wrq``         ``UNIT=ilo_sched_wrq UNIT_BUILD=large  66,603    3,333    44,782    3,333
+                          UNIT_G="-GN=49 -GNUM_BANKS=64"``
+``ilo_sched_age``, reads  ``UNIT=ilo_sched_age UNIT_BUILD=large  37,792    4,851    unchanged
+                          UNIT_G="-GN=99 -GNUM_PICK=3"``
+``ilo_sched_age``, writes ``UNIT=ilo_sched_age UNIT_BUILD=large  8,954     1,176    unchanged
+                          UNIT_G="-GN=49 -GNUM_PICK=3"``
+========================= ====================================== ========= ======== ========= ========
+
+The queues include their own age matrices. The flops did not change, because
+the decode and the stage-two compares are combinational. The ``ilo_sched``
+figure before the change is the one recorded in the synthesis document. The
+submodule figures before it were measured on the commit just before the
+change.
+
+In the ``ilo_sched`` unit the worst path runs from ``slots_i`` to
+``col_pick_o``, both ports. It took 1,490 ps before the change (-990.1 ps
+of slack under the 40 % budgets) and 1,386 ps after it (-886.3 ps), and the
+worst register-to-register slack went from +1,125.8 ps to +1,047.2 ps.
+Before the change the stage-two masks also came through ``ilo_timing``,
+whose ``ok_now`` vectors took 446 ps from the slot registers, and that
+piece is gone from the path. Of the 1,386 ps, about 300 ps is a chain of
+buffers on the fan-out of the slot bank fields to every entry's compare,
+which placement would rebuild as a tree, and about 930 ps is the age matrix
+and the pick multiplexer.
+
+The whole stage-two path is in one netlist only in a channel run.
+``make synth-unit UNIT=ilo_channel UNIT_BUILD=small`` gives 157,555 cells
+and a worst register-to-register slack of +481.0 ps, on a path from the
+write data path's pick hold into the scheduler. The paths into the slot
+registers, the end of the stage-two path, have at least +787 ps there. That
+figure comes from OpenSTA run by hand on the netlist of that target
+(``report_checks -to`` the D pins driven by the slot register inputs), not
+from a make target. For the large build no channel run was finished on this
+RTL. Adding the 1,386 ps above to about 85 ps from clock to flop output and
+the 659.4 ps from a pick to the slot registers that the synthesis document
+reports gives about 2,130 ps, or some 370 ps of slack before wires, which
+is short of the 500 ps aimed for.
 
 Assertions
 ----------

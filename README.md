@@ -130,7 +130,7 @@ the whole-build attempt are in `doc/synthesis.rst`):
 
 | unit | cells | worst slack | register to register | worst path |
 |---|---|---|---|---|
-| `ilo_sched` (with the hazard chains) | 247,279 | -990.1 ps | +1,125.8 ps | `slots_i` to `col_pick_o` (ports) |
+| `ilo_sched` (with the hazard chains) | 207,085 | -886.3 ps | +1,047.2 ps | `slots_i` to `col_pick_o` (ports) |
 | `ilo_axi_rd` (with the ROB) | 34,225 | -232.7 ps | -232.7 ps | ROB beat grant to slot state |
 | `ilo_retry` | 62,741 | -328.5 ps | +798.1 ps | `bank_row_i` to `rty_cmd_o` (ports) |
 | `ilo_hazard` | 37,236 | -1.8 ps | +1,738.3 ps | `rd_lookup_i` to the line (ports) |
@@ -170,22 +170,26 @@ Targets and features:
   the mapping step (peak 3.3 GB), so there is no whole-build cell count or
   slack for the present RTL. The first whole run (abc, an earlier RTL) gave
   982,022 cells and -787 ps.
-- The logic of the large build has not been cut down. The scheduler alone
-  is 247,279 cells in its unit run, and its age matrices, per-entry bank
-  selects and per-bank summaries were not reworked, because only one timing
-  change fitted in with a full test round.
+- The logic of the large build is still far too big. The scheduler's unit
+  run went from 247,279 to 207,085 cells when the per-entry bank selects and
+  compares gave way to one bank decode per entry and stage-two compares
+  (Scheduler document, Implementation cost). The age matrices, the pick
+  multiplexers and the per-bank summaries over every entry were not reworked.
 - The read reorder buffer misses 400 MHz alone: `make synth-unit
   UNIT=ilo_axi_rd UNIT_BUILD=large UNIT_G=` gives -232.7 ps from register to
   register on 875 endpoints (-1,217.3 ps on 2,712 before the arbiter change).
   The rest of the path is a chain of 17 buffers on the fan-out of the beat
   grant, which the layout flow's repair would rebuild, and it has not been
   run.
-- The stage-two pick path (`ilo_timing`, the queues, the issue stage) spans
-  units, so no unit run times it, and it is not shown to meet 2,500 ps. Its
-  pieces, timed by hand on the unit netlists, add up to about 2,390 ps
-  (`doc/synthesis.rst`, Results), with no wires counted. The picks now leave
-  the grant path (the issue stage grants them as they come, behind
-  stage-two blocks).
+- The stage-two pick path of the large build is not shown with the margin
+  aimed for (500 ps before placement). Stage two now compares each entry's
+  bank with the slot registers instead of selecting the `ok_now` vectors of
+  `ilo_timing`, so the path runs from the slot registers through the
+  compares, the age matrix, the pick multiplexer and the issue stage. Its
+  pieces add up to about 2,130 ps (Scheduler document, Implementation cost),
+  with no wires counted. No large channel run was finished on this RTL. In
+  `make synth-unit UNIT=ilo_channel UNIT_BUILD=small` the paths into the slot
+  registers have at least +787 ps and the worst register path +481.0 ps.
 - Unit runs of `ilo_sched`, `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
   `ilo_rd_return`, `ilo_timing` and `ilo_hazard` fail only on paths from an
   input port to an output port under the 40 % budgets on both sides. In the
