@@ -428,13 +428,17 @@ grants picks (at random in the random test) and loads the slot registers, a
 bank model driven by those slots, a same-bank timing model (tRCD, tRAS, tRP,
 tRC, tRTP, tWR) or random ``ok`` vectors, and data paths that answer reads,
 merges and confirmations after fixed delays. The data path model cancels a
-scrub's merge unless its read needed correction. It checks every pick against the
-bank state, the ``ok`` and ``ok_now`` vectors of the right cycles, refresh
-claims, ``hold`` and ``wr_pick_hold``. A transaction model checks that each
-column command is for the oldest unretired request of its line, with the
-right tag, ``last_try`` and poison bit, that ``rd_done_line`` names the line
-of each finished read, and checks the readies and counts every cycle. Every
-test must finish all its traffic.
+scrub's merge unless its read needed correction. The stage-two holds and
+the blocks are drawn at random, and while the pickers are held the issue
+stage model also puts a PREA, an ACT or a REFPB of its own into the slots.
+The testbench decodes the holds, blocks and slots per bank as this document
+states them, and checks every pick against the bank state, the ``ok`` and
+decoded ``ok_now`` of the right cycles, refresh claims, ``hold`` and
+``wr_pick_hold``. A transaction model checks that each column command is
+for the oldest unretired request of its line, with the right tag,
+``last_try`` and poison bit, that ``rd_done_line`` names the line of each
+finished read, and checks the readies and counts every cycle. Every test
+must finish all its traffic.
 
 ================ ===============================================================
 Test             Checks
