@@ -59,7 +59,6 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
-TB_KNOWN_FAIL += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

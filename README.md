@@ -184,14 +184,6 @@ Failing tests:
   as its activate is legal, so we expect the engine to open that bank ahead
   of the refresh there.
 
-- `alert_wpe_replay` (both builds): the replay-order case of the cycle model
-  of the retry engine (recovery model document, Open case in the retry
-  engine). With `WPE_LAT` 3, W's replayed WR fails write parity and R's
-  replayed RD becomes legal in the cycle in which the engine marks W owed
-  again. R is granted in that cycle and reaches the PHY ahead of W's resend,
-  against the window order of the interface specification (Error recovery,
-  Alert recovery). No data is wrong, because W and R are on different lines.
-
 Targets and features:
 
 - `make coverage` fails on one cover point. `rd_dropped_after_replay` of
