@@ -244,13 +244,13 @@ Targets and features:
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
 - The layout target (`make pnr`) is not written yet. `make formal` proves three small blocks only (`doc/formal.rst`).
-- The Murphi models run only at very small sizes (see the recovery model
-  document). The cycle model does not contain the back-to-back replay or
-  the bank look-ahead of the retry engine, and on a loaded machine
-  `make model` stops the message model at its 300 s time-out (run to the
-  end it reports no error in 392 s of CPU time). The enqueue same-cycle
-  retire case has no directed test that forces that exact cycle
-  (`hazard_retire_same_cycle` sweeps the write over 24 cycles around it).
+- The Murphi models run only at very small sizes, cut so that `make model`
+  finishes within its five-minute limit per model (recovery model document,
+  what the cuts leave out). The cycle model has one row per bank, so it never
+  takes the precharge before a replay, and no software mode-register writes.
+  The enqueue same-cycle retire case has no directed test that forces that
+  exact cycle (`hazard_retire_same_cycle` sweeps the write over 24 cycles
+  around it).
 - The directed tests of the data-error and maintenance groups run on one
   seed each. The random tests run on three seeds per build and the directed
   recovery tests on two.
