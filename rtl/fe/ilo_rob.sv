@@ -2,7 +2,9 @@
 // last R beat, and its line lands in a RAM when the data path returns it. The
 // slots of one ID are chained in allocation order and a slot may send only
 // once its predecessor has sent its last beat. Ready head slots are served
-// round robin, one beat per cycle, through a three-entry R output queue.
+// round robin, one beat per cycle, through a three-entry R output queue. To
+// keep the wide pick out of the grant loop, each group of slots registers
+// its candidates from the next slot state, and the grant only chooses a group.
 `include "ilo_assert.svh"
 
 module ilo_rob
@@ -42,11 +44,54 @@ module ilo_rob
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
+  // The beat grant is split into groups of slots, 8 groups of 16 for 128
+  // slots. The low bits of a slot number are its member index in the group.
+  localparam int unsigned MemberW = (SlotW + 1) / 2;
+  localparam int unsigned GroupSize = 1 << MemberW;
+  localparam int unsigned NumGroups = (ROB_SLOTS + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned PadSlots = NumGroups * GroupSize;
+
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [AXI_LEN_W-1:0] beats_t;
+  typedef logic [GroupSize-1:0] members_t;
+  typedef logic [NumGroups-1:0] groups_t;
+  typedef logic [MemberW-1:0] member_t;
 
   function automatic slot_t next_slot(slot_t s);
     return (s == slot_t'(ROB_SLOTS - 1)) ? '0 : s + 1'b1;
+  endfunction
+
+  // Bits above the lowest set bit, as an OR prefix of log2 levels
+  function automatic members_t members_above(members_t bits);
+    members_t prefix;
+    prefix = bits << 1;
+    for (int unsigned step = 1; step < GroupSize; step = step * 2) begin
+      prefix = prefix | (prefix << step);
+    end
+    return prefix;
+  endfunction
+
+  function automatic members_t lowest_member(members_t bits);
+    return bits & ~members_above(bits);
+  endfunction
+
+  function automatic groups_t groups_above(groups_t bits);
+    groups_t prefix;
+    prefix = bits << 1;
+    for (int unsigned step = 1; step < NumGroups; step = step * 2) begin
+      prefix = prefix | (prefix << step);
+    end
+    return prefix;
+  endfunction
+
+  function automatic member_t member_index(members_t hot);
+    member_t index;
+    index = '0;
+    for (int unsigned m = 0; m < GroupSize; m++) begin
+      if (hot[m]) index |= member_t'(m);
+    end
+    return index;
   endfunction
 
   // Slot state, beats counts the beats still to send minus one
@@ -84,10 +129,35 @@ module ilo_rob
   logic       [    FreeW-1:0] free_count_q;
   slot_t                      alloc_slot;
 
+  // Round-robin state and the registered candidates of every group: the
+  // lowest ready slot above the last winner and the lowest ready slot
+  logic       [ PadSlots-1:0] mask_d;
+  logic       [ PadSlots-1:0] mask_q;
+  logic       [ROB_SLOTS-1:0] filled_base;
+  logic       [ROB_SLOTS-1:0] data_hot;
+  logic       [ PadSlots-1:0] ready_base;
+  logic       [ PadSlots-1:0] ready_data;
+  members_t   [NumGroups-1:0] masked_hot_d;
+  members_t   [NumGroups-1:0] masked_hot_q;
+  members_t   [NumGroups-1:0] plain_hot_d;
+  members_t   [NumGroups-1:0] plain_hot_q;
+  groups_t                    masked_any_d;
+  groups_t                    masked_any_q;
+  groups_t                    plain_any_d;
+  groups_t                    plain_any_q;
+
   // Beat issue
-  logic       [ROB_SLOTS-1:0] candidates;
-  logic       [ROB_SLOTS-1:0] on_last;
+  logic                       use_masked;
+  groups_t                    group_gnt;
+  members_t   [NumGroups-1:0] cand_hot;
+  member_t    [NumGroups-1:0] cand_member;
+  groups_t                    cand_last;
+  logic       [ PadSlots-1:0] gnt_pad;
   logic       [ROB_SLOTS-1:0] gnt;
+  logic       [ROB_SLOTS-1:0] on_last;
+  logic       [ PadSlots-1:0] on_last_pad;
+  logic       [   GroupW-1:0] gnt_group;
+  member_t                    gnt_member;
   slot_t                      gnt_slot;
   logic                       any_ready;
   logic                       credit;
@@ -95,6 +165,8 @@ module ilo_rob
   logic                       final_beat;
   logic                       slot_done;
   axi_id_t                    gnt_id;
+  logic                       gnt_poison;
+  logic                       gnt_last;
   logic                       data_valid;
   slot_t                      data_slot;
   line_data_t                 ram_data;
@@ -116,33 +188,64 @@ module ilo_rob
   assign data_valid = rob_wr_i.valid && !fatal_i;
   assign data_slot = rob_wr_i.slot[SlotW-1:0];
 
-  // Pick a beat
-  assign candidates = busy_q & filled_q & ~wait_q;
-  assign credit = (32'(out_count) + 32'(ram_pending_q)) < OutDepth;
-  assign issue = credit && any_ready;
-
-  ilo_rr_arb #(
-      .N(ROB_SLOTS)
-  ) u_beat_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (candidates),
-      .accept_i   (issue),
-      .gnt_o      (gnt),
-      .gnt_idx_o  (gnt_slot),
-      .gnt_valid_o(any_ready)
-  );
-
-  // Taken from the one-hot grant to keep the index encoder off this path
+  // Slots past ROB_SLOTS in the last group never take part
   always_comb begin
+    on_last_pad = '0;
     for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
       on_last[s] = (beats_q[s] == '0);
     end
+    on_last_pad[ROB_SLOTS-1:0] = on_last;
   end
 
-  assign final_beat = |(gnt & on_last);
+  // Candidate of every group
+  assign use_masked = |masked_any_q;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      cand_hot[g] = use_masked ? masked_hot_q[g] : plain_hot_q[g];
+      cand_member[g] = member_index(cand_hot[g]);
+      cand_last[g] = |(cand_hot[g] & on_last_pad[g*GroupSize+:GroupSize]);
+    end
+  end
+
+  // Pick a group
+  assign group_gnt = (use_masked ? masked_any_q : plain_any_q) & ~groups_above(
+      use_masked ? masked_any_q : plain_any_q
+  );
+  assign any_ready = |plain_any_q;
+  assign credit = (32'(out_count) + 32'(ram_pending_q)) < OutDepth;
+  assign issue = credit && any_ready;
+
+  always_comb begin
+    gnt_group  = '0;
+    gnt_member = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      gnt_pad[g*GroupSize+:GroupSize] = group_gnt[g] ? cand_hot[g] : '0;
+      if (group_gnt[g]) begin
+        gnt_group |= GroupW'(g);
+        gnt_member |= cand_member[g];
+      end
+    end
+  end
+
+  assign gnt = gnt_pad[ROB_SLOTS-1:0];
+  assign gnt_slot = slot_t'({gnt_group, gnt_member});
+  assign final_beat = |(group_gnt & cand_last);
   assign slot_done = issue && final_beat;
-  assign gnt_id = id_q[gnt_slot];
+
+  // Attributes of the winner, off the grant loop
+  always_comb begin
+    gnt_id = '0;
+    gnt_poison = 1'b0;
+    gnt_last = 1'b0;
+    for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
+      if (gnt[s]) begin
+        gnt_id |= id_q[s];
+        gnt_poison |= poison_q[s];
+        gnt_last |= last_q[s];
+      end
+    end
+  end
 
   // Slot updates
   always_comb begin
@@ -160,27 +263,26 @@ module ilo_rob
     tail_valid_d = tail_valid_q;
 
     // Beat sent
-    if (issue) begin
-      if (final_beat) begin
-        busy_d[gnt_slot]   = 1'b0;
-        filled_d[gnt_slot] = 1'b0;
-      end else begin
-        beats_d[gnt_slot] = beats_q[gnt_slot] - 1'b1;
+    for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
+      if (issue && gnt[s]) begin
+        if (on_last[s]) begin
+          busy_d[s]   = 1'b0;
+          filled_d[s] = 1'b0;
+        end else begin
+          beats_d[s] = beats_q[s] - 1'b1;
+        end
       end
     end
 
-    // Release the successor
+    // Release the successor. A valid tail of an ID always holds that ID, so
+    // comparing every tail with the slot is the same as looking up its ID.
     if (slot_done) begin
       for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
         if (wait_q[s] && prev_q[s] == gnt_slot) wait_d[s] = 1'b0;
       end
-      if (tail_q[gnt_id] == gnt_slot) tail_valid_d[gnt_id] = 1'b0;
-    end
-
-    // Line data
-    if (data_valid) begin
-      filled_d[data_slot] = 1'b1;
-      poison_d[data_slot] = rob_wr_i.poison;
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        if (tail_q[i] == gnt_slot) tail_valid_d[i] = 1'b0;
+      end
     end
 
     // New visit, chained behind the youngest slot of its ID unless that one
@@ -204,6 +306,65 @@ module ilo_rob
     if (fatal_i) begin
       filled_d = filled_d | unanswered;
       poison_d = poison_d | unanswered;
+    end
+    filled_base = filled_d;
+
+    // Line data, never together with a fatal error
+    if (data_valid) begin
+      filled_d[data_slot] = 1'b1;
+      poison_d[data_slot] = rob_wr_i.poison;
+    end
+  end
+
+  // Next round-robin mask, every slot above the winner
+  always_comb begin
+    groups_t later;
+    later  = groups_above(group_gnt);
+    mask_d = mask_q;
+    if (issue) begin
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        mask_d[g*GroupSize+:GroupSize] = group_gnt[g] ?
+            members_above(cand_hot[g]) : {GroupSize{later[g]}};
+      end
+    end
+  end
+
+  // Candidates for the next cycle, picked from the next slot state so that
+  // the grant itself is only a choice among registered candidates. Both
+  // picks, with and without the returning line, are made and rob_wr_i only
+  // selects one, because its valid comes late from the decoder.
+  always_comb begin
+    for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
+      data_hot[s] = (data_slot == slot_t'(s));
+    end
+  end
+
+  always_comb begin
+    ready_base = '0;
+    ready_data = '0;
+    ready_base[ROB_SLOTS-1:0] = busy_d & filled_base & ~wait_d;
+    ready_data[ROB_SLOTS-1:0] = busy_d & (filled_base | data_hot) & ~wait_d;
+  end
+
+  always_comb begin
+    members_t base_group;
+    members_t data_group;
+    members_t mask_group;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      base_group = ready_base[g*GroupSize+:GroupSize];
+      data_group = ready_data[g*GroupSize+:GroupSize];
+      mask_group = mask_d[g*GroupSize+:GroupSize];
+      if (data_valid) begin
+        plain_hot_d[g]  = lowest_member(data_group);
+        masked_hot_d[g] = lowest_member(data_group & mask_group);
+        plain_any_d[g]  = |data_group;
+        masked_any_d[g] = |(data_group & mask_group);
+      end else begin
+        plain_hot_d[g]  = lowest_member(base_group);
+        masked_hot_d[g] = lowest_member(base_group & mask_group);
+        plain_any_d[g]  = |base_group;
+        masked_any_d[g] = |(base_group & mask_group);
+      end
     end
   end
 
@@ -239,9 +400,14 @@ module ilo_rob
       for (int unsigned s = 0; s < ROB_SLOTS; s++) begin
         free_q[s] <= slot_t'(s);
       end
-      free_head_q  <= '0;
-      free_tail_q  <= '0;
+      free_head_q <= '0;
+      free_tail_q <= '0;
       free_count_q <= FreeW'(ROB_SLOTS);
+      mask_q <= '1;
+      masked_hot_q <= '0;
+      plain_hot_q <= '0;
+      masked_any_q <= '0;
+      plain_any_q <= '0;
     end else begin
       busy_q <= busy_d;
       filled_q <= filled_d;
@@ -257,6 +423,11 @@ module ilo_rob
       free_head_q <= free_head_d;
       free_tail_q <= free_tail_d;
       free_count_q <= free_count_d;
+      mask_q <= mask_d;
+      masked_hot_q <= masked_hot_d;
+      plain_hot_q <= plain_hot_d;
+      masked_any_q <= masked_any_d;
+      plain_any_q <= plain_any_d;
     end
   end
 
@@ -286,8 +457,8 @@ module ilo_rob
       ram_pending_q <= issue;
       if (issue) begin
         beat_id_q <= gnt_id;
-        beat_poison_q <= poison_q[gnt_slot];
-        beat_last_q <= final_beat && last_q[gnt_slot];
+        beat_poison_q <= gnt_poison;
+        beat_last_q <= final_beat && gnt_last;
       end
     end
   end
@@ -345,6 +516,24 @@ module ilo_rob
   `ILO_ASSERT(rob_slot_count, $countones(busy_q) + int'(free_count_q) == int'(ROB_SLOTS))
   `ILO_ASSERT(rob_out_room, !ram_pending_q || out_push_ready)
   `ILO_ASSERT(rob_one_head, one_head_per_id(busy_q & ~wait_q, id_q))
+  `ILO_ASSERT_ONEHOT0(rob_gnt_onehot, gnt_pad)
+
+  // The registered candidates must be what a flat round robin over the
+  // present slot state would pick
+  logic [PadSlots-1:0] ready_now;
+  always_comb begin
+    ready_now = '0;
+    ready_now[ROB_SLOTS-1:0] = busy_q & filled_q & ~wait_q;
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group_checks
+    `ILO_ASSERT(rob_plain_cand, plain_hot_q[g] == lowest_member(ready_now[g*GroupSize+:GroupSize]
+                ) && plain_any_q[g] == |ready_now[g*GroupSize+:GroupSize])
+    `ILO_ASSERT(rob_masked_cand, masked_hot_q[g] == lowest_member(
+                ready_now[g*GroupSize+:GroupSize] & mask_q[g*GroupSize+:GroupSize]
+                ) && masked_any_q[g] ==
+                    |(ready_now[g*GroupSize+:GroupSize] & mask_q[g*GroupSize+:GroupSize]))
+  end
 
   for (genvar s = 0; s < ROB_SLOTS; s++) begin : g_slot_checks
     `ILO_ASSERT(rob_wait_chain,

@@ -8,7 +8,6 @@ JOBS      ?= 2
 SRCS = $(ROOT)/rtl/pkg/ilo_pkg.sv \
        $(ROOT)/rtl/prim/ilo_fifo.sv \
        $(ROOT)/rtl/prim/ilo_ram_1r1w.sv \
-       $(ROOT)/rtl/prim/ilo_rr_arb.sv \
        $(ROOT)/rtl/fe/ilo_addr_map.sv \
        $(ROOT)/rtl/fe/ilo_enq.sv \
        $(ROOT)/rtl/fe/ilo_axi_wr.sv \
