@@ -109,6 +109,22 @@ and RRESP is SLVERR on every beat of a poisoned slot (its data is then
 zero). The slot returns to the free list when its last beat is read from
 the RAM.
 
+A flat pick over 128 slots followed by the slot update does not fit in a
+cycle at 400 MHz, so we build the same round robin from registered parts.
+The slots are cut into groups of 16 (8 in the small build). Every cycle,
+each group picks from the slot state of the next cycle two candidates, its
+lowest ready slot and its lowest ready slot above the last winner, and
+registers them. The grant then only has to choose a group: the lowest group
+with a candidate above the last winner, or else the lowest group with any
+candidate. That is exactly the slot the flat round robin would have picked,
+and an assertion checks every cycle that the candidates are what a flat
+pick over the present state would give. Because the candidates are
+picked from the next state, a line returned in cycle C can still be granted
+in C+1 and a successor released by a final beat can be granted in the cycle
+after it. The line valid of ``rob_wr`` comes late from the decoder, so each
+group makes its picks both with and without the returning line and the
+valid only selects one of them.
+
 The RAM has a registered read, so a beat picked in cycle T enters the R
 output queue at the end of T+1. The output queue has three entries and a
 beat is picked only while the queue and the RAM stage hold fewer than three
@@ -218,7 +234,9 @@ alignment, WLAST on the counted last beat). The reorder buffer checks that a
 slot is never allocated twice, that data only arrives for an open slot that
 has none yet, that no beat comes from a free or waiting slot, that busy and
 free slots add up to ``ROB_SLOTS``, that every chain link points to an open
-slot of the same ID, and that each ID has at most one slot able to send. The
+slot of the same ID, that each ID has at most one slot able to send, and
+that the registered candidates of every group are the picks of a flat round
+robin over the present slot state. The
 write side checks that the open-burst count matches the bursts it holds and
 that a visit never spans two lines or ends inside one. The arbiter checks
 the priority and the turn taking.
