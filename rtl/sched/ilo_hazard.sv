@@ -158,19 +158,30 @@ module ilo_hazard
   // A predecessor that retires in the enqueue cycle leaves nothing to wait for
   assign new_blocked = |(rd_match & ~rd_retire_hot) || |(wr_match & ~wr_retire_hot);
 
+  // Lines and links are not reset. They are read only for a valid entry, or
+  // under a tail or blocked bit, and those bits are reset.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < RD_QUEUE; e++) begin
+      if (rd_alloc_hot[e]) begin
+        rd_line_q[e] <= line_i;
+        rd_link_q[e] <= new_link;
+      end
+    end
+    for (int unsigned e = 0; e < WR_QUEUE; e++) begin
+      if (wr_alloc_hot[e]) begin
+        wr_line_q[e] <= line_i;
+        wr_link_q[e] <= new_link;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_tail_q    <= '0;
       rd_blocked_q <= '0;
-      for (int unsigned e = 0; e < RD_QUEUE; e++) begin
-        rd_line_q[e] <= '0;
-        rd_link_q[e] <= '0;
-      end
     end else begin
       for (int unsigned e = 0; e < RD_QUEUE; e++) begin
         if (rd_alloc_hot[e]) begin
-          rd_line_q[e]    <= line_i;
-          rd_link_q[e]    <= new_link;
           rd_tail_q[e]    <= rd_tail_i;
           rd_blocked_q[e] <= new_blocked;
         end else begin
@@ -195,15 +206,9 @@ module ilo_hazard
       wr_tail_q    <= '0;
       wr_blocked_q <= '0;
       wr_waited_q  <= '0;
-      for (int unsigned e = 0; e < WR_QUEUE; e++) begin
-        wr_line_q[e] <= '0;
-        wr_link_q[e] <= '0;
-      end
     end else begin
       for (int unsigned e = 0; e < WR_QUEUE; e++) begin
         if (wr_alloc_hot[e]) begin
-          wr_line_q[e]    <= line_i;
-          wr_link_q[e]    <= new_link;
           wr_tail_q[e]    <= 1'b1;
           wr_blocked_q[e] <= new_blocked;
           wr_waited_q[e]  <= 1'b0;
