@@ -241,6 +241,52 @@ write side checks that the open-burst count matches the bursts it holds and
 that a visit never spans two lines or ends inside one. The arbiter checks
 the priority and the turn taking.
 
+Implementation cost
+-------------------
+
+The figures come from unit synthesis of the large build at 2,500 ps, slow
+corner, before placement. Each line is ``make synth-unit UNIT=<unit>
+UNIT_BUILD=large UNIT_G=``, which gives both units their default parameters
+(the large build, 128 reorder slots and 99 + 49 hazard entries). The unit run
+puts the 40 % input and output budgets on the unit's own ports, so the
+register-to-register slack is the figure that carries over into the block.
+Area is the sum of the cell areas in square micrometres.
+
+============== =========================== ====== ===== ===== ========== ==========
+Unit           RTL                         Cells  Flops Area  Reg to reg Worst
+                                                              slack (ps) slack (ps)
+============== =========================== ====== ===== ===== ========== ==========
+``ilo_axi_rd`` flat beat grant             34,225 6,516 5,062 -232.7     -232.7
+``ilo_axi_rd`` grouped beat grant          35,059 6,788 5,316 +1,069.1   +74.9
+``ilo_hazard`` every register reset        37,236 5,229 5,095 +1,738.3   -1.8
+``ilo_hazard`` lines and links not reset   36,584 5,229 4,990 +1,769.9   +0.8
+============== =========================== ====== ===== ===== ========== ==========
+
+With the flat grant the pick over 128 slots took about 1.6 ns and a chain of
+17 buffers then drove the granted slot to the slot state, which failed on 875
+endpoints. The grouped grant costs 272 flops (two candidates and two valid
+bits per group) and the second set of picks for the late line valid. Its
+worst register path runs from the R output queue count through ``issue``
+and its fan-out to the slot state, and the worst path of the unit is
+``fatal_i`` to ``rd_line_valid_o``, port to port, where ``fatal_i`` is a
+register in the block. The idle read latency and the order of the beats are
+unchanged (``perf_latency`` median 24 and worst 26 cycles, ``perf_stream``
+100.0 %, both in ``make test``).
+
+The hazard chains are mostly storage and compare that every rule needs. To
+see where the cells go we mapped copies with one part removed at a time with
+plain Yosys ``synth`` and generic gates (no make target runs this), against
+37,271 generic cells for the whole unit. The line compare at enqueue is
+about 12,600 cells (the copy compared one bit), the release of blocked
+entries with the link registers about 11,600 (the copy never released), the
+two line lookups for the error log about 6,200, and the line, tail and
+blocked registers most of the rest. The release compares every link with
+the three retirement ports, but a successor pointer would need two per
+entry, because a partial write and its merge read both follow the same
+predecessor, so we kept it. The lookups and the stored line are seen at
+the ports. The only cut we made is that the lines and links lost their
+reset, which saves 652 cells and 2 % of the area.
+
 Unit test
 ---------
 

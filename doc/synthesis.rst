@@ -152,10 +152,10 @@ Unit                    Cells   Flops  Worst      Reg to reg Worst path
                                        slack (ps) slack (ps)
 ======================= ======= ====== ========== ========== ===============================
 ``ilo_sched`` (hazards) 247,279 19,612 -990.1     +1,125.8   ``slots_i`` to ``col_pick_o``
-``ilo_axi_rd`` (ROB)    34,225  6,516  -232.7     -232.7     ROB beat grant to slot state
+``ilo_axi_rd`` (ROB)    35,059  6,788  +74.9      +1,069.1   ``fatal_i`` to ``rd_line_valid_o``
 ``ilo_axi_wr``          7,725   1,621  +406.6     +1,423.4   ``accept_i`` to ``aw_ready_o``
 ``ilo_enq``             150     1      +168.8     +2,073.9   ``enq_rd_ready_i`` to ``enq_o``
-``ilo_hazard``          37,236  5,229  -1.8       +1,738.3   ``rd_lookup_i`` to line out
+``ilo_hazard``          36,584  5,229  +0.8       +1,769.9   ``rd_lookup_i`` to line out
 ``ilo_bank_state``      26,606  3,072  -225.1     +1,730.0   ``slots_i`` to ``settled_o``
 ``ilo_timing``          6,327   650    -12.6      +1,842.6   ``slots_i`` to ``wr_ok_o``
 ``ilo_cmd_issue``       2,981   101    -383.6     none       ``rty_cmd_i`` to ``ref_gnt_o``
@@ -170,18 +170,18 @@ Unit                    Cells   Flops  Worst      Reg to reg Worst path
 ``ilo_dead_pin``        151     24     +901.5     +1,820.3   ``obs_i`` to the event register
 ======================= ======= ====== ========== ========== ===============================
 
-The only failing register-to-register path in these units is in the read
-reorder buffer. Its round-robin beat arbiter over 128 slots found the lowest
-request with ``x & (~x + 1)``, which the unit flow maps to a ripple carry of
-about 30 gates, so the path was at -1,217.3 ps with 2,712 failing endpoints.
-``ilo_rr_arb`` now uses an OR prefix of log2(N) levels (proved equivalent
-to the old arbiter with Yosys ``equiv_induct`` for N of 5, 64 and 128),
-which brings the unit to -232.7 ps on 875 endpoints and the refresh
-manager's worst register path from +328.8 ps to +799.5 ps. What is left of
-the ROB path is about 1.6 ns of grant logic and then a chain of 17 buffers
-that drives the fan-out of the granted slot. The buffer chain comes from
-mapping without placement and will be rebuilt as a tree by the layout flow's
-repair, but that has not been run, so the path counts as failing.
+No register-to-register path of these units fails. The last one to fail
+was the beat grant of the read reorder buffer. Its round-robin arbiter over
+128 slots first found the lowest request with ``x & (~x + 1)``, which the
+unit flow maps to a ripple carry of about 30 gates (-1,217.3 ps on 2,712
+endpoints). ``ilo_rr_arb`` then got an OR prefix of log2(N) levels (proved
+equivalent to the old arbiter with Yosys ``equiv_induct`` for N of 5, 64 and
+128), which brought the unit to -232.7 ps on 875 endpoints and the refresh
+manager's worst register path from +328.8 ps to +799.5 ps. The reorder
+buffer now registers a candidate per group of 16 slots and grants among the
+groups, which gives +1,069.1 ps (the front-end document, Implementation
+cost). The hazard chains' lines and links lost their reset, which saved
+652 cells of 37,236.
 
 The stage-two pick runs from the slot registers through ``ilo_timing``,
 the queues of ``ilo_sched`` and ``ilo_cmd_issue`` back to the slot

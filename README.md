@@ -131,9 +131,9 @@ the whole-build attempt are in `doc/synthesis.rst`):
 | unit | cells | worst slack | register to register | worst path |
 |---|---|---|---|---|
 | `ilo_sched` (with the hazard chains) | 247,279 | -990.1 ps | +1,125.8 ps | `slots_i` to `col_pick_o` (ports) |
-| `ilo_axi_rd` (with the ROB) | 34,225 | -232.7 ps | -232.7 ps | ROB beat grant to slot state |
+| `ilo_axi_rd` (with the ROB) | 35,059 | +74.9 ps | +1,069.1 ps | `fatal_i` to `rd_line_valid_o` (ports) |
 | `ilo_retry` | 62,741 | -328.5 ps | +798.1 ps | `bank_row_i` to `rty_cmd_o` (ports) |
-| `ilo_hazard` | 37,236 | -1.8 ps | +1,738.3 ps | `rd_lookup_i` to the line (ports) |
+| `ilo_hazard` | 36,584 | +0.8 ps | +1,769.9 ps | `rd_lookup_i` to the line (ports) |
 | `ilo_rd_return` | 29,782 | -53.6 ps | +917.9 ps | `dead_pin_i` to `rd_done_o` (ports) |
 | `ilo_bank_state` | 26,606 | -225.1 ps | +1,730.0 ps | `slots_i` to `settled_o` (ports) |
 | `ilo_wr_data` | 12,001 | +280.9 ps | +1,357.9 ps | `col_issue_i` to the pick hold |
@@ -174,12 +174,6 @@ Targets and features:
   is 247,279 cells in its unit run, and its age matrices, per-entry bank
   selects and per-bank summaries were not reworked, because only one timing
   change fitted in with a full test round.
-- The read reorder buffer misses 400 MHz alone: `make synth-unit
-  UNIT=ilo_axi_rd UNIT_BUILD=large UNIT_G=` gives -232.7 ps from register to
-  register on 875 endpoints (-1,217.3 ps on 2,712 before the arbiter change).
-  The rest of the path is a chain of 17 buffers on the fan-out of the beat
-  grant, which the layout flow's repair would rebuild, and it has not been
-  run.
 - The stage-two pick path (`ilo_timing`, the queues, the issue stage) spans
   units, so no unit run times it, and it is not shown to meet 2,500 ps. Its
   pieces, timed by hand on the unit netlists, add up to about 2,390 ps
@@ -187,7 +181,7 @@ Targets and features:
   the grant path (the issue stage grants them as they come, behind
   stage-two blocks).
 - Unit runs of `ilo_sched`, `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
-  `ilo_rd_return`, `ilo_timing` and `ilo_hazard` fail only on paths from an
+  `ilo_rd_return` and `ilo_timing` fail only on paths from an
   input port to an output port under the 40 % budgets on both sides. In the
   block these ports are registers of the neighbouring unit, but only a whole
   run shows that.
