@@ -283,8 +283,8 @@ two line lookups for the error log about 6,200, and the line, tail and
 blocked registers most of the rest. The release compares every link with
 the three retirement ports, but a successor pointer would need two per
 entry, because a partial write and its merge read both follow the same
-predecessor, so we kept it. The lookups and the stored line are seen at
-the ports. The only cut we made is that the lines and links lost their
+predecessor, so we kept it. The lookups feed the error log through ports
+of the unit, and the stored line serves them and the compare. The only cut we made is that the lines and links lost their
 reset, which saves 652 cells and 2 % of the area.
 
 Unit test
