@@ -21,11 +21,12 @@ SECTIONS = {
     "checks": rf"(\d+) (.+)",
     "worst_paths": rf"(\d+) ({NUM}) (\d+) ({NAME}) ({NAME}) ({NAME}) ({NAME})",
     "failing_per_unit": rf"({NAME}) (\d+) ({NUM}) ({NUM})",
+    "worst_per_unit": rf"({NAME}) ({NUM}) (\d+) ({NAME}) ({NAME}) ({NAME})",
     "cells_per_unit": rf"({NAME}) (\d+) (\d+) ({NUM})",
     "macros": rf"({NAME}) ({NAME})",
 }
 # Sections that hold at least one line in every complete report
-REQUIRED = ["summary", "worst_paths", "cells_per_unit", "macros"]
+REQUIRED = ["summary", "worst_paths", "worst_per_unit", "cells_per_unit", "macros"]
 SUMMARY_KEYS = [
     "clock_period_ps",
     "worst_setup_slack_ps",
@@ -33,12 +34,30 @@ SUMMARY_KEYS = [
     "failing_endpoints",
     "worst_hold_slack_ps",
 ]
-LOGS = ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]
+
+# Flow steps in run order: design, variant and log
+CHANNEL = ("ilo_channel", "base")
+TOP = ("ilo_hbmc", "top")
+JOINED = ("ilo_hbmc", "base")
+STEPS = [
+    ("channel read", CHANNEL, "1_1_yosys_canonicalize"),
+    ("channel synthesis", CHANNEL, "1_2_yosys"),
+    ("top read", TOP, "1_1_yosys_canonicalize"),
+    ("top synthesis", TOP, "1_2_yosys"),
+    ("join read", JOINED, "1_1_yosys_canonicalize"),
+    ("join netlists", JOINED, "1_2_yosys"),
+    ("netlist to database", JOINED, "1_synth"),
+    ("timing", JOINED, "1_3_sta"),
+]
 
 
 def fail(message):
     print(f"check_synth: FAIL: {message}")
     sys.exit(1)
+
+
+def flow_dir(work, kind, design):
+    return work / kind / "asap7" / design[0] / design[1]
 
 
 def read_sta(path):
@@ -66,41 +85,61 @@ def read_sta(path):
     return sections
 
 
-def read_stat(path):
-    """Total cell count and area of the top in the Yosys report."""
+def read_stat(path, design):
+    """Cell count and area of the top in a Yosys report, and its channel blackboxes."""
     if not path.exists():
         fail(f"{path} is missing")
     text = path.read_text()
-    top = text.rsplit("=== design hierarchy ===", 1)
-    if len(top) != 2:
-        fail(f"{path.name}: no design hierarchy section")
-    cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", top[1], re.M)
-    area = re.search(r"^\s+Chip area for top module '.*': (" + NUM + r")$", top[1], re.M)
+    # A hierarchical report ends with the totals, a flat one has one module
+    parts = text.rsplit("=== design hierarchy ===", 1)
+    body = parts[-1]
+    cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", body, re.M)
+    area = re.search(rf"^\s+Chip area for (?:top )?module '\\{design}': ({NUM})$", body, re.M)
     if not cells or not area:
-        fail(f"{path.name}: no cell count or chip area for the top")
-    return int(cells.group(1)), float(area.group(1))
+        fail(f"{path}: no cell count or chip area for {design}")
+    blackboxes = re.search(r"^\s+(\d+)\s+-\s+ilo_channel$", body, re.M)
+    return int(cells.group(1)), float(area.group(1)), int(blackboxes.group(1)) if blackboxes else 0
 
 
-def read_runs(log_dir):
+def read_runs(work):
     runs = []
-    for stem in LOGS:
-        path = log_dir / f"{stem}.log"
+    for label, design, stem in STEPS:
+        path = flow_dir(work, "logs", design) / f"{stem}.log"
         if not path.exists():
             fail(f"{path} is missing")
         match = re.search(r"Elapsed time: (\S+)\[h:\]min:sec.*Peak memory: (\d+)KB", path.read_text())
         if not match:
-            fail(f"{path.name}: no run time or peak memory")
-        runs.append((stem, match.group(1), int(match.group(2)) / 2**20))
+            fail(f"{path}: no run time or peak memory")
+        runs.append((label, match.group(1), int(match.group(2)) / 2**20))
     return runs
+
+
+def check_netlist(path):
+    """The joined netlist defines every module once and the channel once."""
+    if not path.exists():
+        fail(f"{path} is missing")
+    modules = re.findall(r"^module (\S+?)\s*\(", path.read_text(), re.M)
+    repeated = sorted({name for name in modules if modules.count(name) > 1})
+    if repeated:
+        fail(f"{path.name} defines {', '.join(repeated)} more than once")
+    if "ilo_channel" not in modules:
+        fail(f"{path.name} has no module ilo_channel")
+
+
+def print_path(slack, levels, units, start, end, label):
+    print(f"  {label:>3} {float(slack):8.1f} {int(levels):3d}  {units}")
+    print(f"      {start}")
+    print(f"      {end}")
 
 
 def main():
     work = Path(sys.argv[1])
-    tail = Path("asap7/ilo_hbmc/base")
-    reports = work / "reports" / tail
+    reports = flow_dir(work, "reports", JOINED)
     sta = read_sta(reports / "ilo_sta.txt")
-    stat_cells, stat_area = read_stat(reports / "synth_stat.txt")
-    runs = read_runs(work / "logs" / tail)
+    channel_cells, channel_area, _ = read_stat(flow_dir(work, "reports", CHANNEL) / "synth_stat.txt", "ilo_channel")
+    top_cells, top_area, channel_count = read_stat(flow_dir(work, "reports", TOP) / "synth_stat.txt", "ilo_hbmc")
+    check_netlist(flow_dir(work, "results", JOINED) / "1_2_yosys.v")
+    runs = read_runs(work)
 
     summary = dict(sta["summary"])
     for key in SUMMARY_KEYS:
@@ -118,10 +157,15 @@ def main():
     if failing != int(summary["failing_endpoints"]):
         fail(f"{failing} failing endpoints per unit, {summary['failing_endpoints']} in the summary")
 
+    # The top report counts each channel as one blackbox cell
+    if channel_count != len(CHANNELS):
+        fail(f"the top has {channel_count} ilo_channel blackboxes, expected {len(CHANNELS)}")
+    stat_cells = top_cells - channel_count + channel_count * channel_cells
+    stat_area = top_area + channel_count * channel_area
     cells = {unit: (int(n), int(flops), float(area)) for unit, n, flops, area in sta["cells_per_unit"]}
     total = sum(n for n, _, _ in cells.values())
     if total != stat_cells:
-        fail(f"netlist has {total} cells, the Yosys report {stat_cells}")
+        fail(f"netlist has {total} cells, the Yosys reports {stat_cells}")
 
     macros = {}
     for master, instance in sta["macros"]:
@@ -135,10 +179,13 @@ def main():
                 fail(f"{channel}.{ram} has {found} {master}, expected {tiles}")
 
     print("check_synth: run time and peak memory")
-    for stem, elapsed, peak in runs:
-        print(f"  {stem:24} {elapsed:>12} {peak:6.2f} GiB")
+    for label, elapsed, peak in runs:
+        print(f"  {label:24} {elapsed:>12} {peak:6.2f} GiB")
 
-    print(f"check_synth: {total} cells, {stat_area:.1f} um2, {len(sta['macros'])} macros")
+    print(
+        f"check_synth: {total} cells, {stat_area:.1f} um2, {len(sta['macros'])} macros "
+        f"(channel {channel_cells} cells, {channel_area:.1f} um2 each)"
+    )
     print(f"  {'unit':44} {'cells':>8} {'flops':>7} {'area um2':>10}")
     for unit, (n, flops, area) in sorted(cells.items()):
         print(f"  {unit:44} {n:8d} {flops:7d} {area:10.1f}")
@@ -160,9 +207,11 @@ def main():
             print(f"  {unit:44} {int(count):8d} {float(unit_worst):9.1f} {float(tns):12.1f}")
     print("check_synth: worst paths (slack ps, levels, units passed, start, end)")
     for rank, slack, levels, units, _, start, end in sta["worst_paths"]:
-        print(f"  {int(rank):2d} {float(slack):8.1f} {int(levels):3d}  {units}")
-        print(f"      {start}")
-        print(f"      {end}")
+        print_path(slack, levels, units, start, end, rank)
+    print("check_synth: worst path ending in each unit (slack ps, levels, units passed, start, end)")
+    for unit, slack, levels, units, start, end in sta["worst_per_unit"]:
+        print(f"  {unit}")
+        print_path(slack, levels, units, start, end, "")
 
 
 if __name__ == "__main__":

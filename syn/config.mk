@@ -15,15 +15,22 @@ export VERILOG_INCLUDE_DIRS = $(ILO_ROOT)/rtl/prim
 export VERILOG_DEFINES      = -D ILO_RAM_MACRO
 export SDC_FILE             = $(ILO_ROOT)/syn/constraint.sdc
 
+# Both channels have the same parameters, so the channel is mapped once by
+# channel.mk and its netlist is joined to the top here
+export SYNTH_BLACKBOXES       = ilo_channel
+export ILO_CHANNEL_PARAMS     = NUM_SID 4 RD_ENTRIES 96 WR_ENTRIES 48 ROB_SLOTS 128 ADDR_W 31
+export SYNTH_CANONICALIZE_TCL = $(ILO_ROOT)/syn/canonicalize.tcl
+
 # Synthesis
+# The units are kept as modules by canonicalize.tcl and the rest is
+# flattened into them. abc_area.script maps the channel in about a third of
+# the time of abc_speed.script and gave the better slack, so it is used.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
 export SYNTH_ARGS        ?= -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
+export ABC_AREA           = 1
 export ADDER_MAP_FILE     =
-
-# Every module is kept, so each cell carries the path of its unit
-export SYNTH_MINIMUM_KEEP_SIZE = 0
 
 # Register-file macros behind ilo_ram_tiled
 FAKEREGFILES = fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46

@@ -111,27 +111,45 @@ foreach {start_pin end_pin} $worst_pins {
     -fields {fanout cap slew} -digits 1 >> $paths_file
 }
 
-# Failing endpoints per unit
-puts $out "## failing_per_unit"
+# Failing endpoints and worst endpoint per unit, from the slack of every
+# endpoint (an output port counts as unit io)
 set failing [dict create]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
-                    -endpoint_path_count 1 -slack_max 0] {
-  set slack [get_property $path_end slack]
+set unit_worst [dict create]
+foreach pin [sta::endpoints] {
+  set slack [get_property $pin slack_max]
+  # Endpoints without a timed path report a huge slack
+  if {$slack > 1e6} {
+    continue
+  }
+  set unit [pin_unit $pin]
+  if {![dict exists $unit_worst $unit] || $slack < [lindex [dict get $unit_worst $unit] 0]} {
+    dict set unit_worst $unit [list $slack $pin]
+  }
   # Same rule as the summary count, which leaves out a slack of exactly zero
   if {$slack >= 0} {
     continue
   }
-  set unit [pin_unit [get_property $path_end endpoint]]
   if {![dict exists $failing $unit]} {
     dict set failing $unit [list 0 $slack 0.0]
   }
-  lassign [dict get $failing $unit] count unit_worst unit_tns
-  dict set failing $unit [list [incr count] [expr {min($unit_worst, $slack)}] \
-                            [expr {$unit_tns + $slack}]]
+  lassign [dict get $failing $unit] count worst tns
+  dict set failing $unit [list [incr count] [expr {min($worst, $slack)}] [expr {$tns + $slack}]]
 }
+puts $out "## failing_per_unit"
 foreach unit [lsort [dict keys $failing]] {
-  lassign [dict get $failing $unit] count unit_worst unit_tns
-  puts $out [format "%s %d %.1f %.1f" $unit $count $unit_worst $unit_tns]
+  lassign [dict get $failing $unit] count worst tns
+  puts $out [format "%s %d %.1f %.1f" $unit $count $worst $tns]
+}
+
+# Worst path ending in each unit
+puts $out "## worst_per_unit"
+foreach unit [lsort [dict keys $unit_worst]] {
+  set end_pin [lindex [dict get $unit_worst $unit] 1]
+  set path_end [lindex [find_timing_paths -path_delay max -to $end_pin -group_path_count 1] 0]
+  set start [clean_name [get_full_name [get_property $path_end startpoint]]]
+  puts $out [format "%s %.1f %d %s %s %s" $unit [get_property $path_end slack] \
+               [expr {[llength [get_property $path_end points]] / 2}] \
+               [path_units $path_end] $start [clean_name [get_full_name $end_pin]]]
 }
 
 # Cells, flops and area per unit

@@ -6,15 +6,25 @@ SYNTH_DIR   ?= $(abspath $(BUILD)/synth)
 # Synthesis and timing never run KLayout, so the flow is told there is none.
 # Otherwise every make level of the flow asks `klayout -v` for its version,
 # and that query has hung on a loaded machine.
-SYNTH_FLOW  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) KLAYOUT_CMD=
+SYNTH_MAKE  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SYNTH_DIR) KLAYOUT_CMD=
+SYNTH_FLOW  := $(SYNTH_MAKE) DESIGN_CONFIG=$(abspath syn/config.mk)
+SYNTH_TIME  := /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
+
+CHANNEL_NETLIST := $(SYNTH_DIR)/results/asap7/ilo_channel/base/1_2_yosys.v
+TOP_NETLIST     := $(SYNTH_DIR)/results/asap7/ilo_hbmc/top/1_2_yosys.v
+SYNTH_LOGS      := $(SYNTH_DIR)/logs/asap7/ilo_hbmc/base
 
 .PHONY: synth
 
+# Channel once, top with the channels as blackboxes, then the two netlists
+# joined into the database that is timed
 synth:
-	nice -n 10 $(SYNTH_FLOW) synth
-	rm -f $(SYNTH_DIR)/reports/asap7/ilo_hbmc/base/ilo_sta.txt
-	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
+	$(SYNTH_MAKE) DESIGN_CONFIG=$(abspath syn/channel.mk) $(CHANNEL_NETLIST)
+	$(SYNTH_FLOW) FLOW_VARIANT=top $(TOP_NETLIST)
+	$(SYNTH_FLOW) SYNTH_NETLIST_FILES="$(CHANNEL_NETLIST) $(TOP_NETLIST)" synth
+	rm -f $(SYNTH_DIR)/reports/asap7/ilo_hbmc/base/ilo_sta.txt $(SYNTH_LOGS)/1_3_sta.log
+	$(SYNTH_TIME) -a -o $(SYNTH_LOGS)/1_3_sta.log \
+	  $(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
 	python3 syn/check_synth.py $(SYNTH_DIR)
 
 # Synthesis and timing of one unit alone (make synth-unit), for iterating on
