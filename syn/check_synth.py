@@ -20,13 +20,14 @@ SECTIONS = {
     "summary": rf"(\w+) ({NUM})",
     "checks": rf"(\d+) (.+)",
     "worst_paths": rf"(\d+) ({NUM}) (\d+) ({NAME}) ({NAME}) ({NAME}) ({NAME})",
+    "worst_reg2reg": rf"(\d+) ({NUM}) (\d+) ({NAME}) ({NAME}) ({NAME}) ({NAME})",
     "failing_per_unit": rf"({NAME}) (\d+) ({NUM}) ({NUM})",
     "worst_per_unit": rf"({NAME}) ({NUM}) (\d+) ({NAME}) ({NAME}) ({NAME})",
     "cells_per_unit": rf"({NAME}) (\d+) (\d+) ({NUM})",
     "macros": rf"({NAME}) ({NAME})",
 }
 # Sections that hold at least one line in every complete report
-REQUIRED = ["summary", "worst_paths", "worst_per_unit", "cells_per_unit", "macros"]
+REQUIRED = ["summary", "worst_paths", "worst_reg2reg", "worst_per_unit", "cells_per_unit", "macros"]
 SUMMARY_KEYS = [
     "clock_period_ps",
     "worst_setup_slack_ps",
@@ -207,6 +208,9 @@ def main():
             print(f"  {unit:44} {int(count):8d} {float(unit_worst):9.1f} {float(tns):12.1f}")
     print("check_synth: worst paths (slack ps, levels, units passed, start, end)")
     for rank, slack, levels, units, _, start, end in sta["worst_paths"]:
+        print_path(slack, levels, units, start, end, rank)
+    print("check_synth: worst register-to-register paths (slack ps, levels, units passed, start, end)")
+    for rank, slack, levels, units, _, start, end in sta["worst_reg2reg"]:
         print_path(slack, levels, units, start, end, rank)
     print("check_synth: worst path ending in each unit (slack ps, levels, units passed, start, end)")
     for unit, slack, levels, units, start, end in sta["worst_per_unit"]:

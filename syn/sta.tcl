@@ -26,7 +26,7 @@ proc unit_of {name} {
   set unit {}
   set depth 0
   foreach part [lrange [split [clean_name $name] .] 0 end-1] {
-    if {[string match g_* $part]} {
+    if {[string match g_* $part] || [string match gen_* $part]} {
       lappend unit $part
     } elseif {[string match u_* $part] && $depth < 3} {
       lappend unit $part
@@ -35,7 +35,7 @@ proc unit_of {name} {
       break
     }
   }
-  while {[string match g_* [lindex $unit end]]} {
+  while {[regexp {^(g|gen)_} [lindex $unit end]]} {
     set unit [lrange $unit 0 end-1]
   }
   if {$unit eq {}} {
@@ -80,29 +80,42 @@ foreach problem [sta::check_timing_cmd 1 1 1 1 1 1 1] {
 }
 
 # Worst paths, one per pair of start and end registers (bits of one
-# register and tiles of one RAM count as one)
-puts $out "## worst_paths"
-set seen [dict create]
-set worst_pins {}
-foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 \
-                    -endpoint_path_count 1 -sort_by_slack] {
-  set start_pin [get_property $path_end startpoint]
-  set end_pin [get_property $path_end endpoint]
-  set start [clean_name [get_full_name $start_pin]]
-  set end [clean_name [get_full_name $end_pin]]
-  set key [regsub -all {\[[0-9]+\]} "$start $end" {[*]}]
-  if {[dict exists $seen $key]} {
-    continue
+# register and tiles of one RAM count as one). Returns the pins of each pair.
+proc report_worst {out path_ends count} {
+  set seen [dict create]
+  set pins {}
+  foreach path_end $path_ends {
+    set start_pin [get_property $path_end startpoint]
+    set end_pin [get_property $path_end endpoint]
+    set start [clean_name [get_full_name $start_pin]]
+    set end [clean_name [get_full_name $end_pin]]
+    set key [regsub -all {\[[0-9]+\]} "$start $end" {[*]}]
+    if {[dict exists $seen $key]} {
+      continue
+    }
+    dict set seen $key 1
+    lappend pins $start_pin $end_pin
+    puts $out [format "%d %.1f %d %s %s %s %s" [dict size $seen] [get_property $path_end slack] \
+                 [expr {[llength [get_property $path_end points]] / 2}] \
+                 [path_units $path_end] [pin_unit $end_pin] $start $end]
+    if {[dict size $seen] == $count} {
+      break
+    }
   }
-  dict set seen $key 1
-  lappend worst_pins $start_pin $end_pin
-  puts $out [format "%d %.1f %d %s %s %s %s" [dict size $seen] [get_property $path_end slack] \
-               [expr {[llength [get_property $path_end points]] / 2}] \
-               [path_units $path_end] [pin_unit $end_pin] $start $end]
-  if {[dict size $seen] == $worst_count} {
-    break
-  }
+  return $pins
 }
+
+puts $out "## worst_paths"
+set worst_pins [report_worst $out [find_timing_paths -path_delay max -group_path_count 5000 \
+                                     -endpoint_path_count 1 -sort_by_slack] $worst_count]
+
+# The same between registers and RAM macros only, which leaves out the
+# input and output budgets
+puts $out "## worst_reg2reg"
+lappend worst_pins {*}[report_worst $out [find_timing_paths -path_delay max \
+                                            -from [all_registers -clock_pins] \
+                                            -to [all_registers -data_pins] -group_path_count 5000 \
+                                            -endpoint_path_count 1 -sort_by_slack] $worst_count]
 
 # A new search frees the path ends above, so the full reports come after
 file delete $paths_file
