@@ -8,9 +8,10 @@ foreach lib [concat $::env(UNIT_LIBS) $::env(UNIT_MACRO_LIBS)] {
 read_verilog $out_dir/netlist.v
 link_design $::env(UNIT)
 
-# The block's clock and IO budgets, applied to the unit's own ports
+# The block's clock, uncertainty and IO budgets, applied to the unit's own ports
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty -setup 100 [get_clocks clk]
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $data_inputs
 set_input_delay -clock clk -min 100 $data_inputs
