@@ -7,7 +7,7 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Setup uncertainty
 # We reserve 100 ps (4 % of the cycle) until the clock tree exists, about
 # 30 ps of cycle-to-cycle jitter from the PLL and about 70 ps of skew for a
-# tree over some 130,000 flops and the RAM macros. Hold keeps the ideal clock.
+# tree over about 100,000 flops and the RAM macros. Hold keeps the ideal clock.
 set_clock_uncertainty -setup 100 [get_clocks clk]
 
 # IO budgets

@@ -106,22 +106,24 @@ proc report_worst {out path_ends count} {
 }
 
 puts $out "## worst_paths"
-set worst_pins [report_worst $out [find_timing_paths -path_delay max -group_path_count 5000 \
-                                     -endpoint_path_count 1 -sort_by_slack] $worst_count]
+set pins [report_worst $out [find_timing_paths -path_delay max -group_path_count 5000 \
+                               -endpoint_path_count 1 -sort_by_slack] $worst_count]
+set report_lists [list {} [lmap {start end} $pins {set end}]]
 
 # The same between registers and RAM macros only, which leaves out the
 # input and output budgets
 puts $out "## worst_reg2reg"
-lappend worst_pins {*}[report_worst $out [find_timing_paths -path_delay max \
-                                            -from [all_registers -clock_pins] \
-                                            -to [all_registers -data_pins] -group_path_count 5000 \
-                                            -endpoint_path_count 1 -sort_by_slack] $worst_count]
+set pins [report_worst $out [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+                               -to [all_registers -data_pins] -group_path_count 5000 \
+                               -endpoint_path_count 1 -sort_by_slack] $worst_count]
+lappend report_lists [list -from [all_registers -clock_pins]] [lmap {start end} $pins {set end}]
 
-# A new search frees the path ends above, so the full reports come after
+# A new search frees the path ends above, so the full reports come after.
+# One search per list, because each search with a pin filter takes seconds.
 file delete $paths_file
-foreach {start_pin end_pin} $worst_pins {
-  report_checks -path_delay max -from $start_pin -to $end_pin \
-    -fields {fanout cap slew} -digits 1 >> $paths_file
+foreach {from_pins end_pins} $report_lists {
+  report_checks -path_delay max {*}$from_pins -to $end_pins -group_path_count [llength $end_pins] \
+    -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 >> $paths_file
 }
 
 # Failing endpoints and worst endpoint per unit, from the slack of every
@@ -154,15 +156,24 @@ foreach unit [lsort [dict keys $failing]] {
   puts $out [format "%s %d %.1f %.1f" $unit $count $worst $tns]
 }
 
-# Worst path ending in each unit
+# Worst path ending in each unit, from one search over their worst endpoints
 puts $out "## worst_per_unit"
-foreach unit [lsort [dict keys $unit_worst]] {
-  set end_pin [lindex [dict get $unit_worst $unit] 1]
-  set path_end [lindex [find_timing_paths -path_delay max -to $end_pin -group_path_count 1] 0]
+set unit_of_end [dict create]
+dict for {unit worst} $unit_worst {
+  dict set unit_of_end [get_full_name [lindex $worst 1]] $unit
+}
+set unit_paths [dict create]
+foreach path_end [find_timing_paths -path_delay max -to [lmap {unit worst} $unit_worst {lindex $worst 1}] \
+                    -group_path_count [dict size $unit_worst] -endpoint_path_count 1] {
+  set end_pin [get_property $path_end endpoint]
   set start [clean_name [get_full_name [get_property $path_end startpoint]]]
-  puts $out [format "%s %.1f %d %s %s %s" $unit [get_property $path_end slack] \
-               [expr {[llength [get_property $path_end points]] / 2}] \
-               [path_units $path_end] $start [clean_name [get_full_name $end_pin]]]
+  dict set unit_paths [dict get $unit_of_end [get_full_name $end_pin]] \
+    [format "%.1f %d %s %s %s" [get_property $path_end slack] \
+       [expr {[llength [get_property $path_end points]] / 2}] \
+       [path_units $path_end] $start [clean_name [get_full_name $end_pin]]]
+}
+foreach unit [lsort [dict keys $unit_paths]] {
+  puts $out "$unit [dict get $unit_paths $unit]"
 }
 
 # Cells, flops and area per unit
