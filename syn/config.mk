@@ -23,8 +23,9 @@ export SYNTH_CANONICALIZE_TCL = $(ILO_ROOT)/syn/canonicalize.tcl
 
 # Synthesis
 # The units are kept as modules by canonicalize.tcl and the rest is
-# flattened into them. abc_area.script maps the channel in about a third of
-# the time of abc_speed.script and gave the better slack, so it is used.
+# flattened into them. On ilo_axi_rd alone, abc_area.script with -noabc took
+# three quarters of the CPU time of abc_speed.script and gave 300 ps more
+# register-to-register slack, and keeping every module cost 500 ps.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
 export SYNTH_ARGS        ?= -noabc
