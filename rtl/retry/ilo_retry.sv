@@ -558,9 +558,9 @@ module ilo_retry
   assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
   assign fatal_o = fatal_q;
 
-  // No refresh from the alert until the recovery precharge-all is on the PHY
-  assign recovery_block_o = phy_alert_i.valid || alert_q.valid || (state_q == RTY_CLEAR) ||
-                            (state_q == RTY_PREA);
+  // No refresh from the alert until the recovery precharge-all is on the PHY.
+  // The issue stage drops refreshes of the alert cycle itself.
+  assign recovery_block_o = alert_q.valid || (state_q == RTY_CLEAR) || (state_q == RTY_PREA);
 
   // Replays go out oldest first: the replayed row is the first owed one from the head
   for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_order

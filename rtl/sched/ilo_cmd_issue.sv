@@ -48,6 +48,8 @@ module ilo_cmd_issue
     input  logic                          win_room_i,
     // Training: nothing may reach the PHY, whatever its source
     input  logic                          issue_hold_i,
+    // Alert on the pins this cycle
+    input  logic                          alert_i,
     // Legal next cycle, from ilo_timing
     input  logic           [NumBanks-1:0] act_legal_i,
     input  logic           [NumBanks-1:0] pre_legal_i,
@@ -315,9 +317,25 @@ module ilo_cmd_issue
     end
   end
 
+  // A refresh or its precharge granted in the cycle of an alert would reach
+  // the stack after the alert, so it is dropped here, at the slot register,
+  // and stays requested. The alert comes straight from the pins, so it must
+  // not reach the grant order, the pick blocks or the picks behind them.
+  logic [NumReq-1:0] gnt_slot;
+
+  always_comb begin
+    gnt_slot = gnt;
+    if (alert_i) begin
+      gnt_slot[ReqRefPreUrgent] = 1'b0;
+      gnt_slot[ReqRefUrgent]    = 1'b0;
+      gnt_slot[ReqRefPre]       = 1'b0;
+      gnt_slot[ReqRef]          = 1'b0;
+    end
+  end
+
   assign rty_gnt_o     = gnt[ReqRetry];
-  assign ref_pre_gnt_o = gnt[ReqRefPreUrgent] || gnt[ReqRefPre];
-  assign ref_gnt_o     = gnt[ReqRefUrgent] || gnt[ReqRef];
+  assign ref_pre_gnt_o = gnt_slot[ReqRefPreUrgent] || gnt_slot[ReqRefPre];
+  assign ref_gnt_o     = gnt_slot[ReqRefUrgent] || gnt_slot[ReqRef];
   assign seq_gnt_o     = gnt[ReqSeq];
   assign col_gnt_o     = gnt[ReqCol];
   assign act_gnt_o     = gnt[ReqAct];
@@ -331,7 +349,7 @@ module ilo_cmd_issue
   always_comb begin
     slots_d = '0;
     for (int unsigned r = 0; r < NumReq; r++) begin
-      if (gnt[r]) slots_d[req_slot[r]] = normalize(req_cmd[r]);
+      if (gnt_slot[r]) slots_d[req_slot[r]] = normalize(req_cmd[r]);
     end
   end
 
@@ -430,6 +448,10 @@ module ilo_cmd_issue
   // The sequencer may withdraw a command that was never granted, but never change it
   `ILO_ASSERT(seq_cmd_held, $past(seq_valid_i && !seq_gnt_o) && seq_valid_i |-> $stable(seq_cmd_i))
   `ILO_ASSERT(hold_empties_slots, $past(issue_hold_i) |-> (slots_q == '0))
+  `ILO_ASSERT(
+      no_refresh_after_alert,
+      $past(alert_i)
+      |-> !(slots_q[SLOT_MNT].valid && (slots_q[SLOT_MNT].cmd inside {CMD_REFPB, CMD_REFAB})))
   `ILO_ASSERT(seq_cmd_class, seq_valid_i |-> is_command(seq_cmd_i.cmd))
   `ILO_ASSERT(rty_cmd_class, rty_valid_i |-> is_command(rty_cmd_i.cmd))
   `ILO_ASSERT(ref_pre_class, ref_pre_valid_i |-> (ref_pre_i.cmd inside {CMD_PRE, CMD_PREA}))
