@@ -1,10 +1,12 @@
 The register block is an APB4 slave with 32-bit data and a 12-bit byte
 address. Registers are 32 bits wide at word-aligned offsets, and the two low
-address bits are ignored. Nearly every access completes without wait states:
-``pready`` is high in the access phase, and the read data and ``pslverr`` are
-valid in that cycle. The one exception is a locked write while
-``CTRL.ENABLE`` is clear, which may be held with ``pready`` low for a bounded
-time (see Locked registers). ``pready`` is low while ``rst_ni`` is low and in
+address bits are ignored. A write completes without wait states: ``pready``
+is high in the access phase, and ``pslverr`` is valid in that cycle. A read
+takes exactly one wait state, because the read data and its ``pslverr`` come
+from registers loaded in the first access cycle, which keeps the read
+multiplexer off the path from ``paddr`` to ``prdata``. The one other case is
+a locked write while ``CTRL.ENABLE`` is clear, which may be held with
+``pready`` low for a bounded time (see Locked registers). ``pready`` is low while ``rst_ni`` is low and in
 the first cycle after it rises, so no transfer is taken in reset. A transfer
 whose setup phase is in that first cycle completes normally. ``pprot`` is
 ignored.

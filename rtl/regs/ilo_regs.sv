@@ -406,12 +406,35 @@ module ilo_regs
     end
   end
 
+  // A read takes one wait state, so the read mux and its refusal end at
+  // registers and nothing from paddr reaches prdata in the same cycle
+  logic                  rd_wait;
+  logic                  rd_ready_q;
+  logic                  rd_refused_q;
+  logic [APB_DATA_W-1:0] rd_word_q;
+
+  assign rd_wait = access && !apb_i.pwrite && !rd_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ready_q   <= 1'b0;
+      rd_refused_q <= 1'b0;
+      rd_word_q    <= '0;
+    end else begin
+      rd_ready_q <= rd_wait;
+      if (rd_wait) begin
+        rd_refused_q <= refused;
+        rd_word_q    <= refused ? '0 : rd_word;
+      end
+    end
+  end
+
   logic done;
 
-  assign done = access && !lock_wait;
-  assign apb_o.pready = ready_q && !lock_wait;
-  assign apb_o.prdata = (done && !apb_i.pwrite && !refused) ? rd_word : '0;
-  assign apb_o.pslverr = done && refused;
+  assign done = access && !lock_wait && !rd_wait;
+  assign apb_o.pready = ready_q && !lock_wait && !rd_wait;
+  assign apb_o.prdata = (done && !apb_i.pwrite) ? rd_word_q : '0;
+  assign apb_o.pslverr = done && (apb_i.pwrite ? refused : rd_refused_q);
 
   // Wait count of a held write, and the refresh hold that lets the windows drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -648,6 +671,7 @@ module ilo_regs
   `ILO_ASSERT_HANDSHAKE(apb_access_held, apb_i.psel && apb_i.penable, apb_o.pready, {
                         apb_i.paddr, apb_i.pwrite, apb_i.pwdata, apb_i.pstrb})
   `ILO_ASSERT_KNOWN(apb_rsp_known, apb_o)
+  `ILO_ASSERT(apb_read_one_wait, rd_ready_q |-> access && !apb_i.pwrite && apb_o.pready)
   `ILO_ASSERT_KNOWN(irq_known, irq_o)
 
   // Locked state moves only while quiesced, or by alignment under the sequencer
