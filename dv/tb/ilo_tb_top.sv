@@ -401,5 +401,6 @@ module ilo_tb_top
   `include "ilo_tests_recovery.sv"
   `include "ilo_tests_data_err.sv"
   `include "ilo_tests_maint.sv"
+  `include "ilo_tests_cover.sv"
 
 endmodule
