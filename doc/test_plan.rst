@@ -229,6 +229,12 @@ Test                         Stimulus                                           
                              a RD of R in another bank group follows it within the      comes after W's resend, and in at
                              alert latency, and W's replayed WR fails write parity      least one round R's RD was legal
                                                                                         in that cycle
+``alert_rd_late``            ``RL`` 31 and ``PHY_RD_DELAY`` 7 with ``ALERT_LAT`` 1, 4,  in at least one round a dropped RD
+                             8, 12 and 16 (set while quiesced), four rounds each: eight executed again before its data
+                             RD to four bank groups in three IDs with two WR among      slot, every line read once, no
+                             them, and the first to fourth RD of the round fails        ``CNT_LINK_RETRY`` or
+                                                                                        ``CNT_LINK_EXHAUSTED``, every read
+                                                                                        OKAY, ``rd_dropped_after_replay``
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -252,6 +258,21 @@ data has come, so ``WPE_LAT`` starts above ``WL``.
 name. The cycle at which a write is compared at enqueue cannot be seen at the
 ports, so ``hazard_retire_same_cycle`` sweeps the write over every cycle
 around the retirement of the read instead of forcing that exact cycle.
+
+``alert_rd_late`` reaches a read that an alert drops and the recovery
+replays while the dropped copy is still in the read path. With ``RL`` 31 and
+``PHY_RD_DELAY`` 7 the data slot of a read is 38 cycles after its RD, and
+with a short ``ALERT_LAT`` the replay comes well before that. The dropped
+copy must then have no effect: it takes none of the replay's data, it is no
+link failure and it is not replayed twice. A monitor of the test keeps every
+RD on the PHY with the row of its bank's last ACT, and the stack model's
+command log gives the RDs that the stack executed. A RD that the stack did
+not execute in its own cycle was dropped. It counts as reached when the stack
+executed a RD to the same bank, row and column after it and before its data
+slot. The test prints each such replay with the cycles left to the data slot,
+and fails when no round reaches the case. With ``ALERT_LAT`` 16 a replay comes at
+most one cycle before the data slot of its dropped read, so the sweep ends at
+the edge of the case.
 
 The time from the alert on ``phy_alert_i`` to the first replayed read or
 write on the PHY is printed as ``PERF alert_replay`` (and
@@ -690,6 +711,8 @@ Cover point                      Test                     Counts when
 ``cov_alert_link_same_cycle``    ``alert_link_same_cycle`` one link retry and one alert counted, OKAY
 ``cov_alert_refresh_owed``       ``alert_refresh_owed``   an alert came while the bank of the oldest owed
                                                           read was refreshing
+``cov_alert_rd_late``            ``alert_rd_late``        a dropped RD replayed before its data slot, no
+                                                          error
 ``cov_random_recovery``          ``random_recovery``      both fault kinds injected and resends counted
 ``cov_reg_header``               ``reg_header``           all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``            at least ten writes held behind a refresh

@@ -1,7 +1,9 @@
 // Top-level tests: recovery cases that need an unusual latency set
 
 // PHY read monitor. It keeps the row of every bank from its ACT, dropped ACTs
-// included, so that a RD names the line the controller meant.
+// included, so that a RD names the line the controller meant. It samples on
+// the falling edge and takes the cycle number from the stack, which executes
+// these commands at the next rising edge, so that both count alike.
 typedef struct {
   longint cycle;
   int     bank;
@@ -10,20 +12,25 @@ typedef struct {
 } late_read_t;
 
 bit         late_watch = 0;
+bit         late_trace = 0;
 late_read_t late_sent   [NUM_PC][$];
 row_t       late_row    [NUM_PC][NUM_BANKS];
 
-always @(posedge clk) begin : late_read_watch
+initial late_trace = $test$plusargs("LATE_TRACE");
+
+always @(negedge clk) begin : late_read_watch
   for (int p = 0; p < NUM_PC; p++) begin
     phy_cmd_t act;
-    phy_cmd_t col;
-    act = phy_cmd[p][SLOT_ACT];
-    col = phy_cmd[p][SLOT_COL];
+    phy_cmd_t column;
+    longint   now;
+    int       bank;
+    act    = phy_cmd[p][SLOT_ACT];
+    column = phy_cmd[p][SLOT_COL];
+    now    = p == 0 ? u_stack0.now() : u_stack1.now();
     if (act.valid && act.cmd == CMD_ACT) late_row[p][int'(act.bank) % NUM_BANKS] = act.row;
-    if (late_watch && rst_n && col.valid && col.cmd == CMD_RD) begin
-      int bank = int'(col.bank) % NUM_BANKS;
-      late_sent[p].push_back('{cycle: longint'(cycle), bank: bank, row: late_row[p][bank], col: col.col});
-    end
+    bank   = int'(column.bank) % NUM_BANKS;
+    if (late_watch && rst_n && column.valid && column.cmd == CMD_RD)
+      late_sent[p].push_back('{cycle: now, bank: bank, row: late_row[p][bank], col: column.col});
   end
 end
 
@@ -40,14 +47,23 @@ endfunction
 // the stack did not execute in its own cycle was dropped. It counts as late
 // when the stack executed a RD to the same bank, row and column after it and
 // before its data slot, `data_slot` cycles after it.
-function automatic void late_match(int unsigned pc, int unsigned data_slot, output int unsigned dropped,
-                                   output int unsigned late, output int worst_lead);
+function automatic void late_match(int unsigned pc, int unsigned data_slot, output int unsigned sent_reads,
+                                   output int unsigned dropped, output int unsigned late, output int largest_lead);
   ilo_stack_pkg::cmd_record_t record;
   ilo_stack_pkg::cmd_record_t executed[$];
-  dropped    = 0;
-  late       = 0;
-  worst_lead = -1;
+  sent_reads   = late_sent[pc].size();
+  dropped      = 0;
+  late         = 0;
+  largest_lead = -1;
   while (late_record(pc, record)) if (record.kind == CMD_RD) executed.push_back(record);
+  if (late_trace) begin
+    foreach (late_sent[pc][i])
+      $display("LATE sent @%0d bank %0d row 0x%04h col %0d", late_sent[pc][i].cycle, late_sent[pc][i].bank,
+               late_sent[pc][i].row, late_sent[pc][i].col);
+    foreach (executed[j])
+      $display("LATE executed @%0d bank %0d row 0x%04h col %0d", executed[j].cycle, executed[j].bank, executed[j].row,
+               executed[j].col);
+  end
 
   for (int i = 0; i < late_sent[pc].size(); i++) begin
     late_read_t sent = late_sent[pc][i];
@@ -62,7 +78,7 @@ function automatic void late_match(int unsigned pc, int unsigned data_slot, outp
           executed[j].cycle > sent.cycle && executed[j].cycle < sent.cycle + longint'(data_slot)) begin
         int lead = int'(sent.cycle + longint'(data_slot) - executed[j].cycle);
         late++;
-        if (lead > worst_lead) worst_lead = lead;
+        if (lead > largest_lead) largest_lead = lead;
         $display("PC%0d: RD bank %0d row 0x%04h col %0d dropped @%0d, replayed @%0d, %0d cycles before its data slot",
                  pc, sent.bank, sent.row, sent.col, sent.cycle, executed[j].cycle, lead);
         break;
@@ -83,9 +99,9 @@ task automatic late_latency(timing_cfg_t timing);
 endtask
 
 // RL 31 and a PHY read delay of 7 put the data slot of a read 38 cycles
-// after its RD, while a short ALERT_LAT lets the recovery replay a dropped
-// read well before that. ALERT_LAT and the failing read are swept, and the
-// replays that came before the dropped RD's data slot are counted.
+// after its RD, so with a short ALERT_LAT the recovery replays a dropped read
+// before that slot. ALERT_LAT runs up to 16, where the replays come around
+// the data slot, and the failing read moves through the first four.
 task automatic test_alert_rd_late();
   localparam int unsigned RL_LONG = 31;
   localparam int unsigned DELAY_LONG = 7;
@@ -93,7 +109,7 @@ task automatic test_alert_rd_late();
   localparam int unsigned READS = 8;
   localparam int unsigned SKIPS = 4;
   localparam int unsigned IDS = 3;
-  int unsigned alert_lats[4] = '{1, 3, 6, 10};
+  int unsigned alert_lats[5] = '{1, 4, 8, 12, 16};
   timing_cfg_t timing = test_timing();
   int unsigned data_slot = RL_LONG + DELAY_LONG;
   int unsigned reached[NUM_PC];
@@ -130,6 +146,8 @@ task automatic test_alert_rd_late();
         int unsigned     retries;
         int unsigned     exhausted;
         int unsigned     start = stk_recoveries(p);
+        int unsigned     dropped0;
+        int unsigned     sent;
         int unsigned     dropped;
         int unsigned     late;
         int              lead;
@@ -137,7 +155,8 @@ task automatic test_alert_rd_late();
         ilo_axi_txn      wr[2];
 
         // One bank in each bank group, one row each
-        for (int b = 0; b < int'(BANKS); b++) banks[b] = 16 * rng.range(0, NUM_BANKS / 16 - 1) + 4 * b + rng.range(0, 3);
+        for (int b = 0; b < int'(BANKS); b++)
+          banks[b] = BANKS_PER_SID * rng.range(0, NUM_SID - 1) + 4 * b + rng.range(0, 3);
         begin
           int unsigned row[BANKS];
           int unsigned col = rng.range(0, 7);
@@ -156,6 +175,7 @@ task automatic test_alert_rd_late();
         // fault takes the read after `skip` others
         late_log(p, 1'b1);
         late_sent[p].delete();
+        dropped0 = stk_dropped(p, CMD_RD);
         late_watch = 1;
         stk_fault(p, SLOT_COL, int'(CMD_RD), skip);
         foreach (rd[i]) begin
@@ -172,12 +192,12 @@ task automatic test_alert_rd_late();
         wait_recovered(p, 3000);
         wait_cycles(2 * data_slot);
         late_watch = 0;
-        late_match(p, data_slot, dropped, late, lead);
+        late_match(p, data_slot, sent, dropped, late, lead);
         late_log(p, 1'b0);
         log_count(p, REG_CNT_LINK_RETRY, retries);
         log_count(p, REG_CNT_LINK_EXHAUSTED, exhausted);
-        $display("PC%0d ALERT_LAT %0d skip %0d: %0d RD dropped, %0d replayed before their data slot (lead %0d)", p,
-                 alert_lats[a], skip, dropped, late, lead);
+        $display("PC%0d ALERT_LAT %0d skip %0d: %0d RD sent, %0d dropped, %0d replayed before the data slot%s", p,
+                 alert_lats[a], skip, sent, dropped, late, late > 0 ? $sformatf(" (largest lead %0d)", lead) : "");
 
         // Checks
         rounds[p]++;
@@ -186,6 +206,7 @@ task automatic test_alert_rd_late();
         require(stk_recoveries(p) - start == 1, "the stack raised one alert");
         if (stk_recoveries(p) > start) require(stk_recovery(p, start).kind == CMD_RD, "the alert names a RD");
         require(dropped > 0, "the alert dropped at least the failing RD");
+        require(dropped == stk_dropped(p, CMD_RD) - dropped0, "the monitor finds every RD the stack dropped");
         require(retries == retries0, "no link retry counted");
         require(exhausted == exhausted0, "no read counted as link exhausted");
         foreach (rd[i]) begin

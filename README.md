@@ -194,14 +194,14 @@ Failing tests:
 
 Targets and features:
 
-- `make coverage` fails on one cover point. `rd_dropped_after_replay` of
-  `ilo_rd_return` (a read dropped by an alert whose replay is issued while
+- The coverage figures above come from runs without `alert_rd_late`, and
+  in them `make coverage` fails on one cover point, `rd_dropped_after_replay`
+  of `ilo_rd_return` (a read dropped by an alert whose replay is issued while
   the dropped read's tag is still in the return pipeline, so the tag is
-  marked superseded) is hit by no top-level run and no unit run, and the
-  marking arm itself (`tag_q[s].superseded <= 1'b1`) is never taken. It needs
-  a latency set where the recovery's replay comes before the data slot of the
-  dropped read (a short `ALERT_LAT` with a long `RL` and PHY read delay), and
-  no test drives that set yet. Lines and branches pass.
+  marked superseded). `alert_rd_late` drives the latency set that reaches it
+  (`RL` 31, `PHY_RD_DELAY` 7, `ALERT_LAT` 1 to 16) and passes on the small
+  build, where the point counts 99 and 98 on seeds 1 and 2. Its large-build
+  runs and a full `make coverage` have not been run with it yet.
 
 - 400 MHz is not shown for the large build. `make synth` now gets past the
   flow's KLayout version query, but the whole run does not finish in a
