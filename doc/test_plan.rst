@@ -664,72 +664,72 @@ coverage document describes the target). Where an entry is a list of exact
 values, the point counts when the test reaches the end of those checks with
 no error.
 
-================================ ======================== ==================================================
-Cover point                      Test                     Counts when
-================================ ======================== ==================================================
-``cov_bursts_types``             ``bursts``               WRAP, FIXED and narrow bursts were seen on the PC
-``cov_narrow_wrap_revisits``     ``narrow_wrap``          at least ten bursts revisited their first line
-``cov_partial_visits``           ``partial``              at least 100 partial line visits
-``cov_hazard_race``              ``hazard``               a read was in flight with a write to its line
-``cov_hazard_both_ways``         ``hazard``               races resolved to the old and to the new line
-``cov_refresh_pb``               ``refresh_pb``           enough REFPB for the intervals and no REFAB
-``cov_refresh_ab``               ``refresh_ab``           enough REFAB for the intervals and no REFPB
-``cov_drain_hiwater``            ``drain_hiwater``        ``WR_HI_MARK`` writes were queued at once
-``cov_drain_wait_read``          ``drain_wait_read``      the waiting read completed within 800 cycles
-``cov_drain_r1wr2``              ``drain_r1wr2``          R1, W and R2 completed
-``cov_reset_first_access``       ``reset_traffic``        every access of the first cycle after reset completed
-``cov_first_access``             ``first_access``         ID read right after reset, accesses done, MRW seen
-``cov_reg_lock``                 ``reg_lock``             every listed PSLVERR and value, no error
-``cov_disable_traffic``          ``disable_traffic``      bursts done, nothing taken, ``QUIESCED`` set
-``cov_poison_ahead``             ``poison``               SLVERR on the read ahead of the full write
-``cov_poison_partial_keeps``     ``poison``               SLVERR after a partial write
-``cov_poison_full_clears``       ``poison``               OKAY after a full-line write
-``cov_poison_log``               ``poison_log``           both counters and ``FIRST_UE_ADDR`` matched
-``cov_link_retry``               ``link_retry``           every RD count, counter and capture matched
-``cov_link_retry_order``         ``link_retry_order``     younger RD before the retry, OKAY, R in AR order
-``cov_merge_link_fail``          ``merge_link_fail``      every check of the merge, OKAY after the full write
-``cov_random``                   ``random``               reads and writes completed
-``cov_random_hash``              ``random_hash``          reads and writes completed with the hash on
-``cov_alert_read``               ``alert_read``           a RD alert dropped column commands, alerts named
-``cov_alert_write``              ``alert_write``          the same for WR alerts
-``cov_alert_refresh``            ``alert_refresh``        the same for REFPB alerts
-``cov_alert_window``             ``alert_window``         a full window of column commands dropped
-``cov_alert_clear_parity``       ``alert_clear_parity``   two alerts, the second naming the MRW
-``cov_alert_clear_ref``          ``alert_clear_ref``      the same after a REFPB alert
-``cov_alert_replayed``           ``alert_replayed``       two alerts, the second naming a RD or WR
-``cov_alert_recovery``           ``alert_recovery``       five alerts in a round and nothing owed
-``cov_alert_edge``               ``alert_edge``           every round failed a REFPB beside a column command
-``cov_alert_reset``              ``alert_reset``          a reset between an alert and its clearing write
-``cov_fatal``                    ``fatal``                every check of the fatal state and the reset
-``cov_wpe_resend``               ``wpe_resend``           ``CNT_WPE_REPLAY`` equal to the resends
-``cov_wpe_exhaust``              ``wpe_exhaust``          an exhausted write and ``PC_INT_STATUS.WPE_EXHAUSTED``
-``cov_alert_ref_writes``         ``alert_ref_writes``     writes to the refreshing bank queued at the alert
-``cov_alert_ref_before_clear``   ``alert_ref_before_clear`` the dropped REFPB issued again
-``cov_alert_ref_open_bank``      ``alert_ref_open_bank``  bank B's REFPB issued during a recovery
+================================ ============================ ==================================================
+Cover point                      Test                         Counts when
+================================ ============================ ==================================================
+``cov_bursts_types``             ``bursts``                   WRAP, FIXED and narrow bursts were seen on the PC
+``cov_narrow_wrap_revisits``     ``narrow_wrap``              at least ten bursts revisited their first line
+``cov_partial_visits``           ``partial``                  at least 100 partial line visits
+``cov_hazard_race``              ``hazard``                   a read was in flight with a write to its line
+``cov_hazard_both_ways``         ``hazard``                   races resolved to the old and to the new line
+``cov_refresh_pb``               ``refresh_pb``               enough REFPB for the intervals and no REFAB
+``cov_refresh_ab``               ``refresh_ab``               enough REFAB for the intervals and no REFPB
+``cov_drain_hiwater``            ``drain_hiwater``            ``WR_HI_MARK`` writes were queued at once
+``cov_drain_wait_read``          ``drain_wait_read``          the waiting read completed within 800 cycles
+``cov_drain_r1wr2``              ``drain_r1wr2``              R1, W and R2 completed
+``cov_reset_first_access``       ``reset_traffic``            every access of the first cycle after reset completed
+``cov_first_access``             ``first_access``             ID read right after reset, accesses done, MRW seen
+``cov_reg_lock``                 ``reg_lock``                 every listed PSLVERR and value, no error
+``cov_disable_traffic``          ``disable_traffic``          bursts done, nothing taken, ``QUIESCED`` set
+``cov_poison_ahead``             ``poison``                   SLVERR on the read ahead of the full write
+``cov_poison_partial_keeps``     ``poison``                   SLVERR after a partial write
+``cov_poison_full_clears``       ``poison``                   OKAY after a full-line write
+``cov_poison_log``               ``poison_log``               both counters and ``FIRST_UE_ADDR`` matched
+``cov_link_retry``               ``link_retry``               every RD count, counter and capture matched
+``cov_link_retry_order``         ``link_retry_order``         younger RD before the retry, OKAY, R in AR order
+``cov_merge_link_fail``          ``merge_link_fail``          every check of the merge, OKAY after the full write
+``cov_random``                   ``random``                   reads and writes completed
+``cov_random_hash``              ``random_hash``              reads and writes completed with the hash on
+``cov_alert_read``               ``alert_read``               a RD alert dropped column commands, alerts named
+``cov_alert_write``              ``alert_write``              the same for WR alerts
+``cov_alert_refresh``            ``alert_refresh``            the same for REFPB alerts
+``cov_alert_window``             ``alert_window``             a full window of column commands dropped
+``cov_alert_clear_parity``       ``alert_clear_parity``       two alerts, the second naming the MRW
+``cov_alert_clear_ref``          ``alert_clear_ref``          the same after a REFPB alert
+``cov_alert_replayed``           ``alert_replayed``           two alerts, the second naming a RD or WR
+``cov_alert_recovery``           ``alert_recovery``           five alerts in a round and nothing owed
+``cov_alert_edge``               ``alert_edge``               every round failed a REFPB beside a column command
+``cov_alert_reset``              ``alert_reset``              a reset between an alert and its clearing write
+``cov_fatal``                    ``fatal``                    every check of the fatal state and the reset
+``cov_wpe_resend``               ``wpe_resend``               ``CNT_WPE_REPLAY`` equal to the resends
+``cov_wpe_exhaust``              ``wpe_exhaust``              an exhausted write and ``PC_INT_STATUS.WPE_EXHAUSTED``
+``cov_alert_ref_writes``         ``alert_ref_writes``         writes to the refreshing bank queued at the alert
+``cov_alert_ref_before_clear``   ``alert_ref_before_clear``   the dropped REFPB issued again
+``cov_alert_ref_open_bank``      ``alert_ref_open_bank``      bank B's REFPB issued during a recovery
 ``cov_hazard_retire_same_cycle`` ``hazard_retire_same_cycle`` R1, W and R2 completed
-``cov_alert_lat_long``           ``alert_lat_long``       the round with both faults ended OKAY, no error
-``cov_alert_link_same_cycle``    ``alert_link_same_cycle`` one link retry and one alert counted, OKAY
-``cov_alert_refresh_owed``       ``alert_refresh_owed``   an alert came while the bank of the oldest owed
-                                                          read was refreshing
-``cov_alert_rd_late``            ``alert_rd_late``        a dropped RD replayed before its data slot, no
-                                                          error
-``cov_random_recovery``          ``random_recovery``      both fault kinds injected and resends counted
-``cov_reg_header``               ``reg_header``           all seven access types checked, no error
-``cov_lock_wait``                ``lock_wait``            at least ten writes held behind a refresh
-``cov_errlog``                   ``errlog``               every counter, capture and status bit, no error
-``cov_scrub_walk``               ``scrub_walk``           one scrub read per interval, in line order
-``cov_scrub_correct``            ``scrub_correct``        four write-backs
-``cov_scrub_race``               ``scrub_race``           five races and 20 write-backs among AXI writes
-``cov_scrub_traffic``            ``scrub_traffic``        half the idle scrub rate under traffic
-``cov_scrub_dead_pin``           ``scrub_dead_pin``       scrub corrections and no uncorrectable line
-``cov_reset_scrub``              ``reset_scrub``          every access of the first cycle after reset completed
-``cov_train_align``              ``train_align``          one training request per retraining
-``cov_init_align``               ``init_align``           every delay and the failed alignment, no error
-``cov_train_traffic``            ``train_traffic``        four rounds, no error
-``cov_train_reset``              ``train_reset``          every access of the first cycle after reset completed
-``cov_train_timeout``            ``train_timeout``        the time-out and its clearing, no error
-``cov_train_refresh``            ``train_refresh``        four retrainings in both refresh modes, no error
-================================ ======================== ==================================================
+``cov_alert_lat_long``           ``alert_lat_long``           the round with both faults ended OKAY, no error
+``cov_alert_link_same_cycle``    ``alert_link_same_cycle``    one link retry and one alert counted, OKAY
+``cov_alert_refresh_owed``       ``alert_refresh_owed``       an alert came while the bank of the oldest owed
+                                                              read was refreshing
+``cov_alert_rd_late``            ``alert_rd_late``            a dropped RD replayed before its data slot, no
+                                                              error
+``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
+``cov_reg_header``               ``reg_header``               all seven access types checked, no error
+``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh
+``cov_errlog``                   ``errlog``                   every counter, capture and status bit, no error
+``cov_scrub_walk``               ``scrub_walk``               one scrub read per interval, in line order
+``cov_scrub_correct``            ``scrub_correct``            four write-backs
+``cov_scrub_race``               ``scrub_race``               five races and 20 write-backs among AXI writes
+``cov_scrub_traffic``            ``scrub_traffic``            half the idle scrub rate under traffic
+``cov_scrub_dead_pin``           ``scrub_dead_pin``           scrub corrections and no uncorrectable line
+``cov_reset_scrub``              ``reset_scrub``              every access of the first cycle after reset completed
+``cov_train_align``              ``train_align``              one training request per retraining
+``cov_init_align``               ``init_align``               every delay and the failed alignment, no error
+``cov_train_traffic``            ``train_traffic``            four rounds, no error
+``cov_train_reset``              ``train_reset``              every access of the first cycle after reset completed
+``cov_train_timeout``            ``train_timeout``            the time-out and its clearing, no error
+``cov_train_refresh``            ``train_refresh``            four retrainings in both refresh modes, no error
+================================ ============================ ==================================================
 
 ``cov_alert_refresh_owed`` belongs to a run of ``TB_KNOWN_FAIL``, so it is
 marked known in the exclusion list and reported without failing the target.
