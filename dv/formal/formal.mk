@@ -1,30 +1,52 @@
-# Proofs of the small ordering and arbitration blocks, and the same
+# Proofs of the ordering, chain, retry and refresh blocks, and the same
 # properties as concurrent assertions in a random Verilator run
 
-FV_HARNESS := fifo age rr
+FV_HARNESS := fifo age rr rob hazard refresh retry
 FV_BUILD   := $(abspath $(BUILD))/formal
-FV_RTL     := rtl/prim/ilo_fifo.sv rtl/prim/ilo_rr_arb.sv rtl/sched/ilo_sched_age.sv
 FV_SRC     := $(foreach h,$(FV_HARNESS),dv/formal/ilo_$(h)_fv.sv) dv/formal/ilo_fv_sim.sv
+
+# One proof per sby task, named harness-task. Each runs on its own, so
+# make -j runs them side by side.
+FV_PROOFS  := fifo age rr \
+              rob-order rob-last rob-alloc rob-leak rob-progress \
+              hazard-hold hazard-release hazard-waited hazard-line \
+              refresh-debt \
+              retry-once retry-order retry-replay
+
+FV_TIMEOUT := 900
 
 .PHONY: formal formal-prove formal-sim
 
 formal: formal-prove formal-sim
 
-# Each proof is unbounded (abc pdr); anything but PASS fails the target
-formal-prove:
+# Anything but PASS from sby (a failed, undecided or timed-out proof, or a
+# tool error) is a failure of the target
+formal-prove: $(foreach p,$(FV_PROOFS),$(FV_BUILD)/$(p).status)
+	@fail=0; for p in $(FV_PROOFS); do \
+	  read result seconds < $(FV_BUILD)/$$p.status; \
+	  printf "formal %-16s %-8s %5ss\n" $$p $$result $$seconds; \
+	  test "$$result" = PASS || fail=1; \
+	done; exit $$fail
+
+$(FV_BUILD)/%.status: FORCE
 	@mkdir -p $(FV_BUILD)
-	@for h in $(FV_HARNESS); do \
-	  (cd dv/formal && timeout 600 sby -f -d $(FV_BUILD)/$$h ilo_$${h}_fv.sby > $(FV_BUILD)/$$h.log 2>&1); \
-	  if grep -q "DONE (PASS" $(FV_BUILD)/$$h.log; then echo "formal $$h: PASS"; \
-	  else echo "formal $$h: FAIL"; grep "summary\|ERROR" $(FV_BUILD)/$$h.log | tail -8; exit 1; fi; \
-	done
+	@h=$(word 1,$(subst -, ,$*)); t=$(word 2,$(subst -, ,$*)); start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FV_TIMEOUT) sby -f -d $(FV_BUILD)/$* ilo_$${h}_fv.sby $$t \
+	    > $(FV_BUILD)/$*.log 2>&1); \
+	  if grep -q "DONE (PASS" $(FV_BUILD)/$*.log; then result=PASS; \
+	  elif grep -q "DONE (FAIL" $(FV_BUILD)/$*.log; then result=FAIL; \
+	  else result=UNDECIDED; fi; \
+	  echo "$$result $$(( $$(date +%s) - start ))" > $@
+
+.PHONY: FORCE
+FORCE:
 
 formal-sim: $(FV_BUILD)/sim/Vilo_fv_sim
 	@$< +SEED=1 > $(FV_BUILD)/sim/run.log 2>&1; rc=$$?; tail -2 $(FV_BUILD)/sim/run.log; \
 	  test $$rc -eq 0 && grep -q "^PASS ilo_fv_sim" $(FV_BUILD)/sim/run.log && ! grep -q "%Error" $(FV_BUILD)/sim/run.log
 
-$(FV_BUILD)/sim/Vilo_fv_sim: $(FV_RTL) $(FV_SRC)
+$(FV_BUILD)/sim/Vilo_fv_sim: $(RTL_F) $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F)) $(FV_SRC)
 	@mkdir -p $(@D)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -Irtl/prim --top-module ilo_fv_sim -Mdir $(@D) $(FV_RTL) $(FV_SRC) \
+	  --top-module ilo_fv_sim -Mdir $(@D) -f $(RTL_F) $(FV_SRC) \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)

@@ -1,6 +1,8 @@
 // Random stimulus for the formal harnesses, which runs their properties as
 // concurrent assertions in simulation
-module ilo_fv_sim;
+module ilo_fv_sim
+  import ilo_pkg::*;
+;
 
   localparam int unsigned Cycles = 20000;
 
@@ -46,6 +48,140 @@ module ilo_fv_sim;
       .accept_i(rr_accept)
   );
 
+  // Reorder buffer
+  logic       rob_watch;
+  logic       rob_fatal;
+  logic       rob_alloc_valid;
+  logic       rob_alloc_id;
+  logic [7:0] rob_alloc_beats;
+  logic       rob_alloc_last;
+  logic       rob_pick;
+  logic       rob_fill_valid;
+  logic       rob_fill_slot;
+  logic       rob_fill_poison;
+  logic       rob_r_ready;
+
+  ilo_rob_fv u_rob (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .watch_id_i   (rob_watch),
+      .fatal_i      (rob_fatal),
+      .alloc_valid_i(rob_alloc_valid),
+      .alloc_id_i   (rob_alloc_id),
+      .alloc_beats_i(rob_alloc_beats),
+      .alloc_last_i (rob_alloc_last),
+      .pick_i       (rob_pick),
+      .fill_valid_i (rob_fill_valid),
+      .fill_slot_i  (rob_fill_slot),
+      .fill_poison_i(rob_fill_poison),
+      .r_ready_i    (rob_r_ready)
+  );
+
+  // Hazard chains
+  line_addr_t haz_line;
+  logic       haz_rd_alloc;
+  rd_tag_t    haz_rd_idx;
+  logic       haz_rd_tail;
+  logic       haz_wr_alloc;
+  wr_tag_t    haz_wr_idx;
+  logic       haz_rd_retire;
+  rd_tag_t    haz_rd_retire_idx;
+  logic       haz_wr_retire;
+  wr_tag_t    haz_wr_retire_idx;
+  logic       haz_wr_cancel;
+  wr_tag_t    haz_wr_cancel_idx;
+  rd_tag_t    haz_rd_lookup;
+  wr_tag_t    haz_wr_lookup;
+
+  ilo_hazard_fv u_hazard (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .line_i         (haz_line),
+      .rd_alloc_i     (haz_rd_alloc),
+      .rd_idx_i       (haz_rd_idx),
+      .rd_tail_i      (haz_rd_tail),
+      .wr_alloc_i     (haz_wr_alloc),
+      .wr_idx_i       (haz_wr_idx),
+      .rd_retire_i    (haz_rd_retire),
+      .rd_retire_idx_i(haz_rd_retire_idx),
+      .wr_retire_i    (haz_wr_retire),
+      .wr_retire_idx_i(haz_wr_retire_idx),
+      .wr_cancel_i    (haz_wr_cancel),
+      .wr_cancel_idx_i(haz_wr_cancel_idx),
+      .rd_lookup_i    (haz_rd_lookup),
+      .wr_lookup_i    (haz_wr_lookup)
+  );
+
+  // Refresh manager
+  localparam int unsigned RefBanks = BANKS_PER_SID;
+
+  logic [BANK_W-1:0]   ref_watch;
+  logic [3:0]          ref_postpone;
+  logic [7:0]          ref_phase;
+  logic                ref_init_done;
+  logic                ref_hold;
+  logic                ref_ref_hold;
+  logic                ref_recovery_block;
+  logic [RefBanks-1:0] ref_bank_pending;
+  logic [RefBanks-1:0] ref_bank_ready;
+  logic [RefBanks-1:0] ref_pre_legal;
+  logic [RefBanks-1:0] ref_refpb_legal;
+  logic                ref_pre_gnt;
+  logic                ref_gnt;
+  logic                ref_other_pre;
+  logic                ref_other_act;
+  logic                ref_other_mrw;
+  logic [BANK_W-1:0]   ref_other_bank;
+  logic                ref_back;
+
+  ilo_refresh_fv u_refresh (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .watch_bank_i    (ref_watch),
+      .postpone_i      (ref_postpone),
+      .phase_i         (ref_phase),
+      .init_done_i     (ref_init_done),
+      .hold_i          (ref_hold),
+      .ref_hold_i      (ref_ref_hold),
+      .recovery_block_i(ref_recovery_block),
+      .bank_pending_i  (ref_bank_pending),
+      .bank_ready_i    (ref_bank_ready),
+      .pre_legal_i     (ref_pre_legal),
+      .refpb_legal_i   (ref_refpb_legal),
+      .ref_pre_gnt_i   (ref_pre_gnt),
+      .ref_gnt_i       (ref_gnt),
+      .other_pre_i     (ref_other_pre),
+      .other_act_i     (ref_other_act),
+      .other_mrw_i     (ref_other_mrw),
+      .other_bank_i    (ref_other_bank),
+      .back_i          (ref_back)
+  );
+
+  // Retry engine
+  logic       rty_pick_valid;
+  logic [1:0] rty_pick_kind;
+  logic       rty_pick_bank;
+  logic       rty_pick_row;
+  logic       rty_pick_write;
+  logic       rty_fail;
+  logic [1:0] rty_fail_slot;
+  logic       rty_watch_first;
+  logic       rty_watch_second;
+
+  ilo_retry_fv u_retry (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .pick_valid_i  (rty_pick_valid),
+      .pick_kind_i   (rty_pick_kind),
+      .pick_bank_i   (rty_pick_bank),
+      .pick_row_i    (rty_pick_row),
+      .pick_write_i  (rty_pick_write),
+      .fail_i        (rty_fail),
+      .fail_slot_i   (rty_fail_slot),
+      .watch_first_i (rty_watch_first),
+      .watch_second_i(rty_watch_second)
+  );
+
   // Inputs change after the rising edge, within the assumptions
   task automatic drive();
     logic [3:0] live;
@@ -64,10 +200,123 @@ module ilo_fv_sim;
 
     rr_req    = 4'($urandom) | 4'($urandom);
     rr_accept = ($urandom % 4 != 0);
+
+    drive_rob();
+    drive_hazard();
+    drive_refresh();
+    drive_retry();
+  endtask
+
+  // Reorder buffer: visits of up to four beats, a rare fatal error
+  task automatic drive_rob();
+    rob_alloc_valid = u_rob.alloc_ready && ($urandom % 2 == 0);
+    rob_alloc_id    = 1'($urandom);
+    rob_alloc_beats = 8'($urandom % 4);
+    rob_alloc_last  = 1'($urandom);
+    rob_pick        = ($urandom % 4 == 0);
+    rob_fill_slot   = 1'($urandom);
+    rob_fill_valid  = (u_rob.open_q[rob_fill_slot] || rob_fatal) && ($urandom % 3 == 0);
+    rob_fill_poison = ($urandom % 8 == 0) && u_rob.class_q[rob_fill_slot] != u_rob.CLASS_TRACKED;
+    rob_r_ready     = ($urandom % 4 != 0);
+    if (!u_rob.fatal_q) rob_fatal = ($urandom % 4000 == 0);
+  endtask
+
+  // Hazard chains: two lines, retirements of released entries only
+  task automatic drive_hazard();
+    int unsigned kind;
+    logic [3:0] free;
+    haz_line = line_addr_t'($urandom % 2);
+    kind = $urandom % 4;
+    haz_rd_idx = rd_tag_t'($urandom % 2);
+    haz_wr_idx = wr_tag_t'($urandom % 2);
+    free = ~u_hazard.valid_q;
+    haz_rd_alloc = 1'b0;
+    haz_wr_alloc = 1'b0;
+    haz_rd_tail = 1'b0;
+    if (kind == 1 && free[haz_rd_idx[0]]) begin
+      haz_rd_alloc = 1'b1;
+      haz_rd_tail  = 1'b1;
+    end
+    if (kind == 2 && free[2+haz_wr_idx[0]]) haz_wr_alloc = 1'b1;
+    if (kind == 3 && free[2+haz_wr_idx[0]] && free[haz_rd_idx[0]]) begin
+      haz_rd_alloc = 1'b1;
+      haz_wr_alloc = 1'b1;
+    end
+    haz_rd_retire_idx = rd_tag_t'($urandom % 2);
+    haz_wr_retire_idx = wr_tag_t'($urandom % 2);
+    haz_wr_cancel_idx = wr_tag_t'($urandom % 2);
+    haz_rd_retire = ($urandom % 3 == 0) && haz_free_to_retire(32'(haz_rd_retire_idx));
+    haz_wr_retire = ($urandom % 3 == 0) && haz_free_to_retire(2 + 32'(haz_wr_retire_idx))
+                    && !u_hazard.merging_q[2+haz_wr_retire_idx[0]];
+    haz_wr_cancel = ($urandom % 5 == 0) && haz_free_to_retire(2 + 32'(haz_wr_cancel_idx))
+                    && (!u_hazard.merging_q[2+haz_wr_cancel_idx[0]]
+                        || (haz_rd_retire && u_hazard.merge_q[2+haz_wr_cancel_idx[0]]
+                                             == 2'(haz_rd_retire_idx)))
+                    && !(haz_wr_retire && haz_wr_retire_idx == haz_wr_cancel_idx);
+    haz_rd_lookup = rd_tag_t'($urandom % 2);
+    haz_wr_lookup = wr_tag_t'($urandom % 2);
+  endtask
+
+  function automatic logic haz_free_to_retire(int unsigned entry);
+    return u_hazard.valid_q[entry] && !u_hazard.wait_q[entry] && !u_hazard.blocked[entry];
+  endfunction
+
+  // Refresh manager: grants, legality and recovery blocks within the bounds
+  int unsigned ref_block_left;
+
+  task automatic drive_refresh();
+    ref_watch     = BANK_W'($urandom % RefBanks);
+    ref_postpone  = 4'(1 + $urandom % 8);
+    ref_phase     = 8'($urandom);
+    ref_init_done = rst_n && ($urandom % 50 != 0 || u_refresh.init_q);
+    ref_hold      = ($urandom % 8 == 0);
+    ref_ref_hold  = ($urandom % 16 == 0);
+    ref_bank_pending = RefBanks'($urandom);
+    ref_bank_ready   = RefBanks'($urandom) | RefBanks'($urandom);
+    ref_pre_legal    = RefBanks'($urandom) | RefBanks'($urandom);
+    ref_refpb_legal  = RefBanks'($urandom) | RefBanks'($urandom);
+    if (u_refresh.ready_run_q >= 4'd2) ref_bank_ready[u_refresh.watch_q] = 1'b1;
+    if (u_refresh.pre_legal_run_q >= 4'd2) ref_pre_legal[u_refresh.watch_q] = 1'b1;
+    if (u_refresh.refpb_legal_run_q >= 4'd2) ref_refpb_legal[u_refresh.watch_q] = 1'b1;
+    if (ref_block_left == 0 && u_refresh.gap_q >= 7'd64 && $urandom % 100 == 0) begin
+      ref_block_left = 1 + $urandom % 7;
+    end
+    ref_recovery_block = ref_block_left != 0;
+    if (ref_block_left != 0) ref_block_left--;
+    ref_other_bank = BANK_W'($urandom % RefBanks);
+    ref_other_pre  = ($urandom % 4 == 0);
+    ref_other_act  = ($urandom % 4 == 0) && !u_refresh.block_d2_q[ref_other_bank];
+    ref_other_mrw  = ($urandom % 16 == 0);
+    ref_back       = ($urandom % 8 == 0);
+  endtask
+
+  // Grants follow the requests of this cycle, after the inputs have settled
+  always @(negedge clk) begin
+    ref_pre_gnt = u_refresh.ref_pre_valid
+                  && ($urandom % 3 == 0 || (u_refresh.ref_pre_urgent && u_refresh.pre_wait_q >= 4'd2));
+    ref_gnt = u_refresh.ref_valid
+              && ($urandom % 3 == 0 || (u_refresh.ref_urgent && u_refresh.ref_wait_q >= 4'd2));
+  end
+
+  // Retry engine: picker traffic and rare command failures
+  task automatic drive_retry();
+    rty_pick_valid   = ($urandom % 4 != 0);
+    rty_pick_kind    = 2'($urandom % 3);
+    rty_pick_bank    = 1'($urandom);
+    rty_pick_row     = 1'($urandom);
+    rty_pick_write   = 1'($urandom);
+    rty_fail_slot    = 2'($urandom);
+    rty_fail         = ($urandom % 60 == 0) && u_retry.slots_q[rty_fail_slot].valid;
+    rty_watch_first  = ($urandom % 8 == 0);
+    rty_watch_second = ($urandom % 4 == 0);
   endtask
 
   initial begin
     int unsigned seed;
+    ref_block_left = 0;
+    rob_fatal = 1'b0;
+    ref_pre_gnt = 1'b0;
+    ref_gnt = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     drive();
@@ -81,6 +330,8 @@ module ilo_fv_sim;
       // A reset in mid-run now and then
       if ($urandom % 5000 == 0) begin
         rst_n = 1'b0;
+        rob_fatal = 1'b0;
+        ref_block_left = 0;
         #0.1;
         drive();
         @(posedge clk);

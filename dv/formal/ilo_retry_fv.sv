@@ -1,0 +1,390 @@
+// Formal harness of ilo_retry: a stack that drops a failing command and
+// everything after it until the clearing write, a picker that issues column
+// commands to two banks, and two column commands followed by their tags
+module ilo_retry_fv
+  import ilo_pkg::*;
+#(
+    parameter int unsigned NUM_SID   = 1,
+    parameter int unsigned WIN_DEPTH = 48
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    // Picker: one command per cycle while the engine lets it
+    input logic       pick_valid_i,
+    input logic [1:0] pick_kind_i,
+    input logic       pick_bank_i,
+    input logic       pick_row_i,
+    input logic       pick_write_i,
+    // Stack: fail the command in this slot
+    input logic       fail_i,
+    input logic [1:0] fail_slot_i,
+    // Column commands to follow
+    input logic       watch_first_i,
+    input logic       watch_second_i
+);
+
+  localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
+  localparam int unsigned SeqW = 5;
+  localparam int unsigned WaitW = 5;
+  // The clearing write is on the PHY three cycles after the alert, and with
+  // one-cycle spacings the precharge-all, an activate and the column command
+  // follow in the next three. Four cycles are left for the engine's own
+  // registers.
+  localparam int unsigned ReplayLimit = 12;
+
+  // Formal runs start in reset
+`ifdef FORMAL
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb if (!started_q) assume (!rst_ni);
+`endif
+
+  typedef enum logic [1:0] {
+    PICK_PRE = 2'd0,
+    PICK_ACT = 2'd1,
+    PICK_COL = 2'd2
+  } pick_e;
+
+  // Every spacing at one cycle and the alert and write-parity latencies at
+  // one cycle, so that a whole recovery fits in the depth of the proof
+  timing_cfg_t timing;
+
+  always_comb begin
+    timing           = '0;
+    timing.t_rcd     = 8'd1;
+    timing.t_rp      = 8'd1;
+    timing.t_ras     = 8'd1;
+    timing.t_rc      = 8'd1;
+    timing.t_rtp     = 8'd1;
+    timing.t_wr      = 8'd1;
+    timing.t_ccd_s   = 8'd1;
+    timing.t_ccd_l   = 8'd1;
+    timing.t_rrd_s   = 8'd1;
+    timing.t_rrd_l   = 8'd1;
+    timing.t_faw     = 8'd1;
+    timing.t_wtr_s   = 8'd1;
+    timing.t_wtr_l   = 8'd1;
+    timing.t_rtw     = 8'd1;
+    timing.t_rfc_pb  = 8'd1;
+    timing.t_rfc_ab  = 10'd1;
+    timing.t_rrefd   = 8'd1;
+    timing.t_mrd     = 8'd1;
+    timing.t_refi    = 16'd1560;
+    timing.rl        = 5'd2;
+    timing.wl        = 5'd2;
+    timing.alert_lat = 5'd1;
+    timing.wpe_lat   = 5'd1;
+  end
+
+  // Controller's bank state, from the slot registers
+  phy_cmd_slots_t      slots_q;
+  col_issue_t          col_issue_q;
+  logic [1:0]          open_q;
+  logic [1:0]          row_q;
+  logic [NumBanks-1:0] bank_open;
+  row_t [NumBanks-1:0] bank_row;
+
+  always_comb begin
+    bank_open = '0;
+    bank_row  = '0;
+    for (int unsigned b = 0; b < 2; b++) begin
+      bank_open[b] = open_q[b];
+      bank_row[b]  = row_t'(row_q[b]);
+    end
+  end
+
+  wr_confirm_t wr_confirm;
+  logic        win_room;
+  logic        win_empty;
+  logic        busy;
+  logic        fatal;
+  cmd_event_t  cmd_event;
+  wr_tag_t     wpe_entry;
+  logic        owed_hit;
+  logic        rty_valid;
+  phy_cmd_t    rty_cmd;
+  col_issue_t  rty_col;
+  logic        recovery_block;
+  phy_cmd_t    owed_back;
+  logic [NumBanks-1:0] ref_cancel;
+  logic        refab_cancel;
+  phy_alert_t  alert_q;
+  logic        rty_grant;
+
+  ilo_retry #(
+      .NUM_SID  (NUM_SID),
+      .WIN_DEPTH(WIN_DEPTH)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timing_i        (timing),
+      .alert_fatal_i   (4'd0),
+      .slots_i         (slots_q),
+      .col_issue_i     (col_issue_q),
+      .bank_open_i     (bank_open),
+      .bank_row_i      (bank_row),
+      .phy_alert_i     (alert_q),
+      .phy_wpe_i       (1'b0),
+      .wr_confirm_o    (wr_confirm),
+      .win_room_o      (win_room),
+      .win_empty_o     (win_empty),
+      .busy_o          (busy),
+      .fatal_o         (fatal),
+      .cmd_event_o     (cmd_event),
+      .wpe_entry_o     (wpe_entry),
+      .wpe_line_i      ('0),
+      .owed_query_i    ('0),
+      .owed_hit_o      (owed_hit),
+      .act_legal_i     ('1),
+      .rd_legal_i      ('1),
+      .wr_legal_i      ('1),
+      .rty_valid_o     (rty_valid),
+      .rty_cmd_o       (rty_cmd),
+      .rty_col_o       (rty_col),
+      .rty_gnt_i       (rty_grant),
+      .recovery_block_o(recovery_block),
+      .owed_back_o     (owed_back),
+      .ref_cancel_o    (ref_cancel),
+      .refab_cancel_o  (refab_cancel)
+  );
+
+  // The retry engine goes first at the issue stage, so its request is
+  // granted whenever the bank state allows it. Timing is taken as met.
+  logic rty_bank;
+  logic rty_legal;
+
+  assign rty_bank = rty_cmd.bank[0];
+
+  always_comb begin
+    rty_legal = rty_cmd.bank[BANK_W-1:1] == '0 || rty_cmd.cmd inside {CMD_PREA, CMD_MRW};
+    case (rty_cmd.cmd)
+      CMD_PRE:  rty_legal = rty_legal && open_q[rty_bank];
+      CMD_ACT:  rty_legal = rty_legal && !open_q[rty_bank];
+      CMD_RD, CMD_WR: rty_legal = rty_legal && open_q[rty_bank]
+                                  && row_t'(row_q[rty_bank]) == rty_cmd.row;
+      CMD_PREA, CMD_MRW: ;
+      default:  rty_legal = 1'b0;
+    endcase
+  end
+
+  assign rty_grant = rty_valid && rty_legal;
+
+  // Picker commands, held while the engine is busy or requests
+  logic    pick;
+  logic    pick_ok;
+  logic [SeqW-1:0] seq_q;
+  phy_cmd_t pick_cmd;
+
+  always_comb begin
+    pick_cmd      = '0;
+    pick_cmd.valid = 1'b1;
+    pick_cmd.bank = bank_addr_t'(pick_bank_i);
+    case (pick_e'(pick_kind_i))
+      PICK_PRE: pick_cmd.cmd = CMD_PRE;
+      PICK_ACT: begin
+        pick_cmd.cmd = CMD_ACT;
+        pick_cmd.row = row_t'(pick_row_i);
+      end
+      default: begin
+        pick_cmd.cmd = pick_write_i ? CMD_WR : CMD_RD;
+        pick_cmd.row = row_t'(row_q[pick_bank_i]);
+      end
+    endcase
+    pick_cmd.par = cmd_parity(pick_cmd);
+    case (pick_e'(pick_kind_i))
+      PICK_PRE: pick_ok = open_q[pick_bank_i];
+      PICK_ACT: pick_ok = !open_q[pick_bank_i];
+      PICK_COL: pick_ok = open_q[pick_bank_i] && win_room;
+      default:  pick_ok = 1'b0;
+    endcase
+  end
+
+  assign pick = pick_valid_i && pick_ok && !busy && !rty_valid;
+
+
+  // The two followed commands carry a mark in the reorder-slot field of their
+  // tag, which a replay keeps, because sequence numbers wrap
+  logic [1:0] chosen_q;
+  logic [1:0] mark;
+
+  always_comb begin
+    mark = 2'd0;
+    if (chosen_q == 2'd0 && watch_first_i) mark = 2'd1;
+    else if (chosen_q == 2'd1 && watch_second_i) mark = 2'd2;
+  end
+
+  // Slot registers and the column tag beside them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_q     <= '0;
+      col_issue_q <= '0;
+      seq_q       <= '0;
+    end else begin
+      phy_cmd_t   cmd;
+      col_issue_t tag;
+      slots_q     <= '0;
+      col_issue_q <= '0;
+      cmd = '0;
+      tag = '0;
+      if (rty_grant) begin
+        cmd = rty_cmd;
+        if (rty_cmd.cmd inside {CMD_RD, CMD_WR}) tag = rty_col;
+      end else if (pick) begin
+        cmd = pick_cmd;
+        if (pick_e'(pick_kind_i) == PICK_COL) begin
+          tag.valid    = 1'b1;
+          tag.write    = pick_write_i;
+          tag.rd.entry = rd_tag_t'(seq_q);
+          tag.rd.dest  = DEST_AXI;
+          tag.rd.rob   = rob_tag_t'(mark);
+          tag.wr       = wr_tag_t'(seq_q);
+          seq_q       <= seq_q + 1'b1;
+        end
+      end
+      cmd.par = cmd_parity(cmd);
+      case (cmd.cmd)
+        CMD_PRE, CMD_PREA: slots_q[SLOT_PRE] <= cmd;
+        CMD_ACT:           slots_q[SLOT_ACT] <= cmd;
+        CMD_RD, CMD_WR:    slots_q[SLOT_COL] <= cmd;
+        CMD_REFPB, CMD_REFAB, CMD_MRW: slots_q[SLOT_MNT] <= cmd;
+        default: ;
+      endcase
+      col_issue_q <= tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      row_q  <= '0;
+    end else begin
+      if (slots_q[SLOT_PRE].valid) begin
+        if (slots_q[SLOT_PRE].cmd == CMD_PREA) open_q <= '0;
+        else open_q[slots_q[SLOT_PRE].bank[0]] <= 1'b0;
+      end
+      if (slots_q[SLOT_ACT].valid) begin
+        open_q[slots_q[SLOT_ACT].bank[0]] <= 1'b1;
+        row_q[slots_q[SLOT_ACT].bank[0]]  <= slots_q[SLOT_ACT].row[0];
+      end
+    end
+  end
+
+  // Stack: a failing command and every later one are dropped until a good
+  // clearing write, and the alert names the failing slot one cycle later
+  logic                 error_q;
+  logic [NUM_SLOTS-1:0] executed;
+  logic [NUM_SLOTS-1:0] dropped;
+  logic                 failing;
+  logic                 error;
+
+  always_comb begin
+    error    = error_q;
+    executed = '0;
+    dropped  = '0;
+    failing  = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (slots_q[s].valid) begin
+        if (fail_i && fail_slot_i == 2'(s) && (!error || (slots_q[s].cmd == CMD_MRW
+                                                          && slots_q[s].mr_addr == MR_CLEAR_ADDR
+                                                          && slots_q[s].mr_data == MR_CLEAR_DATA))) begin
+          dropped[s] = 1'b1;
+          failing    = 1'b1;
+          error      = 1'b1;
+        end else if (error) begin
+          dropped[s] = 1'b1;
+          if (slots_q[s].cmd == CMD_MRW && slots_q[s].mr_addr == MR_CLEAR_ADDR
+              && slots_q[s].mr_data == MR_CLEAR_DATA) begin
+            dropped[s]  = 1'b0;
+            executed[s] = 1'b1;
+            error       = 1'b0;
+          end
+        end else begin
+          executed[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+      alert_q <= '0;
+    end else begin
+      error_q <= error;
+      alert_q.valid <= failing;
+      alert_q.slot  <= failing ? fail_slot_i : '0;
+    end
+  end
+
+  // A failure only where a command is
+  ret_env_fail: assume property (@(posedge clk_i) disable iff (!rst_ni)
+                                (!fail_i || slots_q[fail_slot_i].valid));
+
+  // Two picker column commands, the first issued before the second
+  logic col_pick;
+
+  assign col_pick = pick && pick_e'(pick_kind_i) == PICK_COL && !rty_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chosen_q <= '0;
+    else if (col_pick && mark != 2'd0) chosen_q <= mark;
+  end
+
+  // Executions and drops of the two commands
+  logic       col_first;
+  logic       col_second;
+  logic [1:0] first_runs_q;
+  logic [1:0] second_runs_q;
+  logic       first_owed_q;
+  logic       second_owed_q;
+
+  assign col_first  = slots_q[SLOT_COL].valid && col_issue_q.rd.rob == rob_tag_t'(1);
+  assign col_second = slots_q[SLOT_COL].valid && col_issue_q.rd.rob == rob_tag_t'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_runs_q  <= '0;
+      second_runs_q <= '0;
+      first_owed_q  <= 1'b0;
+      second_owed_q <= 1'b0;
+    end else begin
+      if (col_first && executed[SLOT_COL]) begin
+        first_runs_q <= first_runs_q + (first_runs_q != 2'd3 ? 2'd1 : 2'd0);
+        first_owed_q <= 1'b0;
+      end
+      if (col_first && dropped[SLOT_COL]) first_owed_q <= 1'b1;
+      if (col_second && executed[SLOT_COL]) begin
+        second_runs_q <= second_runs_q + (second_runs_q != 2'd3 ? 2'd1 : 2'd0);
+        second_owed_q <= 1'b0;
+      end
+      if (col_second && dropped[SLOT_COL]) second_owed_q <= 1'b1;
+    end
+  end
+
+  // Cycles since the last failure while the first command is owed
+  logic [WaitW-1:0] owed_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_wait_q <= '0;
+    end else if (!first_owed_q || failing) begin
+      owed_wait_q <= '0;
+    end else if (owed_wait_q != '1) begin
+      owed_wait_q <= owed_wait_q + 1'b1;
+    end
+  end
+
+  // The stack runs each column command at most once, so an executed command
+  // is never replayed and a replay never runs twice
+  ret_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                             (first_runs_q <= 2'd1 && second_runs_q <= 2'd1));
+
+  // The younger command never runs while the older one is owed
+  ret_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                              (!(col_second && executed[SLOT_COL] && first_owed_q)));
+
+  // An owed command is replayed within the bound once the failures stop
+  ret_replay: assert property (@(posedge clk_i) disable iff (!rst_ni)
+                               (owed_wait_q < WaitW'(ReplayLimit)));
+
+endmodule
