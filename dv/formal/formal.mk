@@ -13,7 +13,7 @@ FV_PROOFS  := fifo age rr \
               refresh-debt \
               retry-once retry-order retry-replay
 
-FV_TIMEOUT := 900
+FV_TIMEOUT := 600
 
 .PHONY: formal formal-prove formal-sim
 
