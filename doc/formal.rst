@@ -1,38 +1,228 @@
 Formal checks
 =============
 
-``make formal`` proves three small blocks whose faults simulation finds
-late: the flop FIFO (``ilo_fifo``), the round-robin arbiter (``ilo_rr_arb``)
-and the allocation-age matrix of the scheduler queues (``ilo_sched_age``).
-Each has a harness in ``dv/formal`` that instantiates the block at a small
-size, keeps an independent model beside it and states the properties as
-clocked single-expression assertions, which is the form that Yosys with
-slang reads. SymbiYosys runs each proof with the ``abc pdr`` engine, so the
-proofs are unbounded, not bounded to a depth. Any result other than PASS fails
-the target.
+``make formal`` proves, at small sizes, the properties of the channel that
+simulation finds late: order and ownership in the FIFO, the round-robin
+arbiter, the allocation-age matrix, the reorder buffer and the same-line
+chains, replay of dropped commands in the retry engine, and the refresh
+limit. Each block has a harness in ``dv/formal`` that instantiates it at its
+smallest legal parameters, or close to them, and keeps a model or a small
+tracker beside it. The harnesses bind to the ports of the block only, except
+the FIFO harness, which also reads the FIFO's pointers and RAM to strengthen
+its induction.
 
-============ ============== ==========================================================
-Harness      Size           Properties
-============ ============== ==========================================================
-``fifo``     4 x 4 bits     count, ready and valid match a shift-register model, and
-                            the head always equals the model's head, so nothing is
-                            lost, duplicated or reordered
-``age``      4 entries,     every winner is older than every other candidate of its
-             2 pickers      pick, at most one winner, a winner whenever there is a
-                            candidate; the model is an ordered list of live entries
-``rr``       4 requesters   one-hot grant among requests, and a request that stays up
-                            is granted within four accepted grants
-============ ============== ==========================================================
+Properties are written as clocked single-expression assertions, which is the
+form that Yosys with slang reads, and every auxiliary state (models, counters,
+chosen IDs or commands) is a register of the harness. Values that the solver
+may choose once, such as the watched AXI ID or bank, are inputs that the
+harness samples during reset. Formal runs start in reset and may reset again
+at any cycle.
 
-The harnesses assume what the blocks' users guarantee: the age matrix
+Every proof is one SymbiYosys task, named after its harness and property
+group, and ``make -j`` runs them side by side. Proofs with the ``abc pdr``
+engine are unbounded. Where the engine does not converge in a few minutes we
+run ``abc bmc3`` to a stated depth instead, and say below why that depth
+covers the case. Any result other than PASS (a failure, a time-out after
+10 minutes, a tool error) fails the target.
+
+Results
+-------
+
+Wall times are from one ``make formal`` run on the shared 8-core machine,
+with the proofs running two at a time.
+
+RESULTS_TABLE
+
+Harnesses
+---------
+
+FIFO, arbiter and age matrix
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fifo`` runs ``ilo_fifo`` at 4 x 4 bits against a shift-register model:
+count, ready and valid match it and the head always equals the model's head,
+so nothing is lost, duplicated or reordered. ``age`` runs ``ilo_sched_age``
+with 4 entries and 2 pickers against an ordered list of live entries: every
+winner is older than every other candidate of its pick, there is at most one
+winner, and there is a winner whenever there is a candidate. The harness
 allocates at most one free entry per cycle and offers only live entries as
-candidates. Formal runs start in reset and may reset again at any cycle.
+candidates. ``rr`` runs ``ilo_rr_arb`` with 4 requesters: the grant is
+one-hot among the requests, and a request that stays up is granted within
+four accepted grants.
 
-The same harnesses also run in Verilator (``formal-sim``), driven by a random
-stimulus of 20,000 cycles with resets in mid-run, so every property is also
-checked as a concurrent assertion in simulation.
+Reorder buffer
+~~~~~~~~~~~~~~
 
-What is not proved: the queues, hazard chains, reorder buffer and retry
-engine at the channel level. Their ordering and loss rules are checked by the
-scoreboard of the top-level tests and, for the recovery protocol, by the
-Murphi models (recovery model document).
+``rob`` runs ``ilo_rob`` with ``ROB_SLOTS`` at 2. The solver picks one
+visit of a watched AXI ID when it is allocated. Every slot's line data holds
+its visit's class against that tracked visit (older or younger visit of the
+watched ID, the tracked visit itself, or another ID), so each R beat shows
+which visit it came from. The harness also keeps the open slots (allocated,
+line not yet written) and the beats still owed over all IDs.
+
+==================== =======================================================
+Property             Statement
+==================== =======================================================
+``rob_order``        only older visits of its ID send while the tracked visit
+                     waits, only the tracked visit sends while it sends, and
+                     only younger ones send after it, so no beat is lost,
+                     repeated or reordered
+``rob_foreign``      no beat of another ID carries a line of the watched ID
+``rob_slverr``       an SLVERR beat carries zero data
+``rob_last``         RLAST is set on the tracked visit's last beat exactly when it
+                     ends its burst, and on no other of its beats
+``rob_resp``         the tracked visit sends OKAY, and only after its line came
+``rob_alloc_free``   a slot is handed out only when it is not waiting for a line
+``rob_no_leak``      once every beat has been sent, a slot is free again
+``rob_progress``     between two beats of the tracked visit at most
+                     ``ROB_SLOTS + 5`` cycles with RREADY high pass (three beats
+                     in the R queue, one beat of every other slot, the RAM and
+                     queue stages)
+==================== =======================================================
+
+The environment offers a visit only while a slot is free, writes a line only
+to an open slot, and keeps ``fatal_i`` high once raised (while it is high,
+``rob_wr`` may name any slot and must be ignored). We reduce the IDs to two
+(0 and 1), because the per-ID logic is the same for every ID and two IDs
+already give interleaving. The tracked visit's line is not poisoned, because
+a poisoned line carries no data and so no class; other visits may be
+poisoned. A fatal error that poisons the tracked visit before its line came
+ends the tracking. Note that an SLVERR beat of the watched ID is therefore
+not checked for order.
+
+``abc pdr`` reached no result within 5 minutes on the order and RLAST
+properties alone, nor within 10 minutes on all of them together, so the
+proofs are bounded at 12 cycles from reset. One more cycle takes about two
+more minutes for the order property. That depth holds the
+allocation of both slots, their lines, the first beats, and the reuse of a
+slot after its last beat (allocation in cycle 1, line in 2, earliest beat in
+5, a new visit in the freed slot by 7 and its beat by 11).
+
+Same-line chains
+~~~~~~~~~~~~~~~~
+
+``hazard`` runs ``ilo_hazard`` with two read and two write entries. The model
+follows the chain rules of the scheduler document: an enqueued entry links to
+the valid tail entry of its line unless that entry retires in the same cycle,
+a merge read takes the link of its write and never becomes a tail, and a
+retirement releases every entry linked to it.
+
+==================== ========================================================
+Property             Statement
+==================== ========================================================
+``haz_hold``         an entry whose predecessor is still valid is blocked,
+                     so a younger access never becomes eligible ahead of an
+                     older one of its line
+``haz_release``      an entry whose predecessor has retired, or that had
+                     none, is not blocked, so every chain empties as its
+                     entries retire
+``haz_waited``       a write is marked waited on exactly when an AXI read
+                     has linked to it
+``haz_rd_line``,     the line lookups return the line of the entry
+``haz_wr_line``
+==================== ========================================================
+
+The two properties of blocking together give at most one tail per line,
+because a second tail would release its successor at the wrong retirement.
+The environment enqueues an AXI read, a write, or a write with its merge
+read, into free entries only, and retires only valid entries that are
+released, a write not before its merge read. Lines are reduced to one bit
+(lines 0 and 1). The unit only stores lines and compares them for equality,
+so two lines cover every pattern of matches. The proofs are unbounded.
+
+Refresh manager
+~~~~~~~~~~~~~~~
+
+``refresh`` runs ``ilo_refresh`` with ``NUM_SID`` at 1 (16 banks) in
+per-bank mode. The harness counts the refresh debt of one bank, chosen by the
+solver, the way the stack does: one refresh owed every tREFI from the stack's
+own phase (also chosen by the solver), one paid by every REFPB of that bank
+on the slots, one owed again for every refresh that the retry engine hands
+back. ``ref_debt`` states that the debt never exceeds ``REF_POSTPONE + 1``
+(the stack's limit, see the interface specification, Stack rules).
+
+To keep the counters small, tREFI is scaled to 64 cycles (a tick every 4
+cycles) and the bounds of the environment are scaled with it:
+
+- ``REF_POSTPONE`` is 1 to 8, as the register block stores it.
+- An urgent PRE or REFPB request is granted within 8 cycles, and the
+  manager's requests are granted only when valid. Non-urgent requests may
+  wait forever.
+- ``recovery_block`` is high for at most 8 cycles at a time, with at least
+  32 cycles between blocks. The retry engine hands back only refreshes of
+  the watched bank that were on the PHY in the last 8 cycles.
+- The watched bank's ``bank_ready``, ``pre_legal`` and ``refpb_legal`` are
+  never low for 8 cycles in a row.
+- An activate reaches a bank only if its ``ref_block`` was low two cycles
+  earlier, as stage one of the scheduler sees it.
+
+All-bank mode is not proved, and activates of a replay, which ignore
+``ref_block``, are not part of the environment.
+
+The proof is undecided. ``abc pdr`` reaches no result within its 10 minutes,
+and neither does it with ``REF_POSTPONE`` fixed at 1 or with the stack's
+phase also fixed at 0, so the target fails on it (README, Known issues). A
+violation needs more than two tREFI intervals of 256 cycles, which is far
+beyond a bounded proof. The simulation run of the harness passes.
+
+Retry engine
+~~~~~~~~~~~~
+
+``retry`` runs ``ilo_retry`` with ``NUM_SID`` at 1 and ``WIN_DEPTH`` at 48,
+its smallest legal value. The harness has a picker, which sends
+precharges, activates and column commands to two banks and two rows while
+the engine is not busy and not requesting, a bank state built from the slot
+registers, and a stack. The stack drops a command that the solver fails and
+every later command, later slots of the same cycle too, until a clearing
+write that does not fail, and raises the alert with the failing slot one
+cycle later. The engine's requests are granted whenever the bank state allows
+them, because it goes first at the issue stage. The solver marks two column
+commands of the picker, the first older than the second, through the
+reorder-slot field of their tags, which every replay keeps.
+
+=============== ==============================================================
+Property        Statement
+=============== ==============================================================
+``ret_once``    the stack runs each marked command at most once, so a command
+                that ran is never replayed and a replay never runs twice
+``ret_order``   the younger marked command never runs while the older one is
+                owed (dropped and not yet run)
+``ret_replay``  an owed command runs within 12 cycles of the last failure
+=============== ==============================================================
+
+Every spacing is set to one cycle and the alert and write-parity latencies
+to one cycle, so that a whole recovery is short. The 12 cycles of
+``ret_replay`` are the 3 cycles from the alert to the clearing write on the
+PHY that the retry engine document gives, the precharge-all, an activate and
+the column command, and four cycles for the engine's registers. Write parity,
+refreshes and the fatal limit are off.
+
+The proofs are bounded at 18 cycles (``abc pdr`` was not tried on a window
+of 48 rows). The first column command can reach the
+PHY in cycle 3 at the earliest (an activate first), its alert comes in cycle
+4, and ``ret_replay`` can fail from cycle 16 on, so 18 cycles hold one
+failure of the first command and its whole recovery, with two cycles to spare
+for a failure of the recovery's own commands. With the limit of ``ret_replay`` cut to 4 cycles
+the proof fails within this depth, which shows that owed commands are
+reached. Longer chains of restarts and replays of many owed commands are
+beyond that depth and are left to the unit tests of the issue stage.
+
+Simulation
+----------
+
+The same harnesses run in Verilator (``formal-sim``) for 20,000 cycles with
+random stimulus inside the environment of each proof and resets in mid-run,
+so every property and every assumption is also checked as a concurrent
+assertion in simulation. The reorder buffer there runs visits of up to four
+beats and a rare fatal error, the retry engine a command failure about every
+60 cycles.
+
+What is not proved
+------------------
+
+The scheduler queues and pickers, the issue stage, the data paths and the
+channel as a whole are not proved. The retry engine is proved only for
+command-parity alerts, only within 18 cycles of reset and with timing taken
+as met. Their ordering and loss rules are checked by the scoreboard of the
+top-level tests and, for the recovery protocol, by the Murphi models
+(recovery model document).

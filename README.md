@@ -81,7 +81,7 @@ Two builds come from one top, `ilo_hbmc`:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
-| `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
+| `make formal` | proofs (sby) of the FIFO, arbiter, age matrix, reorder buffer, same-line chains, refresh manager and retry engine at small sizes, and the same properties in simulation (`doc/formal.rst`) |
 | `make test` | unit testbenches and the top-level regression, both builds |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
@@ -162,6 +162,12 @@ Failing tests:
   refresh between a recovery's PREA and its replay can make it. Every
   recovery of the test replayed within 22 cycles.
 
+- `refresh-debt` of `make formal` (the refresh debt of one bank against the
+  stack's limit, `doc/formal.rst`) is undecided: `abc pdr` reaches no
+  result within its 10-minute limit, also with the limit fixed at 1 and the
+  stack's phase at 0, so `make formal` fails on it. It passes the
+  simulation run of the same harness.
+
 Targets and features:
 
 - 400 MHz is not shown for the large build. `make synth` now gets past the
@@ -209,7 +215,13 @@ Targets and features:
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
 - Coverage and layout targets (`make coverage`, `make pnr`) are not written
-  yet. `make formal` proves three small blocks only (`doc/formal.rst`).
+  yet.
+- The reorder buffer and retry engine proofs of `make formal` are bounded
+  (12 and 18 cycles from reset), because `abc pdr` does not converge on
+  them. The retry engine is proved with every spacing at one cycle, for
+  command-parity alerts only. The refresh proof runs per-bank mode only,
+  with tREFI and the bounds of its environment scaled down
+  (`doc/formal.rst`).
 - The Murphi models run only at very small sizes (see the recovery model
   document). The cycle model does not contain the back-to-back replay or
   the bank look-ahead of the retry engine, and on a loaded machine
