@@ -11,12 +11,11 @@ depth 18
 abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -f rtl/ilo_hbmc.f ilo_retry_fv.sv --top ilo_retry_fv
-prep -top ilo_retry_fv
+read_rtlil ilo_retry_fv.il
 once: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_once %d
 order: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_order %d
 replay: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_replay %d
 
+# The netlist is read and prepared once by make formal for every task
 [files]
-rtl ../../rtl
-../../dv/formal/ilo_retry_fv.sv
+ilo_retry_fv.il
