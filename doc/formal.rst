@@ -33,39 +33,40 @@ engine takes about a minute.
 Results
 -------
 
-Wall times are from one ``make formal`` run on the shared 8-core machine,
-with the proofs running two at a time.
+Wall times are from one ``make -j3 formal`` run on the shared 8-core
+machine, so three proofs ran at a time.
 
 ==================== ========================= ======== ========= ========= ======
 Proof                Properties                Engine   Depth     Result    Time
 ==================== ========================= ======== ========= ========= ======
 ``fifo``             count, ready, valid,      pdr      unbounded PASS      3 s
                      order, image
-``age``              oldest, one, progress     pdr      unbounded PASS      3 s
+``age``              oldest, one, progress     pdr      unbounded PASS      2 s
 ``rr``               bound, one-hot, subset,   pdr      unbounded PASS      1 s
                      index
-``rob-order``        ``rob_order``,            bmc3     12        PASS      15 s
+``rob-order``        ``rob_order``,            bmc3     12        PASS      8 s
                      ``rob_foreign``,
                      ``rob_slverr``
-``rob-last``         ``rob_last``,             bmc3     12        PASS      15 s
+``rob-last``         ``rob_last``,             bmc3     12        PASS      7 s
                      ``rob_resp``
-``rob-alloc``        ``rob_alloc_free``        bmc3     12        PASS      7 s
-``rob-leak``         ``rob_no_leak``           bmc3     12        PASS      8 s
-``rob-progress``     ``rob_progress``          bmc3     12        PASS      10 s
-``hazard-hold``      ``haz_hold``              pdr      unbounded PASS      11 s
-``hazard-release``   ``haz_release``           pdr      unbounded PASS      5 s
-``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      4 s
-``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      5 s
+``rob-alloc``        ``rob_alloc_free``        bmc3     12        PASS      4 s
+``rob-leak``         ``rob_no_leak``           bmc3     12        PASS      3 s
+``rob-progress``     ``rob_progress``          bmc3     12        PASS      3 s
+``hazard-hold``      ``haz_hold``              pdr      unbounded PASS      3 s
+``hazard-release``   ``haz_release``           pdr      unbounded PASS      3 s
+``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
+``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt``              pdr      unbounded undecided 600 s
-``retry-once``       ``ret_once``              bmc3     18        PASS      171 s
-``retry-order``      ``ret_order``             bmc3     18        PASS      121 s
-``retry-replay``     ``ret_replay``            bmc3     18        PASS      81 s
+``refresh-debt``     ``ref_debt``              pdr      unbounded KNOWN     120 s
+                                                                  (undecided)
+``retry-once``       ``ret_once``              bmc3     18        PASS      63 s
+``retry-order``      ``ret_order``             bmc3     18        PASS      68 s
+``retry-replay``     ``ret_replay``            bmc3     18        PASS      39 s
 ==================== ========================= ======== ========= ========= ======
 
-The whole target took 10 minutes 42 seconds of wall time with ``make -j2``,
-most of it the 10-minute limit of ``refresh-debt``. Each retry proof
-spends 1.3 to 2 minutes of its time reading and preparing the design. The
+The whole target took 2 minutes 19 seconds of wall time. The shared read of
+the retry engine takes about 35 seconds before its three proofs start, and
+each of them then spends about 35 seconds preparing its own netlist. The
 simulation run passed its 20,000 cycles.
 
 Harnesses
