@@ -58,13 +58,13 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt``              pdr      unbounded KNOWN     120 s
-                                                                  (undecided)
 ``retry-once``       ``ret_once``              bmc3     18        PASS      63 s
 ``retry-order``      ``ret_order``             bmc3     18        PASS      68 s
 ``retry-replay``     ``ret_replay``            bmc3     18        PASS      39 s
 ==================== ========================= ======== ========= ========= ======
 
-The whole target took 2 minutes 19 seconds of wall time. The shared read of
+``refresh-debt`` is undecided and known (see Refresh manager below). The
+whole target took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
 simulation run passed its 20,000 cycles.
@@ -203,10 +203,24 @@ The proof is undecided, so ``refresh-debt`` is listed in ``FORMAL_KNOWN`` of
 ``dv/formal/formal.mk``. It still runs in every ``make formal``, with a
 limit of 2 minutes, and reports ``KNOWN`` without failing the target, or
 ``FIXED`` once it passes. ``abc pdr`` reaches no result within 10 minutes on
-this harness. Neither does it within 15 minutes with the limit fixed at 8 and
-the watched bank at 0, nor with tREFI scaled further to 128 or 64 cycles and
-every bound of the environment scaled in proportion. PDR keeps adding frames
-without closing in every case. A violation needs more than two intervals, well over 512 cycles, which is far
+this harness. The variants below gave no result either. In those with a
+smaller tREFI the grant, block and legality bounds shrink in proportion (at
+64 cycles, grants come at once and blocks last 2 cycles, at least 16 apart).
+
+=============================================== ===========
+Variant                                         Solver time
+=============================================== ===========
+limit fixed at 8, watched bank fixed at 0       7 min
+tREFI 128                                       14 min
+tREFI 64                                        14 min
+tREFI 64, limit 8, bank 0                       8 min
+``pdr -t`` (abstraction)                        16 min
+``pdr -t``, tREFI 64, limit 8, bank 0           16 min
+``pdr -r -c``, tREFI 64, limit 8, bank 0        16 min
+=============================================== ===========
+
+PDR kept adding frames in every run (up to 100) without closing.
+A violation needs more than two intervals, well over 512 cycles, which is far
 beyond a bounded proof. The simulation run of the harness passes.
 
 Retry engine
