@@ -81,7 +81,7 @@ Two builds come from one top, `ilo_hbmc`:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
-| `make formal` | unbounded proofs of the FIFO, arbiter and age matrix (sby), and the same properties in simulation |
+| `make formal` | proofs (sby) of the FIFO, arbiter, age matrix, reorder buffer, same-line chains, refresh manager and retry engine at small sizes, and the same properties in simulation (`doc/formal.rst`) |
 | `make test` | unit testbenches and the top-level regression, both builds |
 | `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register and sequencer unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
@@ -184,6 +184,14 @@ Failing tests:
   as its activate is legal, so we expect the engine to open that bank ahead
   of the refresh there.
 
+- `refresh-debt` of `make formal` (the refresh debt of one bank against the
+  stack's limit, `doc/formal.rst`) is undecided. `abc pdr` reaches no
+  result within 10 minutes, nor with the limit and watched bank fixed or
+  with tREFI scaled down further. It is listed in `FORMAL_KNOWN` of
+  `dv/formal/formal.mk`, runs with a 2-minute limit and reports `KNOWN`
+  without failing `make formal`. It passes the simulation run of the same
+  harness.
+
 Targets and features:
 
 - The coverage figures above come from runs without `alert_rd_late`, and
@@ -237,7 +245,13 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- The layout target (`make pnr`) is not written yet. `make formal` proves three small blocks only (`doc/formal.rst`).
+- The reorder buffer and retry engine proofs of `make formal` are bounded
+  (12 and 18 cycles from reset), because `abc pdr` does not converge on
+  them. The retry engine is proved with every spacing at one cycle, for
+  command-parity alerts only. The refresh proof runs per-bank mode only,
+  with tREFI and the bounds of its environment scaled down
+  (`doc/formal.rst`).
+- The layout target (`make pnr`) is not written yet.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
