@@ -241,6 +241,8 @@ module ilo_retry_fv
           seq_q       <= seq_q + 1'b1;
         end
       end
+      // Column commands leave the issue stage without their row
+      if (cmd.cmd inside {CMD_RD, CMD_WR}) cmd.row = '0;
       cmd.par = cmd_parity(cmd);
       case (cmd.cmd)
         CMD_PRE, CMD_PREA: slots_q[SLOT_PRE] <= cmd;
