@@ -62,8 +62,7 @@ Port                    Dir   Type             Purpose
 ``irq_o``               out   logic            OR of enabled interrupt status bits
 ======================= ===== ================ ===================================
 
-The APB port answers a write in its first access cycle and a read in its
-second, after exactly one cycle of ``pready`` low. The exception is a
+The APB port answers every access in its first access cycle, except a
 locked register write while ``CTRL.ENABLE`` is clear, which may be held
 with ``pready`` low for at most 256 cycles (Registers, Locked registers).
 ``irq_o`` is a registered level. The patrol scrubbers and error logs have

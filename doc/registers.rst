@@ -1,13 +1,16 @@
 The register block is an APB4 slave with 32-bit data and a 12-bit byte
 address. Registers are 32 bits wide at word-aligned offsets, and the two low
-address bits are ignored. A write completes without wait states: ``pready``
-is high in the access phase, and ``pslverr`` is valid in that cycle. A read
-takes exactly one wait state, because the read data and its ``pslverr`` come
-from registers loaded in the first access cycle, which keeps the read
-multiplexer off the path from ``paddr`` to ``prdata``. The one other case is
-a locked write while ``CTRL.ENABLE`` is clear, which may be held with
-``pready`` low for a bounded time (see Locked registers). ``pready`` is low while ``rst_ni`` is low and in
-the first cycle after it rises, so no transfer is taken in reset. A transfer
+address bits are ignored. Nearly every access completes without wait states:
+``pready`` is high in the access phase, and the read data and ``pslverr`` are
+valid in that cycle. The one exception is a locked write while
+``CTRL.ENABLE`` is clear, which may be held with ``pready`` low for a bounded
+time (see Locked registers). The address is decoded and the read word is
+taken in the setup phase, so a read returns the value the register held in
+that cycle, and no path runs from ``paddr`` to the response. An access phase
+with no setup phase before it (one that a master carries across a reset)
+gets one cycle of ``pready`` low while the decode is taken. ``pready`` is low
+while ``rst_ni`` is low and in the first cycle after it rises, so no transfer
+is taken in reset. A transfer
 whose setup phase is in that first cycle completes normally. ``pprot`` is
 ignored.
 
@@ -77,7 +80,10 @@ cycle. A locked write is handled by the first rule that applies:
 With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
 (every B and every last R beat received), no ``CMD`` request pending, the
 sequencer idle and no error recovery under way, a locked write is never
-refused. Its wait is then only what
+refused. Writes are posted, so the write queues can still hold writes after
+the last B, among them partial writes with their merge reads, and a locked
+write waits for them too. Once ``QUIESCED`` has been seen set after
+``CTRL.ENABLE`` was cleared, the wait is only what
 the refreshes already in the command windows need to pass their horizon,
 which is at most ``max(ALERT_LAT, WPE_LAT) + 4`` cycles of ``pready`` low
 (10 with the test timing set). The worst case is a refresh granted in the

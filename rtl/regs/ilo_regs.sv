@@ -373,6 +373,7 @@ module ilo_regs
   logic lock_wait;
   logic refused;
   logic wr_fire;
+  logic done;
 
   assign ctrl_locked_change = !pc_block && word == ADDR_CTRL &&
       (wr_word[3] != sched_q.bank_hash || ref_mode_e'(wr_word[2]) != sched_q.ref_mode);
@@ -381,11 +382,46 @@ module ilo_regs
       cmd_request);
   assign lock_busy = sched_q.enable || cmd_mrw_q || cmd_train_q || seq_busy_i;
   assign lock_expired = lock_wait_q == LOCK_WAIT_W'(LOCK_WAIT_MAX);
-  assign lock_wait = access && lock_write && !lock_busy && !quiesced && !lock_expired;
 
-  assign refused = !mapped || (apb_i.pwrite && (!writable ||
-      (lock_write && (lock_busy || !quiesced))));
-  assign wr_fire = access && !lock_wait && apb_i.pwrite && !refused;
+  // The address decode and the read word are taken in the setup phase, so no
+  // path runs from paddr to the response in the access phase. An access phase
+  // without a setup phase before it (one carried across a reset) waits one
+  // cycle while they are taken.
+  logic                  decode_take;
+  logic                  decode_wait;
+  logic                  decode_valid_q;
+  logic                  mapped_q;
+  logic                  writable_q;
+  logic                  lock_write_q;
+  logic [APB_DATA_W-1:0] rd_word_q;
+
+  assign decode_take = apb_i.psel && (!apb_i.penable || !decode_valid_q);
+  assign decode_wait = access && !decode_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_valid_q <= 1'b0;
+      mapped_q       <= 1'b0;
+      writable_q     <= 1'b0;
+      lock_write_q   <= 1'b0;
+      rd_word_q      <= '0;
+    end else if (decode_take) begin
+      decode_valid_q <= 1'b1;
+      mapped_q       <= mapped;
+      writable_q     <= writable;
+      lock_write_q   <= lock_write;
+      rd_word_q      <= rd_word;
+    end else if (done) begin
+      decode_valid_q <= 1'b0;
+    end
+  end
+
+  assign lock_wait = access && decode_valid_q && lock_write_q && !lock_busy && !quiesced &&
+      !lock_expired;
+
+  assign refused = !mapped_q || (apb_i.pwrite && (!writable_q ||
+      (lock_write_q && (lock_busy || !quiesced))));
+  assign wr_fire = done && apb_i.pwrite && !refused;
 
   logic common_wr;
   logic [NUM_PC-1:0] pc_wr;
@@ -406,35 +442,10 @@ module ilo_regs
     end
   end
 
-  // A read takes one wait state, so the read mux and its refusal end at
-  // registers and nothing from paddr reaches prdata in the same cycle
-  logic                  rd_wait;
-  logic                  rd_ready_q;
-  logic                  rd_refused_q;
-  logic [APB_DATA_W-1:0] rd_word_q;
-
-  assign rd_wait = access && !apb_i.pwrite && !rd_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_ready_q   <= 1'b0;
-      rd_refused_q <= 1'b0;
-      rd_word_q    <= '0;
-    end else begin
-      rd_ready_q <= rd_wait;
-      if (rd_wait) begin
-        rd_refused_q <= refused;
-        rd_word_q    <= refused ? '0 : rd_word;
-      end
-    end
-  end
-
-  logic done;
-
-  assign done = access && !lock_wait && !rd_wait;
-  assign apb_o.pready = ready_q && !lock_wait && !rd_wait;
-  assign apb_o.prdata = (done && !apb_i.pwrite) ? rd_word_q : '0;
-  assign apb_o.pslverr = done && (apb_i.pwrite ? refused : rd_refused_q);
+  assign done = access && decode_valid_q && !lock_wait;
+  assign apb_o.pready = ready_q && !lock_wait && !decode_wait;
+  assign apb_o.prdata = (done && !apb_i.pwrite && !refused) ? rd_word_q : '0;
+  assign apb_o.pslverr = done && refused;
 
   // Wait count of a held write, and the refresh hold that lets the windows drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -671,7 +682,7 @@ module ilo_regs
   `ILO_ASSERT_HANDSHAKE(apb_access_held, apb_i.psel && apb_i.penable, apb_o.pready, {
                         apb_i.paddr, apb_i.pwrite, apb_i.pwdata, apb_i.pstrb})
   `ILO_ASSERT_KNOWN(apb_rsp_known, apb_o)
-  `ILO_ASSERT(apb_read_one_wait, rd_ready_q |-> access && !apb_i.pwrite && apb_o.pready)
+  `ILO_ASSERT(apb_decode_in_setup, apb_i.psel && !apb_i.penable |=> decode_valid_q)
   `ILO_ASSERT_KNOWN(irq_known, irq_o)
 
   // Locked state moves only while quiesced, or by alignment under the sequencer

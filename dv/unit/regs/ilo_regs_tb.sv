@@ -1128,7 +1128,7 @@ module ilo_regs_tb;
     expect_write(12'h008, 32'h0000_0892, 1'b0, "CTRL postpone change while not quiesced");
     check(last_wait == 0, "CTRL without locked fields without wait states");
     rd(12'h020, data, err);
-    check(!err && last_wait == 1, "read with one wait state");
+    check(!err && last_wait == 0, "read without wait states");
 
     // Enabled: refused at once
     expect_write(12'h008, 32'h0000_0883, 1'b0, "enable");
