@@ -1573,6 +1573,10 @@ task automatic test_lock_wait();
   wait_idle();
   ctrl_enable(1'b0);
 
+  // Posted writes can still be queued after the last B, so software waits for
+  // QUIESCED once before the bound applies
+  wait_status(STATUS_QUIESCED, 1'b1, 20000);
+
   for (int n = 0; n < WRITES; n++) begin
     int unsigned refreshes = 0;
     int unsigned i = rng.range(0, 11);
