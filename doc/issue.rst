@@ -273,6 +273,9 @@ every request again when it arrives. ``ref_enable`` low stops the ticks and
 every request. ``hold`` stops non-urgent requests, so the sequencer and the
 retry engine keep the bus, and ``recovery_block`` stops every request (no
 refresh may issue from an alert until tRP after the recovery precharge-all).
+``recovery_block`` rises in the cycle after the alert. In the alert cycle
+itself the issue stage drops a granted refresh or refresh precharge at the
+slot register and does not return its grant, so the request stays.
 ``owed_back`` returns a refresh that the stack dropped, which then counts as
 owed again. ``ref_owed`` tells the sequencer that some refresh is owed.
 

@@ -132,11 +132,13 @@ refresh manager on ``owed_back`` with its timer cleared in the same cycle
 (``ref_cancel`` for a per-bank refresh, ``refab_cancel`` for an all-bank
 refresh), so a refresh that the stack never ran cannot hold the recovery
 back (design review finding 10). ``recovery_block`` is high from the cycle
-in which the alert is on ``phy_alert_i`` until the precharge-all is granted.
-It takes the alert straight from the pin, because a refresh granted in the
-alert cycle would reach the PHY after the alert. The refresh manager also holds back its
-registered requests while it is high. A refresh after the precharge-all waits
-tRP like any other command.
+after the alert is on ``phy_alert_i`` until the precharge-all is granted, and
+the refresh manager holds back its registered requests while it is high. A
+refresh granted in the alert cycle itself would reach the PHY after the
+alert, so the issue stage drops it at the slot register (``alert_i`` of
+``ilo_cmd_issue``) and the refresh stays requested. The pin reaches only that
+last gate, not the refresh requests, the pick blocks or the picks. A refresh
+after the precharge-all waits tRP like any other command.
 
 Write parity
 ------------

@@ -181,66 +181,63 @@ timing step from ``/usr/bin/time`` in ``syn/synth.mk``.
 Results of make synth
 ---------------------
 
-These figures are from ``make synth`` on the present RTL. The timing step
-stopped on a script error in the first run and was repeated alone on the
-same database with the present ``syn/sta.tcl`` (the flow's ``run`` target
-and ``check_synth.py``, exactly the last two commands of ``make synth``).
-``check_synth.py`` passed.
+The figures below are from ``make synth`` on the present RTL. The channel
+was mapped once by the full target. The register block then changed (its
+address decode moved into the APB setup phase), so the top alone was mapped
+again and joined, and the timing step and ``check_synth.py`` were run again,
+with the last three commands of the target. The channel netlist does not
+contain the register block, so it is the one a fresh run makes.
 
 =========================== ========== ===========
 Step                        Run time   Peak memory
 =========================== ========== ===========
-channel read                0:51       0.53 GiB
-channel synthesis           61:09      1.80 GiB
-top read                    0:04       0.27 GiB
-top synthesis               0:22       0.18 GiB
+channel read                0:27       0.61 GiB
+channel synthesis           54:39      1.68 GiB
+top read                    0:03       0.36 GiB
+top synthesis               0:19       0.18 GiB
 join (read and netlists)    0:01       0.03 GiB
-netlist to database         1:26       2.93 GiB
-timing (``sta.tcl``)        6:16       5.05 GiB
+netlist to database         0:48       2.58 GiB
+timing (``sta.tcl``)        3:57       4.23 GiB
 =========================== ========== ===========
 
-The whole target takes about 72 minutes on the 8-core machine shared with
-other builds, and the channel synthesis alone ran at about two thirds of
-one core. The mapping of ``u_sched.u_rdq`` is the longest part of it.
+The whole target takes about an hour on the 8-core machine, nearly all of
+it in the mapping of the channel, and most of that in ``u_sched.u_rdq``.
 
-The build has 1,188,040 cells and 158,133.5 um2 of cell and macro area by
-the Yosys reports. Each channel has 587,634 cells and 78,244.2 um2, and the
-top outside the
-channels has 12,772 cells. Both channels come from one netlist, so their
-units are identical and the table gives channel 0. Its areas are cell
-outlines in the database, which add up to 0.8 % more than the Yosys
-figures. The macros of the reorder buffer count in ``u_axi_rd.u_rob``.
+The build has 1,025,689 cells, 95,033 flops and 141,448.4 um2 of cell and
+macro area. Each channel has 506,391 cells and 69,892.2 um2 by the Yosys
+report, and the top outside the channels has 12,907 cells. Both channels
+come from one netlist, so the table gives channel 0. Areas are cell
+outlines in the database. The macros of each RAM count in its wrapper.
 
 =================================== ======= ====== =========
 Unit (under ``g_pc[0].u_channel``)  Cells   Flops  Area um2
 =================================== ======= ====== =========
-``u_sched.u_rdq``                   196,641 10,791 22,772.3
-``u_sched.u_wrq``                   86,452  3,333  9,707.5
-``u_retry``                         80,210  8,093  9,606.3
-``u_bank_state``                    42,967  3,072  4,892.9
-``u_sched.u_hazard``                42,398  5,229  5,565.8
-``u_axi_rd.u_rob``                  40,782  6,469  7,849.4
-``u_rd_return.u_dec``               24,958  5,330  4,452.2
-``u_timing``                        11,537  650    1,306.5
-``u_rd_return``                     10,477  1,717  1,411.3
-``u_wr_data``                       7,659   1,368  1,149.5
+``u_sched.u_rdq``                   155,864 10,791 18,908.0
+``u_sched.u_wrq``                   68,481  3,333  7,989.4
+``u_bank_state``                    43,117  3,072  4,919.6
+``u_axi_rd.u_rob``                  42,278  6,741  8,024.2
+``u_sched.u_hazard``                41,909  5,229  5,493.5
+``u_retry.u_window``                31,129  5,210  4,314.5
+``u_retry``                         26,330  258    2,473.4
+``u_rd_return.u_dec``               24,664  5,330  4,424.4
+``u_timing``                        11,007  650    1,272.6
+``u_rd_return``                     10,468  1,717  1,384.6
+``u_wr_data``                       7,560   1,368  1,132.3
 ``u_axi_wr``                        7,166   1,261  1,007.1
-``u_sched``                         6,844   246    695.4
-``u_wr_data.u_enc``                 6,507   0      981.1
-``u_refresh``                       6,325   564    743.3
-``u_cmd_issue``                     5,293   204    559.3
-``u_refresh.u_pre_arb``             2,035   64     204.0
-``u_refresh.u_ref_arb``             2,035   64     204.0
-``u_axi_wr.u_aw_queue``             1,137   251    174.6
+``u_wr_data.u_enc``                 6,359   0      969.4
+``u_refresh``                       6,172   564    718.0
+``u_sched``                         6,041   246    613.2
+``u_cmd_issue``                     4,806   204    534.5
+``u_refresh`` arbiters (2)          4,070   128    408.0
 pickers of ``u_sched`` (6)          3,506   0      336.0
-other units                         2,661   202    299.9
-RAM wrappers with macros            44      37     4,967.1
+``u_retry`` searches and events     1,623   101    475.2
+other units                         3,802   453    474.9
+RAM wrappers with macros            39      34     4,660.6
 =================================== ======= ====== =========
 
-The top outside the channels holds ``u_regs`` (3,049 cells, 462 flops),
-its two error logs (3,182 and 3,188 cells, 426 flops each), ``u_phy_seq``
-(1,940 cells, 149 flops) and the two scrubbers (694 and 710 cells, 76
-flops each). The build has 99,507 flops.
+The top outside the channels holds ``u_regs`` (3,120 cells, 498 flops),
+its two error logs (3,185 and 3,259 cells, 426 flops each), ``u_phy_seq``
+(1,925 cells, 149 flops) and the two scrubbers (726 cells, 76 flops each).
 
 Every RAM came out as macros, 90 in all. Per channel these are 9
 ``fakeregfile_64x64`` for the write buffer, 8 ``fakeregfile_128x64`` for
@@ -250,36 +247,20 @@ RAM (12), the read hold buffer (13) and the retry history (3).
 =============================== ==============
 Timing at the slow corner       Value
 =============================== ==============
-worst setup slack               -850.3 ps
-TNS                             -294,885.8 ps
-failing endpoints               652
-worst register-to-register      -154.2 ps
+worst setup slack               +92.0 ps
+TNS                             0.0 ps
+failing endpoints               0
+worst register-to-register      +129.7 ps
 worst hold slack (ideal clock)  +45.6 ps
 =============================== ==============
 
-The 2,500 ps target is not met. Every failing endpoint is one of these:
-
-=================================== ========= ========== =============
-Endpoint unit (each channel)        Endpoints Worst (ps) TNS (ps)
-=================================== ========= ========== =============
-``u_cmd_issue``                     103       -850.3     -61,929.6
-``u_sched.u_rdq``                   99        -399.3     -35,875.7
-``u_sched.u_wrq``                   98        -443.0     -36,365.4
-``u_sched``                         7         -499.0     -3,204.9
-``u_refresh``                       2         -828.8     -1,563.1
-ports (both channels and the top)   34        -539.1     -17,028.6
-=================================== ========= ========== =============
-
-All failing paths of the channels are the stage-two pick. The worst starts
-at ``phy_alert_i`` (1,000 ps input budget), goes through the alert gating of
-``u_retry`` and ``u_refresh`` into the pick blocks of ``u_cmd_issue``, then
-through ``u_sched`` and the column pick of ``u_sched.u_rdq`` back to the
-slot registers of ``u_cmd_issue`` (67 levels). The same route from a
-register, the command window valid flag ``u_retry.cur_valid_q``, fails by
-154.2 ps at the slot registers and by 132.6 ps and 38.3 ps at the refresh
-grants of ``u_refresh``. These are the only failing register-to-register
-paths. The failing port path is ``apb_i`` to ``apb_o`` through the read
-mux of the error logs (27 levels, -539.1 ps against its 500 ps).
+The 2,500 ps target is met before placement, with the 100 ps setup
+uncertainty. The margin is small. The worst path is ``apb_i`` to
+``apb_o`` through the register block (9 levels, +92.0 ps against its 500 ps
+between the two IO budgets). The worst register path starts at the slot
+registers of ``u_cmd_issue`` and runs through ``u_bank_state``,
+``u_timing``, the replay request of ``u_retry`` and the grant of
+``u_cmd_issue`` into the owed marks of ``u_retry.u_window`` (55 levels).
 
 Worst path ending in each unit of channel 0 that has registers, and the
 units it passes:
@@ -287,38 +268,54 @@ units it passes:
 =============================== ========= ==================================================
 Unit                            Slack ps  Route
 =============================== ========= ==================================================
-``u_cmd_issue``                 -850.3    port, retry, refresh, issue, sched, rdq, issue
-``u_refresh``                   -828.8    port, retry, refresh, issue, sched, rdq, refresh
-``u_sched``                     -499.0    port, retry, refresh, issue, sched, rdq, sched
-``u_sched.u_wrq``               -443.0    port, retry, refresh, issue, sched, wrq
-``u_sched.u_rdq``               -399.3    port, retry, refresh, issue, sched, wrq, rdq
-``u_retry``                     +200.3    issue, bank state, timing, retry, issue, retry
-``u_wr_data``                   +432.1    dead pin, read return, write data
-``u_sched.u_hazard``            +733.3    dead pin, read return, sched, hazard
-``u_axi_rd.u_rob``              +795.8    within the ROB
-``u_rd_return.u_dec``           +835.0    read return, decoder
-``u_wr_data.u_merge_ram``       +848.5    dead pin, read return, merge RAM enable
-``u_rd_return``                 +950.8    within the unit
+``u_retry.u_window``            +129.7    issue, bank state, timing, retry, issue, retry, window
+``u_cmd_issue``                 +303.9    issue, sched, rdq, sched, issue
+``u_refresh``                   +335.6    issue, sched, rdq, sched, issue, refresh
+``u_retry``                     +392.3    issue, bank state, timing, retry, issue, retry
+``u_sched.u_wrq``               +593.5    issue, sched, rdq, sched, issue, sched, wrq
+``u_sched``                     +609.8    issue, sched, rdq, sched, issue, sched
+``u_sched.u_rdq``               +642.8    issue, sched, rdq, sched, issue, sched, rdq
+``u_wr_data``                   +658.7    dead pin, read return, write data
+``u_rd_return``                 +941.1    within the unit
+``u_axi_wr.u_aw_queue``         +963.8    port, write front end
+``u_sched.u_hazard``            +990.6    dead pin, read return, sched, hazard
 ``u_axi_wr``                    +999.6    port, write front end
+``u_axi_rd.u_rob``              +1,004.5  dead pin, read return, ROB
 ``u_axi_rd``                    +1,049.2  port, read front end
-``u_wr_data.u_wbuf``            +1,340.1  retry, read front end, enqueue, write buffer enable
-``u_refresh.u_pre_arb``         +1,397.9  refresh, arbiter
-``u_sched.u_mode``              +1,526.2  wrq, mode
-``u_bank_state``                +1,548.0  issue, bank state
-``u_enq``                       +1,672.0  retry, read front end, enqueue
-``u_dead_pin``                  +1,769.9  within the unit
-``u_timing``                    +1,791.2  issue, timing
+``u_rd_return.u_dec``           +1,081.3  read return, decoder
+``u_retry.u_events``            +1,254.2  regs, retry, window, events
+``u_bank_state``                +1,503.3  issue, bank state
+``u_sched.u_mode``              +1,546.5  wrq, mode
+``u_timing``                    +1,686.2  issue, timing
+``u_dead_pin``                  +1,782.7  within the unit
+``u_enq``                       +1,943.9  ROB, read front end, enqueue
 =============================== ========= ==================================================
 
-In the top, the worst paths end in ``u_regs`` (+94.6 ps) and ``u_phy_seq``
-(+136.7 ps). Both start at the slot registers of a channel's
+In the top, the worst paths end in ``u_regs`` (+207.9 ps) and ``u_phy_seq``
+(+273.3 ps). Both start at the slot registers of a channel's
 ``u_cmd_issue`` and run through ``u_bank_state``, ``u_timing``,
 ``u_retry`` and ``u_cmd_issue`` into the sequencer grant.
 
-The ROB beat grant that failed in the unit run has +795.8 ps here, because
-the flow's mapping and resizing do not build the long buffer chain of the
-unit flow. Before placement the delays have no wires, so the layout flow
-will take some of this margin away.
+Before placement the delays have no wires, so the layout flow will take
+some of this margin away. The thinnest paths are the replay request of the
+retry engine into its own window and the APB port path.
+
+First run
+~~~~~~~~~
+
+The first run of this flow, on the RTL before the last scheduler, issue
+stage and register changes, gave 1,188,040 cells and a worst setup slack of
+-850.3 ps on 652 endpoints. Every failing path of the channels was the
+stage-two pick. The worst started at ``phy_alert_i``, which gated the
+refresh requests, the pick blocks and through them the picks, and the same
+route from ``u_retry.cur_valid_q`` failed by 154.2 ps. The APB read failed
+by 539.1 ps from ``paddr`` through the read multiplexer of the error logs.
+Three RTL changes closed them. Stage two compares each entry's bank with the
+slot registers and clears the picker output for whole-kind blocks, so the
+retry and sequencer requests no longer enter the age matrix. A refresh
+granted in the cycle of an alert is dropped at the slot register instead of
+the alert gating the refresh requests. The register block takes the
+address decode and the read word in the APB setup phase.
 
 Unit runs
 ---------

@@ -145,23 +145,18 @@ counter after the return and never counts them. `cov_alert_refresh_owed` is
 reported as known, because only the known failure `alert_refresh_owed`
 reaches it.
 
-Unit synthesis of the large build at 2,500 ps, slow corner, each line from
-`make synth-unit UNIT=<unit> UNIT_BUILD=large`, with `UNIT_G=` for the
-units that take no `NUM_SID` (figures for every unit and
-the whole-build attempt are in `doc/synthesis.rst`):
+Synthesis of the large build (`make synth`: the ASAP7 flow maps one
+channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
+setup uncertainty, before placement; `doc/synthesis.rst`):
 
-| unit | cells | worst slack | register to register | worst path |
-|---|---|---|---|---|
-| `ilo_sched` (with the hazard chains) | 207,085 | -886.3 ps | +1,047.2 ps | `slots_i` to `col_pick_o` (ports) |
-| `ilo_axi_rd` (with the ROB) | 35,059 | +74.9 ps | +1,069.1 ps | `fatal_i` to `rd_line_valid_o` (ports) |
-| `ilo_retry` | 62,741 | -328.5 ps | +798.1 ps | `bank_row_i` to `rty_cmd_o` (ports) |
-| `ilo_hazard` | 36,584 | +0.8 ps | +1,769.9 ps | `rd_lookup_i` to the line (ports) |
-| `ilo_rd_return` | 29,782 | -53.6 ps | +917.9 ps | `dead_pin_i` to `rd_done_o` (ports) |
-| `ilo_bank_state` | 26,606 | -225.1 ps | +1,730.0 ps | `slots_i` to `settled_o` (ports) |
-| `ilo_wr_data` | 12,001 | +280.9 ps | +1,357.9 ps | `col_issue_i` to the pick hold |
-| `ilo_timing` | 6,327 | -12.6 ps | +1,842.6 ps | `slots_i` to `wr_ok_o` (ports) |
-| `ilo_refresh` | 5,880 | +266.4 ps | +799.5 ps | `init_done_i` to `ref_block_o` |
-| `ilo_cmd_issue` | 2,981 | -383.6 ps | no such path | `rty_cmd_i` to `ref_gnt_o` (ports) |
+| figure | measured | target |
+|---|---|---|
+| cells, flops, area | 1,025,689 cells, 95,033 flops, 141,448.4 um2 (506,391 cells per channel) | none |
+| RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
+| worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
+| worst register-to-register slack | +129.7 ps (issue stage, bank state, timing, replay request, window) | positive |
+| stage-two pick (slot registers through the queues back to the slot registers) | +303.9 ps | positive |
+| largest units per channel | read queue 155,864 cells, write queue 68,481, bank state 43,117, reorder buffer 42,278, hazard chains 41,909 | none |
 
 ## Known issues
 
@@ -194,53 +189,29 @@ Failing tests:
 
 Targets and features:
 
-- The coverage figures above come from runs without `alert_rd_late`, and
-  in them `make coverage` fails on one cover point, `rd_dropped_after_replay`
-  of `ilo_rd_return` (a read dropped by an alert whose replay is issued while
-  the dropped read's tag is still in the return pipeline, so the tag is
-  marked superseded). `alert_rd_late` drives the latency set that reaches it
-  (`RL` 31, `PHY_RD_DELAY` 7, `ALERT_LAT` 1 to 16) and passes on the small
-  build, where the point counts 99 and 98 on seeds 1 and 2. Its large-build
-  runs and a full `make coverage` have not been run with it yet.
-
-- 400 MHz is not shown for the large build. `make synth` now gets past the
-  flow's KLayout version query, but the whole run does not finish in a
-  working session on a shared machine: it was stopped after 54 minutes in
-  the mapping step (peak 3.3 GB), so there is no whole-build cell count or
-  slack for the present RTL. The first whole run (abc, an earlier RTL) gave
-  982,022 cells and -787 ps.
-- The logic of the large build is still far too big. The scheduler's unit
-  run went from 247,279 to 207,085 cells when the per-entry bank selects and
-  compares gave way to one bank decode per entry and stage-two compares
-  (Scheduler document, Implementation cost). The age matrices, the pick
-  multiplexers and the per-bank summaries over every entry were not reworked.
-- The stage-two pick path of the large build is not shown with the margin
-  aimed for (500 ps before placement). Stage two now compares each entry's
-  bank with the slot registers instead of selecting the `ok_now` vectors of
-  `ilo_timing`, so the path runs from the slot registers through the
-  compares, the age matrix, the pick multiplexer and the issue stage. Its
-  pieces add up to about 2,130 ps (Scheduler document, Implementation cost),
-  with no wires counted. No large channel run was finished on this RTL. In
-  `make synth-unit UNIT=ilo_channel UNIT_BUILD=small` the paths into the slot
-  registers have at least +787 ps and the worst register path +481.0 ps.
-- Unit runs of `ilo_sched`, `ilo_cmd_issue`, `ilo_retry`, `ilo_bank_state`, `ilo_regs`,
-  `ilo_rd_return` and `ilo_timing` fail only on paths from an
-  input port to an output port under the 40 % budgets on both sides. In the
-  block these ports are registers of the neighbouring unit, but only a whole
-  run shows that.
+- The timing margin of the large build before placement is small: +92.0 ps
+  on the APB port path and +129.7 ps from the slot registers through the
+  replay request of the retry engine into its window (`make synth`). The
+  delays have no wires yet and the large build is not placed, so 400 MHz
+  after layout is not shown.
+- The logic of the large build is still large: 506,391 cells per channel
+  (`make synth`). The scheduler's unit run went from 247,279 to 207,085
+  cells when the per-entry bank selects and compares gave way to one bank
+  decode per entry and stage-two compares (Scheduler document,
+  Implementation cost). The age matrices, the pick multiplexers and the
+  per-bank summaries over every entry were not reworked, and the hazard
+  table, bank state and reorder buffer keep about 42,000 cells each.
 - A pin stuck inside the stack is marked like a link pin. Write parity then
   keeps a per-PC choice for the marked pin (left out or kept in), switched
   by a write-parity error on a word whose two choices differ, so such a pin
   costs a few resends once (5 writes per PC in `dead_pin_inside`) rather
   than one per write. A wrong switch after an unrelated write-parity error
   costs one more resend, and that mix is not tested at the top level.
-- The read path's next-mark logic of the dead pin and the parity-choice
-  history of the write path have not been through synthesis.
 - The read path holds a late read's data in a RAM of 32 x 580 bits per
   pseudo-channel while ALERT_LAT is at least RL plus the PHY read delay, and
   the merge path parks decoded lines in a RAM of 32 x 512 bits. Neither is in
-  the RAM table of the plan, and the hold RAM has not been through
-  synthesis.
+  the RAM table of the plan. Both come out as `fakeregfile_32x46` tiles in
+  `make synth`.
 - Replays to closed banks run at about half the column rate (33 owed column
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
