@@ -212,6 +212,23 @@ test.
        which sweeps the write over the cycles around the retirement because
        the compare cycle cannot be forced from the ports
 
+The cycle model, once it held the retry engine as built with its
+back-to-back replay and bank look-ahead, found one case in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Fix
+     - Covered by
+   * - A replayed write fails write parity, and a younger owed read becomes
+       legal in the cycle its error is marked. The read reaches the PHY
+       ahead of the write's resend, out of window order.
+     - The retry engine requests nothing in the cycle of a write-parity
+       error as well as in the cycle after it.
+     - cycle model (``WPE_HOLD_FIX``), ``alert_wpe_replay``
+
 Findings on the RTL
 -------------------
 
@@ -275,8 +292,7 @@ unit testbench.
      - Buffer read from the registered column command, registered refresh
        grants, stage-two blocks so picks leave the grant path, and a
        prefix-OR round-robin arbiter.
-     - ``make synth-unit`` per unit (README); a whole-build ``make synth``
-       did not finish, so 400 MHz is a listed miss
+     - ``make synth`` of the whole large build, 0 failing endpoints
    * - A locked write held with refreshes stopped and the scheduler's
        refresh block on reads deadlock, so a retraining under traffic never
        finds the channel quiet.
@@ -301,3 +317,14 @@ unit testbench.
        run in CI.
      - ``.ci/run`` on a clean clone: 15.8 minutes with ``make mutants``
        (README)
+   * - The whole large build misses 400 MHz: the alert pin gates the refresh
+       requests, the pick blocks and through them the picks, the retry
+       engine's request enters the age matrices, and the APB read decode
+       runs from ``paddr`` to ``prdata`` (-850.3 ps on 652 endpoints).
+     - high, clock
+     - Stage two compares entry banks with the slot registers and clears
+       picker outputs for whole-kind blocks, the issue stage drops a refresh
+       of the alert cycle at the slot register, and the register block
+       decodes the address in the APB setup phase.
+     - ``make synth`` (+92.0 ps, 0 failing endpoints), ``alert_*`` and
+       register tests, register unit test
