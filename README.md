@@ -90,11 +90,9 @@ Two builds come from one top, `ilo_hbmc`:
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
-15.8 minutes: about 8 for the tests, lint, elab and formal run together and
-7.7 for `make mutants`. That was before the test builds carried the coverage
-counters, before `make coverage` joined the run and before the top-level
-regression grew to three seeds per build for the random tests and two for the
-directed recovery tests.
+27.4 minutes: the test builds with coverage counters, the 215 top-level runs,
+lint, elab, formal and the coverage unit builds in one parallel make run,
+then 7.0 minutes of `make mutants`.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -110,9 +108,9 @@ Figures from `make test` on the large build with the test timing set
 | 2:1 random 64-byte reads and writes, data-bus utilization | 89.2 % | at least 70 % | `perf_mixed` |
 | idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
 | idle read latency, worst of 8 reads on banks without a refresh | 26 cycles | at most 26 | `perf_latency` |
-| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 76 cycles, 20 after the refresh ended | none | `perf_latency` |
+| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 80 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency (median of 8) | 4 cycles | at most 6 | `ecc_latency` |
-| alert to first replayed command | 21 to 32 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery`, `random_recovery` |
+| alert to first replayed command | 23 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery`, `random_recovery` |
 | alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before) | 33 to 55 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait | 8 cycles | at most max(ALERT_LAT, WPE_LAT) + 4 = 10 | `lock_wait` |
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
@@ -134,16 +132,14 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 98.5 % (516 of 524) | at least 90 % |
-| branches (Verilator branch points) | 98.4 % (688 of 699) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 91 of 92, `rd_dropped_after_replay` never hit | all |
+| lines (Verilator line points) | 98.9 % (543 of 549) | at least 90 % |
+| branches (Verilator branch points) | 98.7 % (731 of 741) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 94 of 94 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
 is a `return` inside a function, because Verilator 5.052 places their
-counter after the return and never counts them. `cov_alert_refresh_owed` is
-reported as known, because only the known failure `alert_refresh_owed`
-reaches it.
+counter after the return and never counts them.
 
 Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
