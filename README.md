@@ -83,7 +83,7 @@ Two builds come from one top, `ilo_hbmc`:
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
 | `make formal` | proofs (sby) of the FIFO, arbiter, age matrix, reorder buffer, same-line chains, refresh manager and retry engine at small sizes, and the same properties in simulation (`doc/formal.rst`) |
 | `make test` | unit testbenches and the top-level regression, both builds |
-| `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register and sequencer unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register, sequencer, ECC and issue unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
