@@ -21,7 +21,7 @@ foreach module [tee -q -s result.string select -list-mod *] {
 # The channel netlist is mapped once with ILO_CHANNEL_PARAMS, so every
 # instance must carry exactly those values. OpenSTA reads no parameters on an
 # instance, so all of them are removed once checked.
-if {$design eq "ilo_channel"} {
+if {$design eq "ilo_channel" || "ilo_channel" ni $::env(SYNTH_BLACKBOXES)} {
   return
 }
 set channels [tee -q -s result.string select -list $design/t:ilo_channel]
