@@ -1,0 +1,71 @@
+# Layout of the small build, unit by unit (make pnr)
+
+PNR_DIR    ?= $(abspath $(BUILD))/pnr
+PNR_CORES  ?= $(shell nproc)
+PNR_MAKE   := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) \
+              DESIGN_CONFIG=$(abspath syn/pnr_config.mk) FLOW_VARIANT=small NUM_CORES=$(PNR_CORES) KLAYOUT_CMD=
+
+# Units in order of size, largest first, with their small-build parameters
+PNR_UNITS  ?= ilo_sched ilo_retry ilo_rd_return ilo_axi_rd ilo_bank_state ilo_wr_data \
+              ilo_axi_wr ilo_timing ilo_regs ilo_refresh ilo_cmd_issue ilo_phy_seq \
+              ilo_scrub ilo_dead_pin ilo_enq
+
+PNR_PARAMS_ilo_sched      := NUM_SID 1 RD_ENTRIES 16 WR_ENTRIES 8
+PNR_PARAMS_ilo_axi_rd     := ADDR_W 29 ROB_SLOTS 32
+PNR_PARAMS_ilo_axi_wr     := ADDR_W 29
+PNR_PARAMS_ilo_scrub      := ADDR_W 29
+PNR_PARAMS_ilo_regs       := NUM_PC 1 NUM_SID 1 WR_ENTRIES 16
+PNR_PARAMS_ilo_phy_seq    := NUM_PC 1
+PNR_PARAMS_ilo_rd_return  :=
+PNR_PARAMS_ilo_wr_data    :=
+PNR_PARAMS_ilo_dead_pin   :=
+PNR_UTIL_ilo_enq          := 20
+pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
+
+# Instance of each unit in the small build
+pnr_path = $(if $(filter ilo_regs ilo_phy_seq,$(1)),u_$(1:ilo_%=%),$(if $(filter ilo_scrub,$(1)),g_pc[0].u_scrub,g_pc[0].u_channel/u_$(1:ilo_%=%)))
+
+# The small build synthesized whole, whose timing gives the unit budgets
+SMALL_DIR     ?= $(abspath $(BUILD))/small
+SMALL_NETLIST := $(SMALL_DIR)/results/asap7/ilo_hbmc/small/1_2_yosys.v
+
+$(SMALL_NETLIST): $(RTL_F) $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F)) syn/small.mk syn/config.mk
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$(SMALL_DIR) KLAYOUT_CMD= \
+	  DESIGN_CONFIG=$(abspath syn/small.mk) FLOW_VARIANT=small $@
+
+# Slow-corner libraries give the max budgets, fast-corner ones the min budgets
+BUDGET_LIBS_WC := $(foreach c,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+                    SIMPLE_RVT_SS_nldm_211120,$(ASAP7_LIB)/asap7sc7p5t_$(c).lib.gz) \
+                  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(UNIT_MACRO_LIBS)
+BUDGET_LIBS_BC := $(foreach c,AO_RVT_FF_nldm_211120 INVBUF_RVT_FF_nldm_220122 OA_RVT_FF_nldm_211120 \
+                    SIMPLE_RVT_FF_nldm_211120,$(ASAP7_LIB)/asap7sc7p5t_$(c).lib.gz) \
+                  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib $(UNIT_MACRO_LIBS)
+
+PNR_BUDGETS := $(PNR_DIR)/budgets/done
+
+$(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
+	@mkdir -p $(@D)
+	for corner in WC BC; do \
+	  BUDGET_DIR=$(@D) BUDGET_CORNER=$$corner SMALL_NETLIST=$(SMALL_NETLIST) \
+	  BLOCK_SDC=$(abspath syn/constraint.sdc) \
+	  BUDGET_LIBS="$$(test $$corner = WC && echo '$(BUDGET_LIBS_WC)' || echo '$(BUDGET_LIBS_BC)')" \
+	  BUDGET_UNITS="$(foreach u,$(PNR_UNITS),$(u) $(call pnr_path,$(u)))" \
+	    sta -no_splash -exit syn/pnr_budget.tcl > $(@D)/budget_$$corner.log 2>&1 || exit 1; \
+	  grep '^budget ' $(@D)/budget_$$corner.log; \
+	done
+	touch $@
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/check_pnr.py $(PNR_DIR) $(PNR_UNITS)
+
+# Each unit from RTL to the final report, without the GDS, then its timing
+# before placement and after routing
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
+	$(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_UTILIZATION=$(PNR_UTIL_$*) \
+	  $(PNR_DIR)/logs/asap7/$*/small/6_report.log
+	for stage in synth final; do \
+	  $(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_STAGE=$$stage \
+	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=ilo_sta_$$stage > /dev/null || exit 1; \
+	done

@@ -1,0 +1,43 @@
+# One unit of the small build at 400 MHz, times in ps and loads in fF
+
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+# Setup uncertainty of make synth, kept after the tree is built
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
+# IO budgets of make synth on every port
+set io_max [expr {0.4 * $clk_period}]
+set in_min 100
+set out_min -50
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max $inputs
+set_input_delay -clock clk -min $in_min $inputs
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $out_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 4 [all_outputs]
+
+# Reset
+# A unit's rst_ni comes straight from the flop of the top's reset
+# synchronizer, so it arrives 250 ps after the edge rather than within the
+# data budget, and its tree is timed for recovery and removal from there.
+set_input_delay -clock clk -max 250 [get_ports rst_ni]
+
+# Budgets of the unit's own ports
+# Ports inside the block get the arrival and required times that the whole
+# small build gives them before placement (make pnr derives them with
+# pnr_budget.tcl), and replace the block budgets above. A port that meets only
+# the block's own ports, or no timed path, keeps the block budgets.
+proc ilo_port {name} {
+  set ports [get_ports -quiet "$name\[*\]"]
+  if {[llength $ports] == 0} {
+    set ports [get_ports $name]
+  }
+  return $ports
+}
+foreach corner {WC BC} {
+  source $::env(PNR_BUDGET_DIR)/$::env(DESIGN_NAME).$corner.sdc
+}

@@ -1,0 +1,114 @@
+# Port budgets of every laid-out unit from the timing of the whole small build
+# before placement, one SDC file per unit and corner. The slow corner gives
+# the max delays and the fast corner the min delays.
+
+set out_dir $::env(BUDGET_DIR)
+set corner $::env(BUDGET_CORNER)
+set period 2500.0
+set uncertainty 100.0
+
+foreach lib $::env(BUDGET_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SMALL_NETLIST)
+link_design ilo_hbmc
+read_sdc $::env(BLOCK_SDC)
+sta::set_recovery_removal_checks_enabled 0
+
+proc worst {values pick} {
+  set values [lsort -real $values]
+  return [expr {$pick eq "max" ? [lindex $values end] : [lindex $values 0]}]
+}
+
+# Arrival times of a pin at both edges, empty where no path is timed
+proc pin_times {pin kind} {
+  set times {}
+  foreach edge {rise fall} {
+    set value [get_property $pin ${kind}_$edge]
+    if {$value ne "" && abs($value) < 1e29} {
+      lappend times $value
+    }
+  }
+  return $times
+}
+
+# Cell pins of one direction on a net, through the ports of submodules
+proc leaf_pins {net direction} {
+  set pins {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] ne $direction} {
+      continue
+    }
+    if {[get_property $pin is_hierarchical]} {
+      set inner [get_nets -quiet [get_full_name $pin]]
+      if {[llength $inner] == 1} {
+        lappend pins {*}[leaf_pins $inner $direction]
+      }
+    } else {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
+foreach {unit path} $::env(BUDGET_UNITS) {
+  set inst [get_cells -quiet $path]
+  if {[llength $inst] != 1} {
+    error "no instance $path for $unit"
+  }
+  set budgets [dict create]
+
+  # The clock is ideal and the reset has its own rule in pnr.sdc
+  foreach pin [get_pins -of_objects $inst] {
+    set name [get_name $pin]
+    if {$name in {clk_i rst_ni}} {
+      continue
+    }
+    set port [regsub {\[[0-9]+\]$} $name {}]
+    set net [get_nets -quiet "$path/$name"]
+    if {[llength $net] != 1} {
+      continue
+    }
+
+    if {[get_property $pin direction] eq "input"} {
+      # Loads inside the unit see the arrival at its port
+      foreach load [leaf_pins $net input] {
+        set kind [expr {$corner eq "WC" ? "arrival_max" : "arrival_min"}]
+        foreach value [pin_times $load $kind] {
+          dict lappend budgets "input $port" $value
+        }
+      }
+    } else {
+      # The driver inside the unit gives the required time at its port
+      foreach driver [leaf_pins $net output] {
+        if {$corner eq "WC"} {
+          set slack [get_property $driver slack_max]
+          set arrival [pin_times $driver arrival_max]
+          if {[llength $arrival] && abs($slack) < 1e29} {
+            set required [expr {[worst $arrival max] + $slack}]
+            dict lappend budgets "output $port" [expr {$period - $uncertainty - $required}]
+          }
+        } else {
+          set slack [get_property $driver slack_min]
+          set arrival [pin_times $driver arrival_min]
+          if {[llength $arrival] && abs($slack) < 1e29} {
+            dict lappend budgets "output $port" [expr {$slack - [worst $arrival min]}]
+          }
+        }
+      }
+    }
+  }
+
+  # One budget per port, the tightest of its bits. Ports without a timed
+  # path keep the block budgets of pnr.sdc.
+  set limit [expr {$corner eq "WC" ? "-max" : "-min"}]
+  set pick [expr {$corner eq "WC" ? "max" : "min"}]
+  set sdc [open $out_dir/$unit.$corner.sdc w]
+  puts $sdc "# $limit port budgets of $unit from $path in the small build"
+  dict for {key values} $budgets {
+    lassign $key direction port
+    puts $sdc "set_${direction}_delay $limit -clock clk [format %.1f [worst $values $pick]] \[ilo_port $port\]"
+  }
+  close $sdc
+  puts "budget $unit $corner: [dict size $budgets] timed ports, [llength [get_pins -of_objects $inst]] port bits"
+}
