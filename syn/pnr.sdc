@@ -31,12 +31,12 @@ set_input_delay -clock clk -max 250 [get_ports rst_ni]
 # small build gives them before placement (make pnr derives them with
 # pnr_budget.tcl), and replace the block budgets above. A port that meets only
 # the block's own ports, or no timed path, keeps the block budgets.
-proc ilo_port {name} {
-  set ports [get_ports -quiet "$name\[*\]"]
-  if {[llength $ports] == 0} {
-    set ports [get_ports $name]
+# A bit that a reduced unit does not have is skipped
+proc ilo_budget {direction limit delay name} {
+  set port [get_ports -quiet $name]
+  if {[llength $port] == 1} {
+    set_${direction}_delay $limit -clock clk $delay $port
   }
-  return $ports
 }
 foreach corner {WC BC} {
   source $::env(PNR_BUDGET_DIR)/$::env(DESIGN_NAME).$corner.sdc

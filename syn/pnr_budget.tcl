@@ -64,7 +64,6 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     if {$name in {clk_i rst_ni}} {
       continue
     }
-    set port [regsub {\[[0-9]+\]$} $name {}]
     set net [get_nets -quiet "$path/$name"]
     if {[llength $net] != 1} {
       continue
@@ -75,7 +74,7 @@ foreach {unit path} $::env(BUDGET_UNITS) {
       foreach load [leaf_pins $net input] {
         set kind [expr {$corner eq "WC" ? "arrival_max" : "arrival_min"}]
         foreach value [pin_times $load $kind] {
-          dict lappend budgets "input $port" $value
+          dict lappend budgets [list input $name] $value
         }
       }
     } else {
@@ -86,29 +85,29 @@ foreach {unit path} $::env(BUDGET_UNITS) {
           set arrival [pin_times $driver arrival_max]
           if {[llength $arrival] && abs($slack) < 1e29} {
             set required [expr {[worst $arrival max] + $slack}]
-            dict lappend budgets "output $port" [expr {$period - $uncertainty - $required}]
+            dict lappend budgets [list output $name] [expr {$period - $uncertainty - $required}]
           }
         } else {
           set slack [get_property $driver slack_min]
           set arrival [pin_times $driver arrival_min]
           if {[llength $arrival] && abs($slack) < 1e29} {
-            dict lappend budgets "output $port" [expr {$slack - [worst $arrival min]}]
+            dict lappend budgets [list output $name] [expr {$slack - [worst $arrival min]}]
           }
         }
       }
     }
   }
 
-  # One budget per port, the tightest of its bits. Ports without a timed
-  # path keep the block budgets of pnr.sdc.
+  # One budget per port bit, the tightest of its loads or drivers. Bits
+  # without a timed path keep the block budgets of pnr.sdc.
   set limit [expr {$corner eq "WC" ? "-max" : "-min"}]
   set pick [expr {$corner eq "WC" ? "max" : "min"}]
   set sdc [open $out_dir/$unit.$corner.sdc w]
   puts $sdc "# $limit port budgets of $unit from $path in the small build"
   dict for {key values} $budgets {
     lassign $key direction port
-    puts $sdc "set_${direction}_delay $limit -clock clk [format %.1f [worst $values $pick]] \[ilo_port $port\]"
+    puts $sdc "ilo_budget $direction $limit [format %.1f [worst $values $pick]] {$port}"
   }
   close $sdc
-  puts "budget $unit $corner: [dict size $budgets] timed ports, [llength [get_pins -of_objects $inst]] port bits"
+  puts "budget $unit $corner: [dict size $budgets] of [llength [get_pins -of_objects $inst]] port bits timed"
 }

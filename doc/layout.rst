@@ -1,0 +1,137 @@
+Layout of the small build
+=========================
+
+The small build (one pseudo-channel, 16 banks, 32 read and 16 write
+entries) is taken through the stock OpenROAD flow for ASAP7 at 400 MHz by
+``make pnr``. The flow's synthesis maps it to 220,671 cells, which is well
+past what the flow can place and route on our 24 GB machine in one piece,
+so we lay it out unit by unit. Each unit is synthesized alone by the flow
+from the same RTL, with the parameters it has in the small build, and goes
+from floorplan to the final report with routing and extraction. Everything
+comes from one configuration (``syn/pnr_config.mk``) and one SDC
+(``syn/pnr.sdc``).
+
+Units
+-----
+
+A unit is one of the modules that ``ilo_channel`` and ``ilo_hbmc``
+instantiate, with everything below it. The cell counts below are those of
+the whole small build, mapped by ``syn/small.mk`` with every unit kept as a
+module. Two units are past 40,000 cells. The scheduler is laid out at
+reduced sizes, with 16 read and 8 write entries instead of 32 and 16,
+because its queues grow with the entry count and the reduced scheduler
+still holds every path kind of the full one (stage-two pick, age matrices,
+hazard chains). The retry engine is laid out whole, because its command
+window has a fixed depth of 48 rows that the longest alert horizon needs
+(``WIN_DEPTH`` has no smaller legal value).
+
+=================== ========= ============================================
+Unit                Cells     Laid out with
+=================== ========= ============================================
+``ilo_sched``       62,289    ``NUM_SID=1``, 16 read and 8 write entries
+``ilo_retry``       54,113    ``NUM_SID=1``, full size
+``ilo_rd_return``   35,085    full size (RS decoder 24,559 cells)
+``ilo_axi_rd``      17,058    ``ADDR_W=29``, 32 reorder slots
+``ilo_wr_data``     14,276    full size (RS encoder 6,609 cells)
+``ilo_bank_state``  10,450    ``NUM_SID=1``
+``ilo_axi_wr``      9,008     ``ADDR_W=29``
+``ilo_regs``        6,288     one pseudo-channel, with its error log
+``ilo_timing``      3,456     ``NUM_SID=1``
+``ilo_cmd_issue``   3,205     ``NUM_SID=1``
+``ilo_refresh``     2,451     ``NUM_SID=1``
+``ilo_phy_seq``     1,229     one pseudo-channel
+``ilo_enq``         786       ``NUM_SID=1``
+``ilo_scrub``       668       ``ADDR_W=29``
+``ilo_dead_pin``    256       full size
+=================== ========= ============================================
+
+The glue of ``ilo_channel`` and ``ilo_hbmc`` outside these units (44 and 4
+cells) and the reset synchronizer (5 cells) are not laid out on their own.
+Paths that cross units are timed only in pieces, one per unit, against the
+port budgets below, so the layout says nothing directly about the wires
+between units.
+
+Constraints
+-----------
+
+The clock, the setup uncertainty and the block's IO budgets are those of
+``make synth`` (the synthesis document, Constraints). A unit's ports mostly
+face other units, though, and a 40 % budget at both ends of a path that
+crosses a unit leaves it 500 ps, while in the block the same path has the
+rest of a cycle. With the block budgets on all their ports, the two units we
+tried first failed on such paths: ``ilo_dead_pin`` by 49.0 ps before
+placement on a 15-level path from ``obs_i`` to ``mark_next_o``, and
+``ilo_retry`` by 202 ps at its floorplan on ``rty_cmd_o``.
+
+So ``make pnr`` first synthesizes the whole small build with
+``syn/small.mk`` and times it before placement with ``syn/pnr_budget.tcl``
+in OpenSTA. For every port of every unit it takes the arrival time at the
+port (inputs) or the time by which the port must be driven (outputs) from
+the paths of the whole build, the max delays at the slow corner and the min
+delays at the fast corner, and writes them as that unit's budget files. A
+bus gets the tightest value of its bits. ``pnr.sdc`` sets the block budgets
+on every port first and then sources the unit's budget files over them.
+Ports that carry no timed path in the whole build (configuration bits held
+constant by the small build's parameters, for example) keep the block
+budgets, and so do the unit ports that are ports of the block, whose
+budgets come out of the whole build's timing as the block budgets plus the
+delay of the logic in front of them.
+
+``rst_ni`` of a unit comes straight from the flop of the top's reset
+synchronizer. It gets a max input delay of 250 ps and is timed for recovery
+and removal to every flop, after the flow has buffered it. Before placement
+it is left out, as in ``make synth``, because it is still one unbuffered
+net.
+
+A unit therefore passes its layout when its share of every block path still
+fits after wires and the clock tree, which is the question the block needs
+answered. It does not show that the routes between units fit.
+
+Flow settings
+-------------
+
+======================== =================================================
+Setting                  Value
+======================== =================================================
+synthesis                as ``make synth``: slang front end, ``-noabc``,
+                         ABC area script, unit flattened
+RAMs                     ``ILO_RAM_MACRO``, so every ``ilo_ram_1r1w`` is
+                         built from ``fakeregfile`` macros, placed by the
+                         flow's macro placer with a 2 um halo
+utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
+                         bits need a longer edge than its cells give)
+pin spacing              one track
+corners                  WC and BC, both timed after routing
+timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
+======================== =================================================
+
+Checks
+------
+
+After the flow, ``syn/pnr_sta.tcl`` times each unit twice with both
+corners: the synthesized netlist with an ideal clock and no wires, and the
+final database with its extracted parasitics and propagated clock. It
+writes the worst setup slack, TNS and worst hold slack per corner, the worst
+flop-to-flop slack and the result of ``check_setup`` (unconstrained
+endpoints, loops, generated clocks). It also measures the wire loss on the
+same paths: the 50 worst flop-to-flop endpoints before placement are
+written out, and their slack is read again after routing.
+
+``syn/check_pnr.py`` reads those files and the router's DRC report of every
+unit and fails on a missing file, a line it cannot parse, a missing corner,
+an unrouted net, a router DRC violation, a ``check_setup`` finding, or
+negative setup or hold slack at either corner.
+
+Running it
+----------
+
+``make pnr`` runs every unit in turn, largest first, and then the check.
+``make pnr-<unit>`` runs one unit, and ``make -j`` runs several side by
+side. ``PNR_CORES`` sets the threads of each flow run. The work folder is
+``build/pnr`` (``PNR_DIR``), with the whole small build in ``build/small``
+(``SMALL_DIR``) and the budget files in ``build/pnr/budgets``. The target is
+run by hand and not in CI.
+
+Results
+-------
+
