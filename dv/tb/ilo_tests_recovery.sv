@@ -1217,14 +1217,21 @@ endtask
 // of the bank of the oldest owed read. With REF_POSTPONE 1 a refresh is
 // urgent as soon as its rotation tick comes, and the refresh manager does not
 // yield to recovery. Bank B's tick is placed between a read to B and the
-// recovery's precharge-all, and four older reads to other banks are dropped
-// with it, so that the retry engine opens B late and B's REFPB can go out
-// before the read to B is replayed. The stack hook then fails the next
-// command, and the replay after that second alert must wait for the refresh
-// and still come within 64 cycles.
+// recovery's precharge-all, and older reads to other banks are dropped with
+// it, so that the retry engine opens B late and B's REFPB can go out before
+// the read to B is replayed. The stack hook then fails the next command, and
+// the replay after that second alert must wait for the refresh and still come
+// within 64 cycles.
+//
+// With one stack ID every activate waits tRRD and tFAW, so four reads ahead
+// keep the read to B off the PHY until after the alert. There we use one read
+// ahead in the next bank group and open both rows beforehand, so that the
+// read to B is a row hit right behind the failing read.
 task automatic test_alert_refresh_owed();
   localparam int unsigned ROUNDS = 16;
-  localparam int unsigned AHEAD = 4;
+  localparam int unsigned AHEAD = (NUM_SID > 1) ? 4 : 1;
+  // Lead of the row-opening reads, inside IDLE_CLOSE of the reads that follow
+  localparam int unsigned OPEN_LEAD = (NUM_SID > 1) ? 0 : 28;
   timing_cfg_t     timing = test_timing();
   // Each bank is due once per rotation of one tick per bank
   longint unsigned period = longint'(timing.t_refi >> $clog2(NUM_BANKS)) * NUM_BANKS;
@@ -1256,6 +1263,7 @@ task automatic test_alert_refresh_owed();
       int unsigned     owed0 = stk_owed_refreshes(p);
       int unsigned     drops_y;
       ilo_axi_txn      ahead[AHEAD];
+      ilo_axi_txn      opening[$];
       ilo_axi_txn      rd_y;
       dram_addr_t      where_y;
 
@@ -1264,7 +1272,7 @@ task automatic test_alert_refresh_owed();
         longint unsigned next;
         if (!refpb_seen[p][b]) continue;
         next = refpb_cycle[p][b] + period;
-        while (next < cycle + 8 + longint'(read_delay[p] + offset)) next += period;
+        while (next < cycle + OPEN_LEAD + 8 + longint'(read_delay[p] + offset)) next += period;
         if (bank < 0 || next < due) begin
           bank = b;
           due  = next;
@@ -1279,10 +1287,12 @@ task automatic test_alert_refresh_owed();
       // their activates do not hold B's refresh back by t_rrefd, and to
       // banks far from B in the rotation. The first of them fails.
       if (NUM_SID > 1) begin
-        ahead_bank = '{bank ^ (1 << (BA_W + BG_W)), bank ^ (2 << (BA_W + BG_W)), bank ^ (3 << (BA_W + BG_W)),
-                       bank ^ (1 << (BA_W + BG_W)) ^ (1 << BA_W)};
+        int spread[4];
+        spread = '{bank ^ (1 << (BA_W + BG_W)), bank ^ (2 << (BA_W + BG_W)), bank ^ (3 << (BA_W + BG_W)),
+                   bank ^ (1 << (BA_W + BG_W)) ^ (1 << BA_W)};
+        foreach (ahead_bank[i]) ahead_bank[i] = spread[i];
       end else begin
-        ahead_bank = '{bank ^ (2 << BA_W), bank ^ (1 << BA_W), bank ^ (3 << BA_W), bank ^ (2 << BA_W) ^ 1};
+        ahead_bank[0] = bank ^ (1 << BA_W);
       end
       foreach (ahead[i])
         ahead[i] = line_read(axi_id_t'(8 * (i + 1) + round % 8),
@@ -1291,12 +1301,22 @@ task automatic test_alert_refresh_owed();
       where_y = stack_addr(p, rd_y.ax.addr);
       drops_y = stk_line(p, where_y, CMD_NOP);
       push_at = due - longint'(offset) - longint'(read_delay[p]);
+
+      // Open the rows with reads to a neighbouring column, before the fault is set
+      if (OPEN_LEAD > 0) begin
+        foreach (ahead[i]) opening.push_back(line_read(ahead[i].ax.id, ahead[i].ax.addr ^ bank_line(0, 0, 1)));
+        opening.push_back(line_read(rd_y.ax.id, rd_y.ax.addr ^ bank_line(0, 0, 1)));
+        if (push_at > cycle + OPEN_LEAD) wait_cycles(int'(push_at - cycle - OPEN_LEAD));
+        foreach (opening[i]) axi[p].push(opening[i]);
+        foreach (opening[i]) wait_done(opening[i], 3000, "read that opens a row");
+      end
       if (push_at > cycle) wait_cycles(int'(push_at - cycle));
       push_at = cycle;
 
       stk_fault(p, SLOT_COL, int'(CMD_RD), 0, ahead_bank[0]);
       if (p == 0) u_stack0.owed_refresh_error();
       else u_stack1.owed_refresh_error();
+      wpe_replay_log(p, 1'b1, -1, '0);
       foreach (ahead[i]) axi[p].push(ahead[i]);
       axi[p].push(rd_y);
       foreach (ahead[i]) wait_done(ahead[i], 3000, "read ahead of the read to B");
@@ -1308,6 +1328,7 @@ task automatic test_alert_refresh_owed();
       require(rd_y.slverr_beats == 0, "the read to B answers OKAY");
       if (stk_recoveries(p) <= start) begin
         tb_error($sformatf("PC%0d round %0d: the fault on the read to bank %0d never hit", p, round, ahead_bank[0]));
+        wpe_replay_log(p, 1'b0, -1, '0);
         continue;
       end
 
@@ -1321,6 +1342,20 @@ task automatic test_alert_refresh_owed();
                  p, round, bank, longint'(due) - first.fail_cycle, dropped_y ? "dropped" : "not dropped",
                  refresh_at, owed_refresh, stk_recoveries(p) - start);
         owed_refreshes[p] += owed_refresh;
+
+        // Print what the stack executed from the alert up to B's refresh
+        // when the read to B was dropped and still replayed ahead of it
+        if (dropped_y && owed_refresh == 0) begin
+          ilo_stack_pkg::cmd_record_t record;
+          while (wpe_replay_record(p, record)) begin
+            if (record.cycle < first.alert_cycle || record.kind == CMD_NOP) continue;
+            $display("PC%0d round %0d:   @%0d (alert +%0d) %s bank %0d row 0x%0h col %0d", p, round, record.cycle,
+                     record.cycle - first.alert_cycle, ilo_stack_pkg::cmd_name(record.kind), record.bank,
+                     record.row, record.col);
+            if (record.kind == CMD_REFPB && record.bank == int'(where_y.bank)) break;
+          end
+        end
+        wpe_replay_log(p, 1'b0, -1, '0);
 
         // Reached: the stack refreshed the owed read's bank in the recovery,
         // the hook found that bank refreshing under the oldest owed read, and
