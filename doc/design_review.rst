@@ -105,8 +105,11 @@ First review
        oldest owed read is reached by ``alert_refresh_owed`` on the large
        build, with a refresh that goes out during a recovery (first replay
        33 to 55 cycles after the next alert), and by the issue-stage unit
-       run ``alert_refresh`` (45 cycles). The small build does not reach it
-       and is a listed known failure.
+       run ``alert_refresh`` (45 cycles). On the small build the test drops
+       the read to that bank in 8 of 16 rounds, but the retry engine opens
+       the bank two cycles after the first replayed activate, ahead of the
+       refresh, so the case is not reached there and the run is a listed
+       known failure.
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.

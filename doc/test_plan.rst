@@ -218,12 +218,14 @@ Test                         Stimulus                                           
                                                                                         runs once more, the lost one twice
 ``alert_link_same_cycle``    a link error on the first RD of a 9-line burst and a       ``CNT_LINK_RETRY`` and ``CNT_ALERT``
                              command-parity fault on the RD 1 to 8 later                1 each, ``FIRST_ALERT``
-``alert_refresh_owed``       ``REF_POSTPONE`` 1, 16 rounds: four RD to other banks (in  the stack refreshed the bank of an
-                             other stack IDs where there are some), the first of them   owed read and the hook fired in at
-                             failing, then a RD to bank B, with B's refresh due 2       least one round, the replay after
-                             cycles before to 28 cycles after the failing RD; the stack that alert is the read to B behind
-                             hook fails the next command while a REFPB runs on the      its refresh, within 64 cycles, every
-                             bank of the oldest owed read; no valid gaps or stalls      read OKAY
+``alert_refresh_owed``       ``REF_POSTPONE`` 1, 16 rounds: RD to other banks, the      the stack refreshed the bank of an
+                             first of them failing, then a RD to bank B, with B's       owed read and the hook fired in at
+                             refresh due 2 cycles before to 28 cycles after the         least one round, the replay after
+                             failing RD (four RD in other stack IDs on the large        that alert is the read to B behind
+                             build, one RD in the next bank group with both rows        its refresh, within 64 cycles, every
+                             opened beforehand on the small build); the stack hook      read OKAY
+                             fails the next command while a REFPB runs on the bank of
+                             the oldest owed read; no valid gaps or stalls
 ``alert_wpe_replay``         ``WL`` 2 and ``WPE_LAT`` 3 to ``t_rcd + 2`` (set while     in every round a RD of R on the PHY
                              quiesced), one round each: a WR of W fails command parity, two or more cycles after W's error
                              a RD of R in another bank group follows it within the      comes after W's resend, and in at
@@ -306,8 +308,12 @@ fails when none does. It prints the worst of those recoveries as ``PERF
 alert_replay_owed_refresh`` and the worst of all its recoveries as ``PERF
 alert_replay_refresh_owed``. Its seed changes only the rows and columns of
 the reads, because their timing follows the refresh rotation. On the small
-build the read to B is not dropped, so the test fails there and is a listed
-known failure.
+build it opens the rows of B and of the read ahead before the round, so the
+read to B is a row hit and is dropped with the failing read. The engine then
+opens B two cycles after the first replayed activate, ahead of B's refresh,
+so the test fails there and is a listed known failure. For each round that
+drops the read to B without a refresh under it, the test prints the
+commands the stack executed from the alert to B's REFPB.
 
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
