@@ -8,8 +8,10 @@ chains, replay of dropped commands in the retry engine, and the refresh
 limit. Each block has a harness in ``dv/formal`` that instantiates it at its
 smallest legal parameters, or close to them, and keeps a model or a small
 tracker beside it. The harnesses bind to the ports of the block only, except
-the FIFO harness, which also reads the FIFO's pointers and RAM to strengthen
-its induction.
+the FIFO and reorder buffer harnesses, which also read the state inside the
+block to strengthen their induction. A harness may do that because it is
+verification code only, and every invariant that it states over that state is
+proved along with the properties.
 
 Properties are written as clocked single-expression assertions, which is the
 form that Yosys with slang reads, and every auxiliary state (models, counters,
@@ -20,7 +22,8 @@ at any cycle.
 
 Every proof is one SymbiYosys task, named after its harness and property
 group, and ``make -j`` runs them side by side. Proofs with the ``abc pdr``
-engine are unbounded. Where the engine does not converge in a few minutes we
+engine, and proofs by k-induction with ``smtbmc`` (``prove`` mode), are
+unbounded. Where the engine does not converge in a few minutes we
 run ``abc bmc3`` to a stated depth instead, and say below why that depth
 covers the case. Any result other than PASS (a failure, a time-out after
 10 minutes, a tool error) fails the target, except for the proofs listed in
@@ -44,14 +47,14 @@ Proof                Properties                Engine   Depth     Result    Time
 ``age``              oldest, one, progress     pdr      unbounded PASS      2 s
 ``rr``               bound, one-hot, subset,   pdr      unbounded PASS      1 s
                      index
-``rob-order``        ``rob_order``,            bmc3     12        PASS      8 s
+``rob-order``        ``rob_order``,            smtbmc   unbounded PASS      12 s
                      ``rob_foreign``,
                      ``rob_slverr``
-``rob-last``         ``rob_last``,             bmc3     12        PASS      7 s
+``rob-last``         ``rob_last``,             smtbmc   unbounded PASS      12 s
                      ``rob_resp``
-``rob-alloc``        ``rob_alloc_free``        bmc3     12        PASS      4 s
-``rob-leak``         ``rob_no_leak``           bmc3     12        PASS      3 s
-``rob-progress``     ``rob_progress``          bmc3     12        PASS      3 s
+``rob-alloc``        ``rob_alloc_free``        smtbmc   unbounded PASS      11 s
+``rob-leak``         ``rob_no_leak``           smtbmc   unbounded PASS      15 s
+``rob-progress``     ``rob_progress``          smtbmc   unbounded PASS      9 s
 ``hazard-hold``      ``haz_hold``              pdr      unbounded PASS      3 s
 ``hazard-release``   ``haz_release``           pdr      unbounded PASS      3 s
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
@@ -126,13 +129,78 @@ poisoned. A fatal error that poisons the tracked visit before its line came
 ends the tracking. Note that an SLVERR beat of the watched ID is therefore
 not checked for order.
 
-``abc pdr`` reached no result within 5 minutes on the order and RLAST
-properties alone, nor within 10 minutes on all of them together, so the
-proofs are bounded at 12 cycles from reset. One more cycle takes about two
-more minutes for the order property. That depth holds the
-allocation of both slots, their lines, the first beats, and the reuse of a
-slot after its last beat (allocation in cycle 1, line in 2, earliest beat in
-5, a new visit in the freed slot by 7 and its beat by 11).
+``abc pdr`` reached no result within 10 minutes on these properties, and
+the properties alone are not inductive, because the solver may start from a
+slot chain or a beat in the R queue that no run can reach. So the harness also
+states invariants over the state of ``ilo_rob``, and each proof runs by
+k-induction at depth 4 (``smtbmc`` with yices) with its properties and all of
+the invariants. Every proof is unbounded and takes about 15 seconds.
+
+The invariants view the beats in flight as one list, oldest first: the R
+queue from its head, then the beat in the RAM read stage. Each beat carries
+the class of its visit in its data, just as it will at the R port.
+
+======================= =====================================================
+Invariant               Statement
+======================= =====================================================
+``rob_inv_ids``         slots, tails and beats in flight hold IDs 0 and 1
+                        only, a beat in flight is OKAY or SLVERR, an SLVERR
+                        beat carries zeros, and an OKAY beat carries a class
+                        of the watched ID exactly when it has that ID
+``rob_inv_free``        the free list, read from its head, holds every free
+                        slot once, and busy slots plus free entries make
+                        ``ROB_SLOTS``
+``rob_inv_chain``       a waiting slot's predecessor is another busy slot of
+                        its ID and of no later class, every ID with a busy
+                        slot has a valid tail and exactly one head, and the
+                        tail is the youngest slot of its ID (no slot waits
+                        for it, every other busy slot has one successor)
+``rob_inv_candidates``  the registered round-robin candidates are those of
+                        the present slot state and mask, the R queue and RAM
+                        read stage hold at most three beats, and the queue
+                        pointers agree with its count
+``rob_inv_slots``       a slot is open in the harness exactly when it is
+                        busy without its line, a busy slot's class names the
+                        watched ID exactly when the slot has that ID, and a
+                        filled slot that is not poisoned holds its class in
+                        the RAM
+``rob_inv_order``       beats in flight of the watched ID are in class order
+                        and of no later class than a busy slot of the ID,
+                        and each class appears only where the tracking
+                        state allows it (no older visit once the tracked one
+                        sends, only younger ones once it is done)
+``rob_inv_tracked``     while the tracked visit is open, its beats in flight
+                        and in its slot add up to the beats the harness still
+                        expects, its slot's RLAST flag and line state match
+                        the harness, and only its final beat carries RLAST
+``rob_inv_beats``       the harness count of owed beats is the beats of the
+                        busy slots plus those in flight
+``rob_inv_wait``        the cycles counted for ``rob_progress`` plus the
+                        cycles that can still pass before the next tracked
+                        beat leaves stay within the limit
+======================= =====================================================
+
+A fatal error that ends the tracking makes the harness class new visits of
+the watched ID as older again, so the order invariants hold only while the
+tracking is open or no fatal error has come. For ``rob_inv_wait``, a tracked
+beat in the R queue leaves after the beats ahead of it, one in the RAM read
+stage may also lose a cycle to an empty queue, and one still in its slot may
+lose a cycle to the RAM read stage and one to every slot that the round robin
+ranks ahead of it. A free slot counts as ranked ahead, because a new visit of
+the other ID may take it. The limit of ``rob_progress`` is not tight, and the
+proof also passes with it cut to 5 cycles.
+
+The invariants read these registers of ``ilo_rob``: ``busy_q``,
+``filled_q``, ``poison_q``, ``wait_q``, ``last_q``, ``id_q``, ``beats_q``,
+``prev_q``, ``tail_q``, ``tail_valid_q``, the free list (``free_q``,
+``free_head_q``, ``free_tail_q``, ``free_count_q``), the round-robin state
+(``mask_q``, ``plain_hot_q``, ``plain_any_q``, ``masked_hot_q``,
+``masked_any_q``), the read stage (``ram_pending_q``, ``beat_id_q``,
+``beat_poison_q``, ``beat_last_q``), the RAM (``u_ram.mem_q``,
+``u_ram.rd_data_q``) and the R queue (``u_r_queue.mem_q``, ``rd_ptr_q``,
+``wr_ptr_q``, ``count_q``). A change of those names or of the pipeline
+depth (three queue entries) needs the harness changed with it. The
+simulation run checks the invariants too.
 
 Same-line chains
 ~~~~~~~~~~~~~~~~
