@@ -4,16 +4,22 @@ order
 replay
 
 [options]
-mode bmc
-depth 18
+once: mode prove
+once: depth 3
+order: mode prove
+order: depth 3
+replay: mode bmc
+replay: depth 18
 
 [engines]
-abc bmc3
+once: smtbmc bitwuzla
+order: smtbmc bitwuzla
+replay: abc bmc3
 
 [script]
 read_rtlil ilo_retry_fv.il
-once: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_once %d
-order: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_order %d
+once: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_once ilo_retry_fv/ret_inv_* %u %d
+order: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_order ilo_retry_fv/ret_inv_* %u %d
 replay: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_replay %d
 
 # The netlist is read and prepared once by make formal for every task

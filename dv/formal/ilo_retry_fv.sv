@@ -3,6 +3,7 @@
 // commands to two banks, and two column commands followed by their tags
 module ilo_retry_fv
   import ilo_pkg::*;
+  import ilo_retry_pkg::*;
 #(
     parameter int unsigned NUM_SID   = 1,
     parameter int unsigned WIN_DEPTH = 48
@@ -388,5 +389,196 @@ module ilo_retry_fv
   // An owed command is replayed within the bound once the failures stop
   ret_replay: assert property (@(posedge clk_i) disable iff (!rst_ni)
                                (owed_wait_q < WaitW'(ReplayLimit)));
+
+  // Invariants over the state of the retry engine, proved with the
+  // properties so that they are inductive: the window is a ring of valid
+  // rows, each followed command has at most one row, the older one first,
+  // the window owes a followed command only while the stack does, and an
+  // alert on its way marks a followed command only if the stack dropped it
+  localparam int unsigned PtrW = $clog2(WIN_DEPTH);
+  localparam int unsigned CountW = $clog2(WIN_DEPTH + 1);
+  localparam int unsigned AgeW = 3;
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  // Cycles since each followed command was last on the PHY
+  logic [1:0]           seen_q;
+  logic [1:0][AgeW-1:0] age_q;
+  logic [1:0]           on_phy;
+  logic [1:0]           owed;
+  logic [1:0][1:0]      runs;
+
+  assign on_phy = {col_second, col_first};
+  assign owed   = {second_owed_q, first_owed_q};
+  assign runs   = {second_runs_q, first_runs_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      age_q  <= '0;
+    end else begin
+      for (int unsigned m = 0; m < 2; m++) begin
+        if (on_phy[m]) begin
+          seen_q[m] <= 1'b1;
+          age_q[m]  <= AgeW'(1);
+        end else if (age_q[m] != '1) begin
+          age_q[m] <= age_q[m] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rows of the window and those of the followed commands
+  logic [WIN_DEPTH-1:0]  row_valid;
+  logic [WIN_DEPTH-1:0]  col_valid;
+  logic [WIN_DEPTH-1:0]  col_owed;
+  logic [WIN_DEPTH-1:0]  col_old;
+  ptr_t                  head;
+  ptr_t                  tail;
+  logic [CountW-1:0]     count;
+  stamp_t                now;
+  logic [1:0]            here;
+  ptr_t [1:0]            row;
+  logic [1:0][CountW-1:0] offset;
+  logic [1:0]            live;
+  logic [1:0]            replaying;
+  stamp_t [1:0]          row_age;
+  logic                  window_ok;
+  logic                  rows_ok;
+
+  assign row_valid = u_dut.u_window.row_valid_q;
+  assign col_valid = u_dut.u_window.col_valid_q;
+  assign col_owed  = u_dut.u_window.col_owed_q;
+  assign col_old   = u_dut.u_window.col_old_q;
+  assign head      = u_dut.u_window.head_q;
+  assign tail      = u_dut.u_window.tail_q;
+  assign count     = u_dut.u_window.count_q;
+  assign now       = u_dut.u_window.now_q;
+
+  function automatic logic [CountW-1:0] row_offset(ptr_t index, ptr_t first);
+    return (index >= first) ? CountW'(index - first) : CountW'(32'(index) + WIN_DEPTH - 32'(first));
+  endfunction
+
+  always_comb begin
+    int unsigned copies [2];
+    window_ok = 32'(head) < WIN_DEPTH && 32'(tail) < WIN_DEPTH && 32'(count) <= WIN_DEPTH
+                && (32'(head) + 32'(count)) % WIN_DEPTH == 32'(tail)
+                && u_dut.u_window.mnt_owed_q == '0;
+    rows_ok   = 1'b1;
+    here      = '0;
+    row       = '0;
+    copies    = '{0, 0};
+    for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+      if (row_valid[i] != (row_offset(ptr_t'(i), head) < count)) window_ok = 1'b0;
+      if ((col_valid[i] || u_dut.u_window.mnt_valid_q[i]) && !row_valid[i]) window_ok = 1'b0;
+      if (col_owed[i] && !col_valid[i]) window_ok = 1'b0;
+      if (col_valid[i] && !(u_dut.u_window.rows_q[i].col_cmd.cmd inside {CMD_RD, CMD_WR}
+                            && u_dut.u_window.rows_q[i].col_cmd.bank[BANK_W-1:1] == '0))
+        window_ok = 1'b0;
+      if (u_dut.u_window.mnt_valid_q[i]
+          && !is_clear(mnt_command(u_dut.u_window.rows_q[i].mnt_cmd)))
+        window_ok = 1'b0;
+      if (row_valid[i] && col_valid[i]) begin
+        for (int unsigned m = 0; m < 2; m++) begin
+          if (u_dut.u_window.rows_q[i].col_tag.rd.rob == rob_tag_t'(m + 1)) begin
+            here[m] = 1'b1;
+            row[m]  = ptr_t'(i);
+            copies[m]++;
+          end
+        end
+        if (u_dut.u_window.rows_q[i].col_tag.rd.rob > rob_tag_t'(chosen_q)) rows_ok = 1'b0;
+      end
+    end
+    for (int unsigned m = 0; m < 2; m++) begin
+      if (copies[m] > 1) rows_ok = 1'b0;
+      offset[m]    = row_offset(row[m], head);
+      live[m]      = here[m] && !col_old[row[m]];
+      replaying[m] = here[m] && u_dut.rep_col_q && u_dut.rep_ptr_q == row[m];
+      row_age[m]   = now - u_dut.u_window.rows_q[row[m]].col_stamp;
+    end
+    // The older command's row comes first
+    if (here[0] && here[1] && offset[0] >= offset[1]) rows_ok = 1'b0;
+    // A command on the PHY for the first time has no row yet
+    if (on_phy[0] && !u_dut.rep_col_q && (here[0] || seen_q[0])) rows_ok = 1'b0;
+    if (on_phy[1] && !u_dut.rep_col_q && (here[1] || seen_q[1] || !seen_q[0])) rows_ok = 1'b0;
+    if (chosen_q == 2'd3) rows_ok = 1'b0;
+    for (int unsigned m = 0; m < 2; m++) begin
+      if (32'(chosen_q) > m && !seen_q[m] && !on_phy[m]) rows_ok = 1'b0;
+    end
+  end
+
+  // The window against the stack for each followed command
+  logic [1:0] covered;
+  logic [1:0] owed_bad;
+
+  always_comb begin
+    for (int unsigned m = 0; m < 2; m++) begin
+      // An alert on its way covers the command's last cycle on the PHY
+      covered[m] = seen_q[m] && ((alert_q.valid && age_q[m] == AgeW'(1)
+                                  && alert_q.slot <= 2'(SLOT_COL))
+                                 || (u_dut.alert_q.valid && (age_q[m] == AgeW'(1)
+                                                             || (age_q[m] == AgeW'(2)
+                                                                 && u_dut.alert_q.slot <= 2'(SLOT_COL)))));
+      owed_bad[m] = (covered[m] && !owed[m])
+                    || (here[m] && col_owed[row[m]] && !owed[m])
+                    || (owed[m] && !(here[m] && (col_owed[row[m]] || replaying[m] || covered[m])))
+                    || runs[m] > 2'd1 || (runs[m] != '0 && owed[m])
+                    || (!seen_q[m] && (owed[m] || runs[m] != '0 || here[m]))
+                    || (seen_q[m] && 32'(chosen_q) < m + 1)
+                    // A live row's age is the time since the command was last on the PHY
+                    || (here[m] && !replaying[m] && live[m] != (age_q[m] <= AgeW'(3)))
+                    || (live[m] && !replaying[m] && row_age[m] != stamp_t'(age_q[m]))
+                    || (replaying[m] && (row_age[m] != '0 || !live[m]));
+    end
+  end
+
+  logic owed_ok;
+  assign owed_ok = owed_bad == '0;
+
+  // The engine against the stack: no fatal state or write-parity work, the
+  // stack drops commands only while an alert is on its way or the window
+  // drops them too, and the window drops them only before the clearing
+  // write is on the PHY. The PHY slots hold column commands and clearing
+  // writes only.
+  logic engine_ok;
+  logic stack_ok;
+
+  assign engine_ok = !u_dut.fatal_q && !u_dut.wpe_q && !u_dut.mark_pending_q
+                     && u_dut.state_q inside {3'd0, 3'd1, 3'd2, 3'd3}
+                     && (!slots_q[SLOT_MNT].valid || is_clear(slots_q[SLOT_MNT]))
+                     && (!slots_q[SLOT_COL].valid || slots_q[SLOT_COL].cmd inside {CMD_RD, CMD_WR});
+
+  assign stack_ok = (!error_q || u_dut.u_window.dropping_q || alert_q.valid || u_dut.alert_q.valid)
+                    && (error_q || !(alert_q.valid || u_dut.alert_q.valid))
+                    && (!u_dut.u_window.dropping_q || (error_q && u_dut.state_q inside {3'd1, 3'd2}))
+                    && (u_dut.state_q != 3'd2 || (slots_q[SLOT_MNT].valid && is_clear(slots_q[SLOT_MNT])))
+                    && (u_dut.state_q != 3'd1 || !(slots_q[0].valid || slots_q[1].valid
+                                                   || slots_q[2].valid || slots_q[3].valid));
+
+  // Replay picks: the current pick is the oldest owed row whenever the
+  // engine may replay it, and a replay on the PHY has its row
+  logic replay_pick_ok;
+
+  always_comb begin
+    replay_pick_ok = 32'(u_dut.cur_ptr_q) < WIN_DEPTH && 32'(u_dut.rep_ptr_q) < WIN_DEPTH;
+    if (u_dut.cur_valid_q && !(u_dut.cur_col_q && col_owed[u_dut.cur_ptr_q])) replay_pick_ok = 1'b0;
+    if (u_dut.rep_col_q && !(col_valid[u_dut.rep_ptr_q] && !col_owed[u_dut.rep_ptr_q]
+                             && slots_q[SLOT_COL].valid
+                             && col_issue_q == u_dut.u_window.rows_q[u_dut.rep_ptr_q].col_tag))
+      replay_pick_ok = 1'b0;
+    if (u_dut.rep_mnt_q) replay_pick_ok = 1'b0;
+    for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+      if (u_dut.cur_valid_q && u_dut.state_q inside {3'd0, 3'd3} && col_owed[i]
+          && row_offset(ptr_t'(i), head) < row_offset(u_dut.cur_ptr_q, head))
+        replay_pick_ok = 1'b0;
+    end
+  end
+
+  ret_inv_pick: assert property (@(posedge clk_i) disable iff (!rst_ni) (replay_pick_ok));
+  ret_inv_engine: assert property (@(posedge clk_i) disable iff (!rst_ni) (engine_ok));
+  ret_inv_stack: assert property (@(posedge clk_i) disable iff (!rst_ni) (stack_ok));
+  ret_inv_window: assert property (@(posedge clk_i) disable iff (!rst_ni) (window_ok));
+  ret_inv_rows: assert property (@(posedge clk_i) disable iff (!rst_ni) (rows_ok));
+  ret_inv_owed: assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_ok));
 
 endmodule
