@@ -161,8 +161,9 @@ module ilo_retry_fv
     case (rty_cmd.cmd)
       CMD_PRE:  rty_legal = rty_legal && open_q[rty_bank];
       CMD_ACT:  rty_legal = rty_legal && !open_q[rty_bank];
-      CMD_RD, CMD_WR: rty_legal = rty_legal && open_q[rty_bank]
-                                  && row_t'(row_q[rty_bank]) == rty_cmd.row;
+      // A replayed column command carries no row. The issue stage checks
+      // only that its bank is open, and the engine compares the row itself.
+      CMD_RD, CMD_WR: rty_legal = rty_legal && open_q[rty_bank];
       CMD_PREA, CMD_MRW: ;
       default:  rty_legal = 1'b0;
     endcase
@@ -401,6 +402,12 @@ module ilo_retry_fv
 
   typedef logic [PtrW-1:0] ptr_t;
 
+  // Recovery states of ilo_retry (its rty_state_e)
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateClear = 3'd1;
+  localparam logic [2:0] StatePrea = 3'd2;
+  localparam logic [2:0] StateReplay = 3'd3;
+
   // Cycles since each followed command was last on the PHY
   logic [1:0]           seen_q;
   logic [1:0][AgeW-1:0] age_q;
@@ -544,15 +551,15 @@ module ilo_retry_fv
   logic stack_ok;
 
   assign engine_ok = !u_dut.fatal_q && !u_dut.wpe_q && !u_dut.mark_pending_q
-                     && u_dut.state_q inside {3'd0, 3'd1, 3'd2, 3'd3}
+                     && u_dut.state_q inside {StateIdle, StateClear, StatePrea, StateReplay}
                      && (!slots_q[SLOT_MNT].valid || is_clear(slots_q[SLOT_MNT]))
                      && (!slots_q[SLOT_COL].valid || slots_q[SLOT_COL].cmd inside {CMD_RD, CMD_WR});
 
   assign stack_ok = (!error_q || u_dut.u_window.dropping_q || alert_q.valid || u_dut.alert_q.valid)
                     && (error_q || !(alert_q.valid || u_dut.alert_q.valid))
-                    && (!u_dut.u_window.dropping_q || (error_q && u_dut.state_q inside {3'd1, 3'd2}))
-                    && (u_dut.state_q != 3'd2 || (slots_q[SLOT_MNT].valid && is_clear(slots_q[SLOT_MNT])))
-                    && (u_dut.state_q != 3'd1 || !(slots_q[0].valid || slots_q[1].valid
+                    && (!u_dut.u_window.dropping_q || (error_q && u_dut.state_q inside {StateClear, StatePrea}))
+                    && (u_dut.state_q != StatePrea || (slots_q[SLOT_MNT].valid && is_clear(slots_q[SLOT_MNT])))
+                    && (u_dut.state_q != StateClear || !(slots_q[0].valid || slots_q[1].valid
                                                    || slots_q[2].valid || slots_q[3].valid));
 
   // Replay picks: the current pick is the oldest owed row whenever the
@@ -568,7 +575,7 @@ module ilo_retry_fv
       replay_pick_ok = 1'b0;
     if (u_dut.rep_mnt_q) replay_pick_ok = 1'b0;
     for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-      if (u_dut.cur_valid_q && u_dut.state_q inside {3'd0, 3'd3} && col_owed[i]
+      if (u_dut.cur_valid_q && u_dut.state_q inside {StateIdle, StateReplay} && col_owed[i]
           && row_offset(ptr_t'(i), head) < row_offset(u_dut.cur_ptr_q, head))
         replay_pick_ok = 1'b0;
     end
