@@ -8,10 +8,10 @@ chains, replay of dropped commands in the retry engine, and the refresh
 limit. Each block has a harness in ``dv/formal`` that instantiates it at its
 smallest legal parameters, or close to them, and keeps a model or a small
 tracker beside it. The harnesses bind to the ports of the block only, except
-the FIFO and reorder buffer harnesses, which also read the state inside the
-block to strengthen their induction. A harness may do that because it is
-verification code only, and every invariant that it states over that state is
-proved along with the properties.
+the FIFO, reorder buffer and retry engine harnesses, which also read the
+state inside the block to strengthen their induction. A harness may do that
+because it is verification code only, and every invariant that it states
+over that state is proved along with the properties.
 
 Properties are written as clocked single-expression assertions, which is the
 form that Yosys with slang reads, and every auxiliary state (models, counters,
@@ -47,23 +47,23 @@ Proof                Properties                Engine   Depth     Result    Time
 ``age``              oldest, one, progress     pdr      unbounded PASS      2 s
 ``rr``               bound, one-hot, subset,   pdr      unbounded PASS      1 s
                      index
-``rob-order``        ``rob_order``,            smtbmc   unbounded PASS      12 s
+``rob-order``        ``rob_order``,            smtbmc   unbounded PASS      14 s
                      ``rob_foreign``,
                      ``rob_slverr``
 ``rob-last``         ``rob_last``,             smtbmc   unbounded PASS      12 s
                      ``rob_resp``
-``rob-alloc``        ``rob_alloc_free``        smtbmc   unbounded PASS      11 s
-``rob-leak``         ``rob_no_leak``           smtbmc   unbounded PASS      15 s
-``rob-progress``     ``rob_progress``          smtbmc   unbounded PASS      9 s
+``rob-alloc``        ``rob_alloc_free``        smtbmc   unbounded PASS      13 s
+``rob-leak``         ``rob_no_leak``           smtbmc   unbounded PASS      11 s
+``rob-progress``     ``rob_progress``          smtbmc   unbounded PASS      12 s
 ``hazard-hold``      ``haz_hold``              pdr      unbounded PASS      3 s
 ``hazard-release``   ``haz_release``           pdr      unbounded PASS      3 s
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt``              pdr      unbounded KNOWN     120 s
-``retry-once``       ``ret_once``              bmc3     18        PASS      63 s
-``retry-order``      ``ret_order``             bmc3     18        PASS      68 s
-``retry-replay``     ``ret_replay``            bmc3     18        PASS      39 s
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      208 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      157 s
+``retry-replay``     ``ret_replay``            bmc3     18        PASS      30 s
 ==================== ========================= ======== ========= ========= ======
 
 ``refresh-debt`` is undecided and known (see Refresh manager below). The
@@ -71,6 +71,10 @@ whole target took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
 simulation run passed its 20,000 cycles.
+
+The times of the ``rob`` and ``retry`` rows are from a later ``make -j2
+formal`` run, which took 5 minutes 24 seconds in all, most of it in the two
+unbounded retry proofs.
 
 Harnesses
 ---------
@@ -302,7 +306,9 @@ registers, and a stack. The stack drops a command that the solver fails and
 every later command, later slots of the same cycle too, until a clearing
 write that does not fail, and raises the alert with the failing slot one
 cycle later. The engine's requests are granted whenever the bank state allows
-them, because it goes first at the issue stage. The solver marks two column
+them, because it goes first at the issue stage. A replayed column command
+carries no row, so like the issue stage the harness grants it when its bank
+is open, and the engine compares the row itself. The solver marks two column
 commands of the picker, the first older than the second, through the
 reorder-slot field of their tags, which every replay keeps.
 
@@ -323,15 +329,93 @@ PHY that the retry engine document gives, the precharge-all, an activate and
 the column command, and four cycles for the engine's registers. Write parity,
 refreshes and the fatal limit are off.
 
-The proofs are bounded at 18 cycles (``abc pdr`` was not tried on a window
-of 48 rows). The first column command can reach the
-PHY in cycle 3 at the earliest (an activate first), its alert comes in cycle
-4, and ``ret_replay`` can fail from cycle 16 on, so 18 cycles hold one
-failure of the first command and its whole recovery, with two cycles to spare
-for a failure of the recovery's own commands. With the limit of ``ret_replay`` cut to 4 cycles
-the proof fails within this depth, which shows that owed commands are
-reached. Longer chains of restarts and replays of many owed commands are
-beyond that depth and are left to the unit tests of the issue stage.
+``ret_once`` and ``ret_order`` are proved unbounded, by k-induction at
+depth 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
+``ret_order`` within 10 minutes, and yices did not finish the induction step
+within 8 minutes, while bitwuzla takes about 3 minutes for each proof. The
+harness states these invariants over the state of ``ilo_retry`` and proves
+them with both properties. They name the two marked commands as followed
+commands, and the harness keeps, for each of them, the cycles since it was
+last on the PHY.
+
+==================== ========================================================
+Invariant            Statement
+==================== ========================================================
+``ret_inv_engine``   the engine has no fatal state and no write-parity work
+                     (both are off here), its recovery state is idle, clear,
+                     precharge-all or replay, and the PHY slots hold only
+                     column commands and clearing writes
+``ret_inv_stack``    the stack drops commands only while an alert is on its
+                     way or the window drops them too, an alert is on its way
+                     only while the stack drops, the window drops only in the
+                     clear and precharge-all states and only while the stack
+                     does, the slots are empty in the clear state, and the
+                     clearing write is on the PHY in the precharge-all state
+``ret_inv_window``   the valid rows fill the ring from the head (head, tail
+                     and count agree), every part and owed mark sits in a
+                     valid row, column parts hold reads or writes to banks 0
+                     and 1, and maintenance parts hold clearing writes and are
+                     never owed
+``ret_inv_rows``     each followed command has at most one row, the older
+                     command's row is nearer the head, and a command on the
+                     PHY for the first time has no row yet
+``ret_inv_owed``     the window owes a followed command only while the stack
+                     does, and while the stack owes it, its row is owed, its
+                     replay is on the PHY, or an alert on its way covers it.
+                     An alert on its way covers it only if the stack dropped
+                     it. It runs at most once and is never owed after it ran.
+                     Its row is live (not yet past the horizon) for three
+                     cycles after it was on the PHY, and the age of a live row
+                     is exactly that time
+``ret_inv_pick``     the current replay pick is an owed column row, the
+                     oldest owed row whenever the engine is idle or
+                     replaying, and a replay on the PHY comes from a valid row
+                     that is no longer owed and carries that row's tag
+==================== ========================================================
+
+An alert on its way covers a command when it is in the stack's alert
+register and the command was on the PHY in the failing cycle at or after the
+failing slot, or when it is in the engine's alert register and the command
+was on the PHY in the failing cycle or the next one. This is the age test of
+the window with the latencies of the harness, so the marks of an alert fall
+only on commands that the stack dropped.
+
+The invariants read these registers of ``ilo_retry``: ``state_q``,
+``alert_q``, ``fatal_q``, ``wpe_q``, ``mark_pending_q``, the current pick
+(``cur_valid_q``, ``cur_col_q``, ``cur_ptr_q``) and the replay on the PHY
+(``rep_col_q``, ``rep_mnt_q``, ``rep_ptr_q``). Of ``u_window`` they read
+``row_valid_q``, ``col_valid_q``, ``mnt_valid_q``, ``col_owed_q``,
+``mnt_owed_q``, ``col_old_q``, ``rows_q``, ``head_q``, ``tail_q``,
+``count_q``, ``now_q`` and ``dropping_q``, and the state encodings are those
+of ``rty_state_e``. A change of those names, of the encodings or of the
+pick pipeline needs the harness changed with it. With the age test of the
+window changed to leave a failing column slot unmarked, ``ret_inv_owed``
+fails at step 8 of the base case and the 18-cycle run of ``ret_order`` fails
+at step 11.
+
+``ret_replay`` stays bounded at 18 cycles. It is a bound on time, which
+needs a ranking of the replays still ahead of the owed command, and none has
+been written. The first column command can reach the PHY in cycle 3 at the
+earliest (an activate first), its alert comes in cycle 4, and ``ret_replay``
+can fail from cycle 16 on, so 18 cycles hold one failure of the first
+command and its whole recovery, with two cycles to spare for a failure of the
+recovery's own commands. With the limit of ``ret_replay`` cut to 4 cycles the
+proof fails within this depth, which shows that owed commands are reached.
+Longer chains of restarts and replays of many owed commands are beyond that
+depth and are left to the unit tests of the issue stage.
+
+Run to 30 cycles, ``ret_replay`` fails in cycle 22, so the limit does not
+hold beyond the proved depth. In that trace the watched command is the third
+of three column commands dropped by one failure (a read of bank 1, a read of
+bank 0, then the watched write to bank 1), and the first clearing write fails
+too. After the second precharge-all the engine replays the three commands in
+order, each behind its own activate, and the watched write runs 12 cycles
+after the last failure. The limit counts one activate and one column command
+only. Each activate is also sent twice, because the harness builds its bank
+state from the slot registers, one cycle after the grant, and grants an
+activate to a bank whose activate is on the PHY in that cycle, which the
+issue stage with real timing would refuse. This is a limit of the property
+and the harness, not a fault found in the engine.
 
 Simulation
 ----------
@@ -348,7 +432,7 @@ What is not proved
 
 The scheduler queues and pickers, the issue stage, the data paths and the
 channel as a whole are not proved. The retry engine is proved only for
-command-parity alerts, only within 18 cycles of reset and with timing taken
-as met. Their ordering and loss rules are checked by the scoreboard of the
-top-level tests and, for the recovery protocol, by the Murphi models
-(recovery model document).
+command-parity alerts and with timing taken as met, and its replay bound
+only within 18 cycles of reset. Their ordering and loss rules are checked by
+the scoreboard of the top-level tests and, for the recovery protocol, by the
+Murphi models (recovery model document).
