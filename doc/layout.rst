@@ -68,14 +68,16 @@ So ``make pnr`` first synthesizes the whole small build with
 in OpenSTA. For every port of every unit it takes the arrival time at the
 port (inputs) or the time by which the port must be driven (outputs) from
 the paths of the whole build, the max delays at the slow corner and the min
-delays at the fast corner, and writes them as that unit's budget files. A
-bus gets the tightest value of its bits. ``pnr.sdc`` sets the block budgets
+delays at the fast corner, and writes them per port bit as that unit's
+budget files. ``pnr.sdc`` sets the block budgets
 on every port first and then sources the unit's budget files over them.
-Ports that carry no timed path in the whole build (configuration bits held
+Bits that carry no timed path in the whole build (configuration bits held
 constant by the small build's parameters, for example) keep the block
-budgets, and so do the unit ports that are ports of the block, whose
-budgets come out of the whole build's timing as the block budgets plus the
-delay of the logic in front of them.
+budgets. The unit ports that are ports of the block get the block budgets
+plus the delay of the glue in front of them, because that is what the whole
+build's timing gives them. The reduced scheduler takes the budgets of the
+bits of the full one that have the same names, and has no budget for the
+bits it lacks.
 
 ``rst_ni`` of a unit comes straight from the flop of the top's reset
 synchronizer. It gets a max input delay of 250 ps and is timed for recovery

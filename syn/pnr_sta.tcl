@@ -61,8 +61,12 @@ if {$stage eq "synth"} {
   foreach line [split [string trim [read $endpoints]] "\n"] {
     lassign $line name before
     set pin [get_pins -quiet $name]
-    if {$pin ne ""} {
-      lappend losses [expr {$before - [get_property $pin slack_max]}]
+    if {$pin eq ""} {
+      continue
+    }
+    set path [find_timing_paths -from [all_registers -clock_pins] -to $pin -path_delay max -corner WC]
+    if {[llength $path] == 1} {
+      lappend losses [expr {$before - [get_property $path slack]}]
     }
   }
   close $endpoints
