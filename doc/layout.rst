@@ -79,6 +79,17 @@ build's timing gives them. The reduced scheduler takes the budgets of the
 bits of the full one that have the same names, and has no budget for the
 bits it lacks.
 
+Every port delay counts from the clock at one of the unit's own flops
+(``-reference_pin``), not from the clock edge at ``clk_i``. In the block a
+unit's neighbours sit on the same clock tree, so a port that the whole build
+gives 100 ps after the edge arrives 100 ps after the clock reaches the flops
+on either side. Counted from the edge, every input looks early by the
+insertion delay of the tree. In the first run of ``ilo_rd_return``, with
+the delays counted from the edge, the hold repair after the tree met 2,811
+endpoints short by up to 267 ps, most of them at the write data of the
+hold RAM's macros, and gave up after 7,510 buffers (``RSZ-0060``). Before
+the tree is built the clock is ideal, and the reference adds nothing.
+
 ``rst_ni`` of a unit comes straight from the flop of the top's reset
 synchronizer. It gets a max input delay of 250 ps and is timed for recovery
 and removal to every flop, after the flow has buffered it. Before placement
