@@ -8,8 +8,9 @@ chains, replay of dropped commands in the retry engine, and the refresh
 limit. Each block has a harness in ``dv/formal`` that instantiates it at its
 smallest legal parameters, or close to them, and keeps a model or a small
 tracker beside it. The harnesses bind to the ports of the block only, except
-the FIFO harness, which also reads the FIFO's pointers and RAM to strengthen
-its induction.
+the FIFO harness, which also reads the FIFO's pointers and RAM, and the
+refresh harness, which reads the manager's counts and timers, to strengthen
+their induction.
 
 Properties are written as clocked single-expression assertions, which is the
 form that Yosys with slang reads, and every auxiliary state (models, counters,
@@ -57,14 +58,16 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt``              pdr      unbounded KNOWN     120 s
+``refresh-debt``     ``ref_debt`` and its      k-ind.   unbounded PASS      302 s
+                     strengthening
 ``retry-once``       ``ret_once``              bmc3     18        PASS      63 s
 ``retry-order``      ``ret_order``             bmc3     18        PASS      68 s
 ``retry-replay``     ``ret_replay``            bmc3     18        PASS      39 s
 ==================== ========================= ======== ========= ========= ======
 
-``refresh-debt`` is undecided and known (see Refresh manager below). The
-whole target took 2 minutes 19 seconds of wall time. The shared read of
+The ``refresh-debt`` time is from a run of that proof on its own (see
+Refresh manager below). The whole-target time that follows is from the run
+before it was proved, which took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
 simulation run passed its 20,000 cycles.
@@ -169,59 +172,124 @@ so two lines cover every pattern of matches. The proofs are unbounded.
 Refresh manager
 ~~~~~~~~~~~~~~~
 
-``refresh`` runs ``ilo_refresh`` with ``NUM_SID`` at 1 (16 banks) in
-per-bank mode. The harness counts the refresh debt of one bank, chosen by the
-solver, the way the stack does: one refresh owed every tREFI from the stack's
-own phase (also chosen by the solver), one paid by every REFPB of that bank
-on the slots, one owed again for every refresh that the retry engine hands
-back. ``ref_debt`` states that the debt never exceeds ``REF_POSTPONE + 1``
-(the stack's limit, see the interface specification, Stack rules).
+``refresh`` runs ``ilo_refresh`` with ``NUM_SID`` at 1 (16 banks). During
+reset the solver picks the refresh mode, ``REF_POSTPONE`` (1 to 8, as the
+register block stores it), one watched bank and the phase of the stack's
+count. The harness counts the refresh debt of the watched bank the way the
+stack model does: one refresh owed every tREFI from the stack's own phase,
+one paid by every REFPB of that bank and every REFAB on the slots, credit for
+refreshes pulled in only down to ``-REF_POSTPONE``, and one owed again for
+every refresh that the retry engine hands back. ``ref_debt`` states that the
+debt never exceeds ``REF_POSTPONE + 1`` (the stack's limit, see the interface
+specification, Stack rules).
 
-To keep the counters small, tREFI is scaled to 256 cycles, so a bank is
-ticked every 16 cycles and owes a refresh every 256. The bounds of the
-environment are scaled with it, against the 16-cycle tick. With the test
-timing set on the small build a tick comes every 97 cycles, and an urgent
-precharge and refresh take about 30 of them. In the harness the two grants
-may take 8 cycles, half a tick, which is harsher than the channel:
+The harness keeps the open state of every bank from the slots, and a
+recovery: an alert blocks the manager (``recovery_block``) until the retry
+engine's precharge-all, and a replay follows. The environment is as follows.
 
-- ``REF_POSTPONE`` is 1 to 8, as the register block stores it.
-- An urgent PRE or REFPB request is granted within 4 cycles, and the
-  manager's requests are granted only when valid. Non-urgent requests may
-  wait forever.
-- ``recovery_block`` is high for at most 8 cycles at a time, with at least
-  64 cycles between blocks. The retry engine hands back only refreshes of
-  the watched bank that were on the PHY in the last 8 cycles.
-- The watched bank's ``bank_ready``, ``pre_legal`` and ``refpb_legal`` are
-  never low for 4 cycles in a row.
-- An activate reaches a bank only if its ``ref_block`` was low two cycles
-  earlier, as stage one of the scheduler sees it.
+- Every grant is for a valid request that is legal on the harness's bank
+  state (PRE to an open bank, REFPB to a closed bank, REFAB with every bank
+  closed), and no refresh of the watched bank follows another within three
+  cycles (tRFCpb).
+- ``pre_legal`` is high only for open banks, ``bank_ready``, ``refpb_legal``
+  and ``refab_legal`` only for closed ones.
+- Outside a recovery and a replay, a bank that is claimed (``ref_claim``)
+  is legal for its precharge or refresh from the second cycle in its state,
+  and an urgent legal request waits at most one cycle for its grant.
+  Non-urgent requests may wait forever, and a granted non-urgent request
+  masks the next cycle's urgent one as it does in the channel.
+- Activates go to closed banks, never in a recovery block and never beside
+  a granted command of the same bank. Outside a replay they go only to
+  banks whose ``ref_block`` was low two cycles earlier, as stage one of the
+  scheduler sees it. Activates of a replay ignore ``ref_block``.
+- A recovery block lasts at most 2 cycles, alerts come at least 64 cycles
+  after the end of the last block, and a replay lasts at most 3 cycles.
+- The retry engine hands back, during a block, only refreshes that were on
+  the PHY in the 2 cycles before it.
 
-All-bank mode is not proved, and activates of a replay, which ignore
-``ref_block``, are not part of the environment.
+tREFI is scaled to 1024 cycles, so a bank is ticked every 64 cycles in
+per-bank mode, and the durations above are scaled down much further than
+that. ``ilo_refresh`` has no timer but its tick, so what it does between two
+ticks of a bank depends only on the order of the events, not on their
+length. The scaling keeps every order that the channel can produce in one
+tick spacing: a bank turns urgent, an alert blocks its request, the replay
+opens it again after the precharge-all, the urgent precharge and refresh go
+out, a second alert hands that refresh back, and a second urgent precharge
+and refresh follow, all before the bank's next tick. The urgent path also
+stays shorter than the tick spacing, so at most one bank is urgent at a
+time, as in the channel (with the test timing set, ticks 97 cycles apart and
+an urgent precharge and refresh in about 30).
 
-The proof is undecided, so ``refresh-debt`` is listed in ``FORMAL_KNOWN`` of
-``dv/formal/formal.mk``. It still runs in every ``make formal``, with a
-limit of 2 minutes, and reports ``KNOWN`` without failing the target, or
-``FIXED`` once it passes. ``abc pdr`` reaches no result within 10 minutes on
-this harness. The variants below gave no result either. In those with a
-smaller tREFI the grant, block and legality bounds shrink in proportion (at
-64 cycles, grants come at once and blocks last 2 cycles, at least 16 apart).
+Because ``ref_debt`` is not inductive on its own, the harness also asserts
+facts about the manager's internal state: its owed counts, interval timer,
+rotation and request registers. Like the FIFO harness, it reads them by
+hierarchical name.
 
-=============================================== ===========
-Variant                                         Solver time
-=============================================== ===========
-limit fixed at 8, watched bank fixed at 0       7 min
-tREFI 128                                       14 min
-tREFI 64                                        14 min
-tREFI 64, limit 8, bank 0                       8 min
-``pdr -t`` (abstraction)                        16 min
-``pdr -t``, tREFI 64, limit 8, bank 0           16 min
-``pdr -r -c``, tREFI 64, limit 8, bank 0        16 min
-=============================================== ===========
+================== ===========================================================
+Assertion          Statement
+================== ===========================================================
+``ref_recovery``   a replay starts as its block ends, and neither outlasts
+                   its bound
+``ref_startup``    before ``init_done`` nothing is owed, counted or requested
+``ref_timer``      the interval timer stays within the tick spacing of the mode
+``ref_lead``       the stack's ticks lead the manager's ticks of the watched
+                   bank by at most one, and only until the manager's tick
+``ref_count``      the debt is at most the manager's count plus that lead, the
+                   manager's count plus the refreshes that may still come back
+                   is at most ``REF_POSTPONE``, and no other bank's count is
+                   above it
+``ref_episode``    a count at the limit was reached within 32 cycles of the
+                   bank's tick, until the watched bank's first refresh after
+                   it, and within 31 cycles of that refresh afterwards
+``ref_request``    a refresh request of the watched bank, once its last
+                   refresh has settled, still has a refresh owed
+================== ===========================================================
 
-PDR kept adding frames in every run (up to 100) without closing.
-A violation needs more than two intervals, well over 512 cycles, which is far
-beyond a bounded proof. The simulation run of the harness passes.
+With these, ``ref_debt`` follows in one step from ``ref_count`` and
+``ref_lead``. ``ref_episode`` bounds the urgent path, so k-induction needs
+about the length of that path for it. ``refresh-debt`` proves every
+assertion of the harness together by k-induction with ``smtbmc bitwuzla``
+at depth 34. The base case (a bounded check from reset to the same depth)
+and the induction step run side by side. On the shared machine, with other
+jobs running, the proof took 302 seconds of wall time when its ``make
+formal`` rule ran on its own, and the induction step about 150 of them. It
+is unbounded and no longer in ``FORMAL_KNOWN``.
+
+The proof took three attempts, and the first two gave no result:
+
+================================================ ===========================
+Attempt                                          Result
+================================================ ===========================
+``abc pdr``, tREFI 256, the assertions above     no result, frame 25 after
+without the split of ``ref_episode``             8 minutes
+k-induction (``smtbmc yices``), tREFI 1024,      depth 43 after 6 minutes,
+``ref_episode`` as one bound of 63 cycles        each step slower
+k-induction (``smtbmc bitwuzla``), tREFI 1024,   PASS at depth 34, 302 s
+``ref_episode`` split at the first refresh
+================================================ ===========================
+
+Every induction failure on the way was read from its trace. The two that led
+to ``ref_stage`` started from states that cannot be reached: a bank that had
+long been urgent, but whose ``ref_block`` the scheduler's two-cycle-old view
+still showed low. An earlier version of the environment forced legality from
+the bank state of the previous cycle. That made the grant of an urgent
+precharge contradict the assumptions, so the proof passed without covering
+the urgent path. ``formal-sim`` caught the contradiction as a failing
+assumption, and the ``cover`` task of ``ilo_refresh_fv.sby`` (not part of
+``make formal``) now reaches a replay activate to the claimed watched bank,
+a hand-back while the bank is over the limit and a second refresh in one
+episode (26 seconds, at depths 4 to 11).
+
+The top-level testbench checks the same limit on every bank of every
+pseudo-channel of both builds, as a concurrent assertion
+(``ref_limit_kept`` of ``dv/tb/ilo_refresh_check.sv``, bound into
+``ilo_channel``). It counts from the PHY command slots the way the stack
+model does, from the first refresh after ``init_done`` with refresh on. A
+command-parity alert names the failing cycle ``alert_lat`` cycles back, so
+the refreshes on the PHY from that cycle on, and until the next clearing
+write, are owed again. The count starts over after a reset of the channel
+and whenever ``REF_ENABLE``, ``REF_MODE``, ``REF_POSTPONE`` or ``t_refi``
+change, so across a reset it is weaker than the stack model's own check.
 
 Retry engine
 ~~~~~~~~~~~~

@@ -18,7 +18,7 @@ FV_TIMEOUT := 600
 # Proofs that are not decided on the design as it stands. Each still runs,
 # with a short limit, and reports KNOWN while it is undecided or fails and
 # FIXED once it passes (then take it off this list). Neither fails the target.
-FORMAL_KNOWN := refresh-debt
+FORMAL_KNOWN :=
 FV_KNOWN_TIMEOUT := 120
 
 # Harnesses whose tasks share one read of the design. Reading and preparing

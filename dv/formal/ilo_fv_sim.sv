@@ -117,21 +117,27 @@ module ilo_fv_sim
 
   logic [BANK_W-1:0]   ref_watch;
   logic [3:0]          ref_postpone;
-  logic [7:0]          ref_phase;
+  logic [9:0]          ref_phase;
+  logic                ref_all_bank;
   logic                ref_init_done;
   logic                ref_hold;
   logic                ref_ref_hold;
-  logic                ref_recovery_block;
+  logic                ref_alert;
+  logic                ref_prea;
+  logic                ref_replay_end;
   logic [RefBanks-1:0] ref_bank_pending;
   logic [RefBanks-1:0] ref_bank_ready;
   logic [RefBanks-1:0] ref_pre_legal;
   logic [RefBanks-1:0] ref_refpb_legal;
+  logic                ref_prea_legal;
+  logic                ref_refab_legal;
   logic                ref_pre_gnt;
   logic                ref_gnt;
   logic                ref_other_pre;
+  logic [BANK_W-1:0]   ref_other_pre_bank;
   logic                ref_other_act;
+  logic [BANK_W-1:0]   ref_other_act_bank;
   logic                ref_other_mrw;
-  logic [BANK_W-1:0]   ref_other_bank;
   logic                ref_back;
 
   ilo_refresh_fv u_refresh (
@@ -140,20 +146,26 @@ module ilo_fv_sim
       .watch_bank_i    (ref_watch),
       .postpone_i      (ref_postpone),
       .phase_i         (ref_phase),
+      .all_bank_i      (ref_all_bank),
       .init_done_i     (ref_init_done),
       .hold_i          (ref_hold),
       .ref_hold_i      (ref_ref_hold),
-      .recovery_block_i(ref_recovery_block),
+      .alert_i         (ref_alert),
+      .prea_i          (ref_prea),
+      .replay_end_i    (ref_replay_end),
       .bank_pending_i  (ref_bank_pending),
       .bank_ready_i    (ref_bank_ready),
       .pre_legal_i     (ref_pre_legal),
       .refpb_legal_i   (ref_refpb_legal),
+      .prea_legal_i    (ref_prea_legal),
+      .refab_legal_i   (ref_refab_legal),
       .ref_pre_gnt_i   (ref_pre_gnt),
       .ref_gnt_i       (ref_gnt),
       .other_pre_i     (ref_other_pre),
+      .other_pre_bank_i(ref_other_pre_bank),
       .other_act_i     (ref_other_act),
+      .other_act_bank_i(ref_other_act_bank),
       .other_mrw_i     (ref_other_mrw),
-      .other_bank_i    (ref_other_bank),
       .back_i          (ref_back)
   );
 
@@ -261,41 +273,54 @@ module ilo_fv_sim
     return u_hazard.valid_q[entry] && !u_hazard.wait_q[entry] && !u_hazard.blocked[entry];
   endfunction
 
-  // Refresh manager: grants, legality and recovery blocks within the bounds
-  int unsigned ref_block_left;
-
+  // Refresh manager: legality, grants and recoveries within the bounds. Half
+  // the runs between resets use all-bank mode.
   task automatic drive_refresh();
-    ref_watch     = BANK_W'($urandom % RefBanks);
-    ref_postpone  = 4'(1 + $urandom % 8);
-    ref_phase     = 8'($urandom);
-    ref_init_done = rst_n && ($urandom % 50 != 0 || u_refresh.init_q);
-    ref_hold      = ($urandom % 8 == 0);
-    ref_ref_hold  = ($urandom % 16 == 0);
+    logic [RefBanks-1:0] open;
+    open = u_refresh.open_q;
+    ref_watch      = BANK_W'($urandom % RefBanks);
+    ref_postpone   = 4'(1 + $urandom % 8);
+    ref_phase      = 10'($urandom);
+    ref_all_bank   = 1'($urandom);
+    ref_init_done  = rst_n && ($urandom % 50 != 0 || u_refresh.init_q);
+    ref_hold       = ($urandom % 8 == 0);
+    ref_ref_hold   = ($urandom % 16 == 0);
+    ref_alert      = !u_refresh.block_q && u_refresh.gap_q >= 7'd64 && ($urandom % 100 == 0);
+    ref_prea       = u_refresh.block_q && (u_refresh.block_run_q >= 3'd1 || $urandom % 3 == 0);
+    ref_replay_end = u_refresh.replay_q && (u_refresh.replay_run_q >= 4'd2 || $urandom % 4 == 0);
     ref_bank_pending = RefBanks'($urandom);
-    ref_bank_ready   = RefBanks'($urandom) | RefBanks'($urandom);
-    ref_pre_legal    = RefBanks'($urandom) | RefBanks'($urandom);
-    ref_refpb_legal  = RefBanks'($urandom) | RefBanks'($urandom);
-    if (u_refresh.ready_run_q >= 4'd2) ref_bank_ready[u_refresh.watch_q] = 1'b1;
-    if (u_refresh.pre_legal_run_q >= 4'd2) ref_pre_legal[u_refresh.watch_q] = 1'b1;
-    if (u_refresh.refpb_legal_run_q >= 4'd2) ref_refpb_legal[u_refresh.watch_q] = 1'b1;
-    if (ref_block_left == 0 && u_refresh.gap_q >= 7'd64 && $urandom % 100 == 0) begin
-      ref_block_left = 1 + $urandom % 7;
-    end
-    ref_recovery_block = ref_block_left != 0;
-    if (ref_block_left != 0) ref_block_left--;
-    ref_other_bank = BANK_W'($urandom % RefBanks);
-    ref_other_pre  = ($urandom % 4 == 0);
-    ref_other_act  = ($urandom % 4 == 0) && !u_refresh.block_d2_q[ref_other_bank];
-    ref_other_mrw  = ($urandom % 16 == 0);
-    ref_back       = ($urandom % 8 == 0);
+    ref_bank_ready   = (RefBanks'($urandom) | u_refresh.ready_due) & ~open;
+    ref_pre_legal    = (RefBanks'($urandom) | u_refresh.pre_due) & open;
+    ref_refpb_legal  = RefBanks'($urandom) & ~open;
+    ref_prea_legal   = ($urandom % 2 == 0) || (u_refresh.prea_run_q >= 2'd1 && open != '0);
+    ref_refab_legal  = open == '0 && (($urandom % 2 == 0) || u_refresh.refab_run_q >= 2'd1);
+    ref_other_pre_bank = BANK_W'($urandom % RefBanks);
+    ref_other_pre      = !u_refresh.block_q && ($urandom % 4 == 0);
+    ref_other_act_bank = BANK_W'($urandom % RefBanks);
+    ref_other_mrw      = !u_refresh.block_q && ($urandom % 16 == 0);
+    ref_back           = ($urandom % 2 == 0);
   endtask
 
-  // Grants follow the requests of this cycle, after the inputs have settled
+  // Grants follow the requests of this cycle, after the inputs have settled,
+  // and activates keep out of the granted commands
   always @(negedge clk) begin
-    ref_pre_gnt = u_refresh.ref_pre_valid
-                  && ($urandom % 3 == 0 || (u_refresh.ref_pre_urgent && u_refresh.pre_wait_q >= 4'd2));
-    ref_gnt = u_refresh.ref_valid
-              && ($urandom % 3 == 0 || (u_refresh.ref_urgent && u_refresh.ref_wait_q >= 4'd2));
+    logic urgent_due;
+    logic act_ok;
+    logic [BANK_W-1:0] bank;
+    urgent_due  = !u_refresh.block_q && !u_refresh.replay_q;
+    ref_pre_gnt = u_refresh.ref_pre_valid && u_refresh.pre_legal_now
+                  && ($urandom % 3 == 0 || (urgent_due && u_refresh.ref_pre_urgent
+                                            && u_refresh.pre_wait_q >= 2'd1));
+    ref_gnt = u_refresh.ref_valid && u_refresh.ref_legal_now
+              && ($urandom % 3 == 0 || (urgent_due && u_refresh.ref_urgent
+                                        && u_refresh.ref_wait_q >= 2'd1));
+    bank   = ref_other_act_bank;
+    act_ok = !u_refresh.block_q && !u_refresh.open_q[bank[3:0]]
+             && (u_refresh.replay_q || !u_refresh.block_d2_q[bank[3:0]])
+             && !(ref_gnt && (u_refresh.ref_cmd.cmd == CMD_REFAB || u_refresh.ref_cmd.bank == bank))
+             && !(ref_pre_gnt && (u_refresh.ref_pre.cmd == CMD_PREA || u_refresh.ref_pre.bank == bank))
+             && !(ref_other_pre && ref_other_pre_bank == bank);
+    ref_other_act = act_ok && ($urandom % (u_refresh.replay_q ? 2 : 4) == 0);
   end
 
   // Retry engine: picker traffic and rare command failures
@@ -313,7 +338,7 @@ module ilo_fv_sim
 
   initial begin
     int unsigned seed;
-    ref_block_left = 0;
+    ref_other_act = 1'b0;
     rob_fatal = 1'b0;
     ref_pre_gnt = 1'b0;
     ref_gnt = 1'b0;
@@ -331,7 +356,6 @@ module ilo_fv_sim
       if ($urandom % 5000 == 0) begin
         rst_n = 1'b0;
         rob_fatal = 1'b0;
-        ref_block_left = 0;
         #0.1;
         drive();
         @(posedge clk);

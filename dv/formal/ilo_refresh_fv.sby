@@ -1,11 +1,15 @@
 [tasks]
 debt
+cover
 
 [options]
-mode prove
+debt: mode prove
+debt: depth 34
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -f rtl/ilo_hbmc.f ilo_refresh_fv.sv --top ilo_refresh_fv
