@@ -21,7 +21,8 @@ at any cycle.
 
 Every proof is one SymbiYosys task, named after its harness and property
 group, and ``make -j`` runs them side by side. Proofs with the ``abc pdr``
-engine are unbounded. Where the engine does not converge in a few minutes we
+engine are unbounded, and so is the k-induction of the refresh manager.
+Where the engine does not converge in a few minutes we
 run ``abc bmc3`` to a stated depth instead, and say below why that depth
 covers the case. Any result other than PASS (a failure, a time-out after
 10 minutes, a tool error) fails the target, except for the proofs listed in
@@ -209,9 +210,9 @@ engine's precharge-all, and a replay follows. The environment is as follows.
 
 tREFI is scaled to 1024 cycles, so a bank is ticked every 64 cycles in
 per-bank mode, and the durations above are scaled down much further than
-that. ``ilo_refresh`` has no timer but its tick, so what it does between two
-ticks of a bank depends only on the order of the events, not on their
-length. The scaling keeps every order that the channel can produce in one
+that. ``ilo_refresh`` has no timer but its tick, so, apart from its own two
+pipeline stages, what it does between two ticks of a bank depends on the
+order of the events and not on their length. The scaling keeps every order that the channel can produce in one
 tick spacing: a bank turns urgent, an alert blocks its request, the replay
 opens it again after the precharge-all, the urgent precharge and refresh go
 out, a second alert hands that refresh back, and a second urgent precharge
@@ -238,9 +239,12 @@ Assertion          Statement
                    manager's count plus the refreshes that may still come back
                    is at most ``REF_POSTPONE``, and no other bank's count is
                    above it
-``ref_episode``    a count at the limit was reached within 32 cycles of the
-                   bank's tick, until the watched bank's first refresh after
-                   it, and within 31 cycles of that refresh afterwards
+``ref_episode``    a bank stays at its limit (for the watched bank, counting
+                   the refreshes that may still come back) at most 32 cycles
+                   past its tick until the watched bank's first refresh, and
+                   at most 31 cycles past that refresh
+``ref_stage``      a bank that the scheduler last saw without ``ref_block``
+                   owes no more than a tick and hand-backs since then add
 ``ref_request``    a refresh request of the watched bank, once its last
                    refresh has settled, still has a refresh owed
 ================== ===========================================================
@@ -251,25 +255,26 @@ about the length of that path for it. ``refresh-debt`` proves every
 assertion of the harness together by k-induction with ``smtbmc bitwuzla``
 at depth 34. The base case (a bounded check from reset to the same depth)
 and the induction step run side by side. On the shared machine, with other
-jobs running, the proof took 302 seconds of wall time when its ``make
-formal`` rule ran on its own, and the induction step about 150 of them. It
-is unbounded and no longer in ``FORMAL_KNOWN``.
+jobs running, the proof took 209 and 302 seconds of wall time in two runs
+of its ``make formal`` rule on its own, and the induction step about 150
+seconds of each. It is unbounded and no longer in ``FORMAL_KNOWN``.
 
 The proof took three attempts, and the first two gave no result:
 
 ================================================ ===========================
 Attempt                                          Result
 ================================================ ===========================
-``abc pdr``, tREFI 256, the assertions above     no result, frame 25 after
-without the split of ``ref_episode``             8 minutes
+``abc pdr``, tREFI 256, a first form of the      no result, frame 25 after
+assertions, one bound in ``ref_episode``         8 minutes
 k-induction (``smtbmc yices``), tREFI 1024,      depth 43 after 6 minutes,
 ``ref_episode`` as one bound of 63 cycles        each step slower
 k-induction (``smtbmc bitwuzla``), tREFI 1024,   PASS at depth 34, 302 s
 ``ref_episode`` split at the first refresh
 ================================================ ===========================
 
-Every induction failure on the way was read from its trace. The two that led
-to ``ref_stage`` started from states that cannot be reached: a bank that had
+Every induction failure on the way was read from its trace. One of them led
+to longer bounds for the urgent path, and the two that led to ``ref_stage``
+started from states that cannot be reached: a bank that had
 long been urgent, but whose ``ref_block`` the scheduler's two-cycle-old view
 still showed low. An earlier version of the environment forced legality from
 the bank state of the previous cycle. That made the grant of an urgent

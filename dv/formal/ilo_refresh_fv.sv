@@ -345,12 +345,14 @@ module ilo_refresh_fv
                                    (!ref_pre_gnt_i || (ref_pre_valid && pre_legal_now)));
   ref_env_gnt: assume property (@(posedge clk_i) disable iff (!rst_ni)
                                (!ref_gnt_i || (ref_valid && ref_legal_now)));
+  logic [BankIdxW-1:0] act_bank;
+
+  assign act_bank = other_act_bank_i[BankIdxW-1:0];
+
   ref_env_act: assume property (@(posedge clk_i) disable iff (!rst_ni)
                                (!other_act_i || (32'(other_act_bank_i) < NumBanks && !block_q
-                                                 && !open_q[other_act_bank_i[BankIdxW-1:0]]
-                                                 && !act_clash
-                                                 && (replay_q
-                                                     || !block_d2_q[other_act_bank_i[BankIdxW-1:0]]))));
+                                                 && !open_q[act_bank] && !act_clash
+                                                 && (replay_q || !block_d2_q[act_bank]))));
   ref_env_pre: assume property (@(posedge clk_i) disable iff (!rst_ni)
                                (!other_pre_i || (32'(other_pre_bank_i) < NumBanks && !block_q)));
   ref_env_mrw: assume property (@(posedge clk_i) disable iff (!rst_ni) (!other_mrw_i || !block_q));
@@ -421,7 +423,8 @@ module ilo_refresh_fv
   end
 
   ref_env_legal: assume property (@(posedge clk_i) disable iff (!rst_ni)
-                                 ((pre_due & ~pre_legal_i) == '0 && (ready_due & ~bank_ready_i) == '0
+                                 ((pre_due & ~pre_legal_i) == '0
+                                  && (ready_due & ~bank_ready_i) == '0
                                   && (prea_run_q < 2'(LegalLimit) || open_q == '0 || prea_legal_i)
                                   && (refab_run_q < 2'(LegalLimit) || open_q != '0
                                       || refab_legal_i)));
@@ -558,8 +561,10 @@ module ilo_refresh_fv
       logic [3:0] count;
       logic [3:0] room;
       count = all_bank_q ? u_dut.owed_all_q : u_dut.owed_q[b];
-      room  = ((age[b] <= PhaseW'(1)) ? 4'd1 : 4'd0)
-              + ((all_bank_q || bank_idx_t'(b) == watch_q) && (block_q || gap_q < 7'd2) ? 4'd2 : 4'd0);
+      room  = (age[b] <= PhaseW'(1)) ? 4'd1 : 4'd0;
+      if ((all_bank_q || bank_idx_t'(b) == watch_q) && (block_q || gap_q < 7'd2)) begin
+        room = room + 4'd2;
+      end
       if (counting_q && !block_d1_q[b] && count > room) stage_ok = 1'b0;
       if (counting_q && !block_d2_q[b] && count > room) stage_ok = 1'b0;
     end
