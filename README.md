@@ -166,22 +166,23 @@ Failing tests:
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
-  figure comes from the large build only. In all 16 rounds the RD to the
-  bank about to refresh was not on the PHY before the alert, because the
-  five activates share one stack ID and wait for `t_rrd` and `t_faw`, so
-  that read was never dropped. Fewer reads ahead were not tried. In the one
-  stack ID the urgent REFPB also waits `t_rrefd` after every activate of the
-  replay, and the retry engine opens the bank of a later owed read as soon
-  as its activate is legal, so we expect the engine to open that bank ahead
-  of the refresh there.
-
-- `refresh-debt` of `make formal` (the refresh debt of one bank against the
-  stack's limit, `doc/formal.rst`) is undecided. `abc pdr` reaches no
-  result within 10 minutes, nor with the limit and watched bank fixed or
-  with tREFI scaled down further. It is listed in `FORMAL_KNOWN` of
-  `dv/formal/formal.mk`, runs with a 2-minute limit and reports `KNOWN`
-  without failing `make formal`. It passes the simulation run of the same
-  harness.
+  figure comes from the large build only. The test opens the rows of bank B
+  and of one read ahead in the next bank group beforehand, so the read to B
+  is dropped in 8 of 16 rounds. In every one of them the stack log shows the
+  same order (`make tb-run TB_B=small TB_T=alert_refresh_owed TB_S=1`,
+  round 0, alert at cycle 2624): the MRW at 2627, the PREA at 2633, the ACT
+  of the failing read's bank 0 at 2639, the ACT of B (bank 4) at 2641 and
+  the two replayed RDs at 2645 and 2647. The PRE of B follows at 2657 and
+  B's REFPB only at 2665. After the PREA the activate timer allows an ACT
+  and a REFPB to B in the same cycle (2639). The retry engine ranks ahead of
+  an urgent refresh and takes that cycle with the first replayed ACT, tRREFD
+  then holds any REFPB in the one stack ID until 2643, and the engine opens B
+  at 2641. With ALERT_LAT 6 at most seven column commands are dropped, and
+  they replay within about 22 cycles of the PREA, which is too early for a
+  refresh precharge of B plus tRP. Two, three and six reads ahead, reads in
+  B's own bank group and a read to B ahead of it gave the same order. A
+  longer ALERT_LAT was not tried, because the 64-cycle target is defined for
+  the test timing set.
 
 Targets and features:
 
@@ -212,12 +213,20 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- The reorder buffer and retry engine proofs of `make formal` are bounded
-  (12 and 18 cycles from reset), because `abc pdr` does not converge on
-  them. The retry engine is proved with every spacing at one cycle, for
-  command-parity alerts only. The refresh proof runs per-bank mode only,
-  with tREFI and the bounds of its environment scaled down
-  (`doc/formal.rst`).
+- `retry-replay` of `make formal` is bounded at 18 cycles from reset. Run to
+  30 cycles, its 12-cycle replay limit fails in cycle 22 on a failure that
+  drops three column commands (the watched write last) and whose first
+  clearing write fails too: the engine replays them oldest first, each
+  behind its own activate, so the watched write goes out 12 cycles after
+  the last failure, which the limit (written for one activate and one
+  column command) does not allow for. No RTL fault was found, and the limit
+  was not reworked. The retry proofs run with every spacing at one cycle,
+  for command-parity alerts only, and the refresh proof with tREFI scaled to
+  1,024 cycles and its environment's bounds scaled with it (`doc/formal.rst`).
+- The refresh manager can repeat a per-bank refresh request for the bank it
+  was just granted, for one cycle after the grant. The issue stage refuses it
+  by its tRFCpb check, so nothing reaches the PHY, and the refresh proof
+  models that rule. Nothing in the manager itself stops it.
 - The layout target (`make pnr`) is not written yet.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
