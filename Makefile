@@ -98,6 +98,7 @@ include dv/coverage/coverage.mk
 test: unit-test
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include syn/netlist.mk
 include dv/formal/formal.mk
 
 clean:

@@ -57,14 +57,20 @@ module ilo_tb_top
 
   ilo_apb_if u_apb_if (.clk_i(clk));
 
-  ilo_hbmc #(
+  // ILO_NETLIST puts the synthesized netlist of the small build in place of
+  // the RTL. It is fixed to that build and takes no parameters.
+  ilo_hbmc
+`ifndef ILO_NETLIST
+  #(
       .NUM_PC    (NUM_PC),
       .NUM_SID   (NUM_SID),
       .RD_ENTRIES(RD_ENTRIES),
       .WR_ENTRIES(WR_ENTRIES),
       .ROB_SLOTS (ROB_SLOTS),
       .ADDR_W    (ADDR_W)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .axi_aw_valid_i  (aw_valid),
@@ -402,5 +408,26 @@ module ilo_tb_top
   `include "ilo_tests_data_err.sv"
   `include "ilo_tests_maint.sv"
   `include "ilo_tests_cover.sv"
+
+  // Caught link errors on top of any test (+LINK_RATE=<rate per read>), and
+  // the error-log counts of alerts and link retries once the test body ends
+  real link_rate = 0.0;
+
+  initial begin : link_errors
+    if ($value$plusargs("LINK_RATE=%f", link_rate)) begin
+      wait (test_go);
+      u_stack0.set_link_error_rate(link_rate, 1, -1, 1'b1);
+      u_stack1.set_link_error_rate(link_rate, 1, -1, 1'b1);
+      wait (test_body_done);
+      for (int p = 0; p < NUM_PC; p++) begin
+        int unsigned alerts;
+        ilo_errlog_t log;
+        log_count(p, LOG_ALERT, alerts);
+        errlog_read(p, log);
+        $display("LINK PC%0d: %0d link errors injected, CNT_ALERT %0d, CNT_LINK_RETRY %0d", p,
+                 p == 0 ? u_stack0.injected("link") : u_stack1.injected("link"), alerts, log.link_retry);
+      end
+    end
+  end
 
 endmodule
