@@ -22,8 +22,9 @@ NETLIST_LIMIT ?= 7200
 
 NETLIST_TB    := $(NETLIST_DIR)/tb/V$(TB_TOP)
 NETLIST_PKGS  := $(shell grep '_pkg\.sv$$' $(RTL_F))
-# Port widths are checked by the WIDTH warnings on the instance, so they are
-# turned back on after -Wno-lint
+# A port width that differs between the testbench and the netlist shows only
+# as a WIDTH warning, so those are turned back on after -Wno-lint and fail
+# the build
 NETLIST_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
                   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
                   -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) -DILO_NETLIST $(SMALL_G) \
@@ -33,14 +34,21 @@ NETLIST_RESET_TB := dv/netlist/ilo_netlist_reset_tb.sv
 
 .PHONY: netlist-check netlist-synth netlist-sim netlist-reset netlist-force
 
+# Both checks run even when the first fails. A check that left no result
+# did not run, which fails like a check that failed.
 netlist-check:
 	@rm -f $(NETLIST_DIR)/sim.result $(NETLIST_DIR)/reset.result
 	$(if $(NETLIST),,$(MAKE) --no-print-directory netlist-synth)
-	$(MAKE) --no-print-directory netlist-sim
-	$(MAKE) --no-print-directory netlist-reset
+	-$(MAKE) --no-print-directory netlist-sim
+	-$(MAKE) --no-print-directory netlist-reset
 	@echo "== netlist checks of $(NETLIST_FILE)"
-	@cat $(NETLIST_DIR)/sim.result $(NETLIST_DIR)/reset.result
-	@! grep -q '^FAIL' $(NETLIST_DIR)/sim.result $(NETLIST_DIR)/reset.result
+	@fail=0; for c in sim reset; do \
+	  if [ -s $(NETLIST_DIR)/$$c.result ]; then cat $(NETLIST_DIR)/$$c.result; \
+	  else echo "FAIL netlist $$c: did not run"; fail=1; fi; \
+	  if grep -q '^FAIL' $(NETLIST_DIR)/$$c.result 2>/dev/null; then fail=1; fi; \
+	done; \
+	if [ $$fail -eq 0 ]; then echo "netlist-check: both checks passed"; else echo "netlist-check: FAIL"; fi; \
+	exit $$fail
 
 netlist-synth:
 	@mkdir -p $(NETLIST_DIR)
@@ -67,8 +75,8 @@ $(NETLIST_TB): $(NETLIST_DIR)/netlist.path $(NETLIST_FILE) $(TB_SRC) $(wildcard 
 	  verilator $(NETLIST_VFLAGS) -Mdir $(@D) $(NETLIST_PKGS) $(TB_SRC) $(NETLIST_FILE) $(NETLIST_LIBS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	@cat $(@D)/build.time
-	@if grep -A3 'Operator PIN' $(@D)/build.log | grep -q 'u_dut'; then \
-	  grep -A3 'Operator PIN' $(@D)/build.log | head -20; rm -f $@; \
+	@if grep -q "port connection '.*' expects" $(@D)/build.log; then \
+	  grep -A3 "port connection '.*' expects" $(@D)/build.log | head -20; rm -f $@; \
 	  echo "FAIL netlist: port widths of the netlist differ from the small build"; exit 1; fi
 
 # The run must pass, and its log must show at least one alert replay and one
