@@ -398,3 +398,101 @@ flattening would give. The run of the whole channel in ``make synth``
 shows the route from the slot registers at +200.3 ps or better, but the
 route that starts at the command window of ``u_retry`` fails (see the
 results above).
+
+Netlist checks
+--------------
+
+The small build (one pseudo-channel, ``NUM_SID=1``, 32 read and 16 write
+entries, 32 reorder slots, ``ADDR_W=29``) is also checked as a gate netlist.
+``make netlist-check`` maps it with the flow's synthesis and
+``syn/small.mk`` (``FLOW_VARIANT=small``, in ``build/netlist/flow``) and then
+runs two checks on ``results/asap7/ilo_hbmc/small/1_2_yosys.v``. Mapping
+takes about 7 minutes, so ``NETLIST=<path>`` checks an existing netlist
+instead and skips it. The cells are simulated with the ASAP7 models of the
+flow (``*RVT*.v`` and ``empty.v`` in ``platforms/asap7/verilog/stdcell``) and
+the register-file macros with our models in ``syn/models``. Like
+``make synth``, the target is run by hand and not in CI.
+
+The first check is a top-level test on the netlist. ``ILO_NETLIST`` in
+``ilo_tb_top.sv`` instantiates the netlist's ``ilo_hbmc`` without
+parameters, and the rest of the testbench is unchanged. Verilator builds it
+with ``--x-initial unique --x-assign unique`` and the run takes
+``+verilator+rand+reset+2``, so every flop without a reset starts random.
+The test is ``random_recovery`` on seed 1, whose random traffic carries
+command-parity and write-parity errors. ``+LINK_RATE=0.01`` adds a caught
+link error to one read copy in a hundred. With it the testbench reads
+``CNT_ALERT`` and ``CNT_LINK_RETRY`` once the test body ends and prints them
+on a ``LINK`` line. The plusarg is off in every run of ``make test``. The
+check fails unless the log has the test's ``PASS`` line, at least one
+``first replay after`` line of an alert, and a ``LINK`` line with both
+counts above zero.
+
+The second check starts the netlist from X in Icarus
+(``dv/netlist/ilo_netlist_reset_tb.sv``). Every flop and RAM row starts
+unknown. The inputs are held idle and known, and ``rst_ni`` is unknown for
+two cycles, low for eight and then released. A small PHY model answers the
+initialization and training requests, so the sequencer runs its whole
+initialization within the checked window and the command slots carry
+mode-register writes, refreshes, an activate and a read. For 2,000 cycles after the release, every cycle
+at the falling clock edge, these outputs must be 0 or 1:
+
+=================================== ===========================================
+Output                              Checked
+=================================== ===========================================
+AXI ready and valid                 ``aw``, ``w``, ``ar`` ready, ``b`` and ``r`` valid
+``phy_cmd_o``                       ``valid`` of each of the four slots, and
+                                    ``cmd`` and ``par`` of a valid slot
+``phy_wdata_o``                     ``valid``, and ``par`` while valid
+APB                                 ``pready``
+PHY control and interrupt           ``phy_init_start_o``, ``phy_train_req_o``,
+                                    ``irq_o``
+=================================== ===========================================
+
+Icarus cannot read ``ilo_pkg``, so the bench has the port widths of the
+small build typed in. A width that disagrees with the netlist gives a port
+warning, which fails the check, as does a run that never saw the
+initialization request or a command.
+
+Some checks of ``make test`` do not run on the netlist. The RTL assertions
+and the line, branch and cover-point figures belong to the RTL and are not
+in the netlist. The testbench reads nothing inside ``u_dut`` (its monitors
+watch the ports and the stack models), so nothing had to be switched off
+for ``ILO_NETLIST``. The simulations have zero delay and no SDF, so the
+timing checks of the cell models are not run, and the netlist is the one
+before placement, without the buffers and clock tree of a layout. Verilator
+has two states, so unknown values are only checked in the Icarus run. Only
+the one test and seed runs on the netlist.
+
+Results of make netlist-check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist checked here was mapped by the same flow step that
+``make netlist-synth`` runs (6:43 and 1.4 GB peak). It has 220,671 cells,
+with 10,420 flops that have an asynchronous reset, 16,175 without one, and
+49 register-file macros. Each of the two steps of ``make netlist-check``
+was run alone with ``NETLIST=`` pointing at it.
+
+================================= ========= ======================================================
+Step                              Result    Figures
+================================= ========= ======================================================
+``make netlist-reset`` (Icarus)   pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
+                                            370 s of simulation, 2.6 GB peak (compile)
+``make netlist-sim`` (Verilator)  not run   the Verilator build was stopped by the out-of-memory
+                                            killer after 28:20 at 6.1 GB, while other builds
+                                            filled the machine, so the test did not run
+================================= ========= ======================================================
+
+The Verilator step must be run again on a machine with more free memory.
+Until it passes, the netlist has not been shown to pass a top-level test.
+
+The run that the first check uses passes on the RTL of the small build with
+``make tb-run TB_B=small TB_T=random_recovery TB_S=<seed>
+TB_ARGS="+LINK_RATE=0.01 +verilator+rand+reset+2"``:
+
+==== ======== ======= ============================ ===============
+Seed Cycles   Alerts  ``CNT_LINK_RETRY``           Result
+==== ======== ======= ============================ ===============
+1    17,528   14      36 (36 link errors injected) pass
+2    17,411   10      32 (32 link errors injected) pass
+3    17,316   20      32 (32 link errors injected) pass
+==== ======== ======= ============================ ===============
