@@ -106,7 +106,7 @@ netlist-reset: netlist-present
 	@set -o pipefail; d=$(NETLIST_DIR)/reset; \
 	  iverilog -g2012 -o $$d/reset.vvp -s ilo_netlist_reset_tb $(NETLIST_RESET_TB) $(NETLIST_FILE) $(NETLIST_LIBS) \
 	    > $$d/build.log 2>&1; rc=$$?; \
-	  if [ $$rc -ne 0 ] || grep -q 'expects [0-9]* bits' $$d/build.log; then \
+	  if [ $$rc -ne 0 ] || grep -q 'of module .* expects [0-9]* bit' $$d/build.log; then \
 	    grep -v 'ifnone with an edge-sensitive path' $$d/build.log | head -20; \
 	    echo "FAIL netlist reset: the Icarus bench does not build" | tee $(NETLIST_DIR)/reset.result; exit 1; fi; \
 	  start=$$(date +%s); \
