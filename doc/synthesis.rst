@@ -470,20 +470,35 @@ The netlist checked here was mapped by the same flow step that
 ``make netlist-synth`` runs (6:43 and 1.4 GB peak). It has 220,671 cells,
 with 10,420 flops that have an asynchronous reset, 16,175 without one, and
 49 register-file macros. Each of the two steps of ``make netlist-check``
-was run alone with ``NETLIST=`` pointing at it.
+was run with ``NETLIST=`` pointing at it.
 
-================================= ========= ======================================================
-Step                              Result    Figures
-================================= ========= ======================================================
-``make netlist-reset`` (Icarus)   pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
-                                            370 s of simulation, 2.6 GB peak (compile)
-``make netlist-sim`` (Verilator)  not run   the Verilator build was stopped by the out-of-memory
-                                            killer after 28:20 at 6.1 GB, while other builds
-                                            filled the machine, so the test did not run
-================================= ========= ======================================================
+================================== ========= =====================================================
+Step                               Result    Figures
+================================== ========= =====================================================
+``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
+                                             370 s of simulation, 2.6 GB peak (compile)
+``make netlist-sim`` (Verilator)   fail      hang at about cycle 4,250, stopped by the watchdog
+                                             at cycle 24,254, after 20:24 of simulation
+================================== ========= =====================================================
 
-The Verilator step must be run again on a machine with more free memory.
-Until it passes, the netlist has not been shown to pass a top-level test.
+The netlist run of ``random_recovery`` stops making progress long before
+the end of its traffic. Four writes wait for B, and the oldest has 9 of its
+13 W beats taken, so ``axi_w_ready_o`` stays low. Up to then 39 reads and 48
+writes completed with correct data and the stack model found no violation.
+The same test, seed and link rate pass on the RTL (below). The cause has not
+been found yet. Two parts run only in the netlist and are the first places
+to look: ``ilo_ram_tiled`` with the register-file models, which no RTL test
+simulates, and the ASAP7 flop models under Verilator. Until the run passes,
+the netlist has not been shown to pass a top-level test, so this check is
+not met for a release.
+
+The Verilator build of this netlist gives about 800 MB of C++. Verilating
+it took about 30 minutes at a peak of 6.0 GB, and compiling the files one
+by one at ``-O0`` with two jobs took 10:48 at 0.7 GB. That compile was run
+by hand on the files of the verilation, with the settings that
+``syn/netlist.mk`` now passes to Verilator. The simulation runs
+at about 20 cycles per second. An earlier build was stopped by the
+out-of-memory killer at 6.1 GB while other builds filled the machine.
 
 The run that the first check uses passes on the RTL of the small build with
 ``make tb-run TB_B=small TB_T=random_recovery TB_S=<seed>

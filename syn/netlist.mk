@@ -22,13 +22,17 @@ NETLIST_LIMIT ?= 7200
 
 NETLIST_TB    := $(NETLIST_DIR)/tb/V$(TB_TOP)
 NETLIST_PKGS  := $(shell grep '_pkg\.sv$$' $(RTL_F))
+# The netlist gives about 800 MB of C++. Verilator joins it into one file
+# per build job by default, and gcc had not finished those at -O1 after ten
+# minutes, so every file is compiled alone and without optimization.
+
 # A port width that differs between the testbench and the netlist shows only
 # as a WIDTH warning, so those are turned back on after -Wno-lint and fail
 # the build
 NETLIST_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
                   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
                   -Irtl/prim -I$(TB_DIR) --top-module $(TB_TOP) -DILO_NETLIST $(SMALL_G) \
-                  --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+                  --build-jobs 2 --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 NETLIST_RESET_TB := dv/netlist/ilo_netlist_reset_tb.sv
 
