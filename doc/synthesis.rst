@@ -469,14 +469,15 @@ Results of make netlist-check
 The netlist checked here was mapped by the same flow step that
 ``make netlist-synth`` runs (6:43 and 1.4 GB peak). It has 220,671 cells,
 with 10,420 flops that have an asynchronous reset, 16,175 without one, and
-49 register-file macros. Each of the two steps of ``make netlist-check``
-was run with ``NETLIST=`` pointing at it.
+49 register-file macros. ``make netlist-check`` was run with ``NETLIST=``
+pointing at it and with its testbench already built. It took 25:02 and
+failed.
 
 ================================== ========= =====================================================
 Step                               Result    Figures
 ================================== ========= =====================================================
 ``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
-                                             370 s of simulation, 2.6 GB peak (compile)
+                                             246 s of simulation, 2.6 GB peak (compile)
 ``make netlist-sim`` (Verilator)   fail      hang at about cycle 4,250, stopped by the watchdog
                                              at cycle 24,254, after 20:24 of simulation
 ================================== ========= =====================================================
