@@ -99,6 +99,7 @@ test: unit-test
 include dv/mutants/mutants.mk
 include syn/synth.mk
 include syn/pnr.mk
+include syn/netlist.mk
 include dv/formal/formal.mk
 
 clean:
