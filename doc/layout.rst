@@ -75,9 +75,11 @@ Bits that carry no timed path in the whole build (configuration bits held
 constant by the small build's parameters, for example) keep the block
 budgets. The unit ports that are ports of the block get the block budgets
 plus the delay of the glue in front of them, because that is what the whole
-build's timing gives them. The reduced scheduler takes the budgets of the
-bits of the full one that have the same names, and has no budget for the
-bits it lacks.
+build's timing gives them. The reduced scheduler has other port widths, and
+the fields of a packed port sit at other bits, so its budgets go by port
+name, each the tightest over the bits of that port in the full scheduler.
+With budgets by bit, bits that had moved kept the block budgets, and a path
+from ``block_i`` to ``col_pick_o`` was 376.7 ps short before placement.
 
 Every port delay counts from the clock at one of the unit's own flops
 (``-reference_pin``), not from the clock edge at ``clk_i``. In the block a

@@ -49,7 +49,7 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 	  BUDGET_DIR=$(@D) BUDGET_CORNER=$$corner SMALL_NETLIST=$(SMALL_NETLIST) \
 	  BLOCK_SDC=$(abspath syn/constraint.sdc) \
 	  BUDGET_LIBS="$$(test $$corner = WC && echo '$(BUDGET_LIBS_WC)' || echo '$(BUDGET_LIBS_BC)')" \
-	  BUDGET_UNITS="$(foreach u,$(PNR_UNITS),$(u) $(call pnr_path,$(u)))" \
+	  BUDGET_UNITS="$(foreach u,$(PNR_UNITS),$(u) $(call pnr_path,$(u)))" BUDGET_BY_PORT="ilo_sched" \
 	    sta -no_splash -exit syn/pnr_budget.tcl > $(@D)/budget_$$corner.log 2>&1 || exit 1; \
 	  grep '^budget ' $(@D)/budget_$$corner.log; \
 	done

@@ -45,6 +45,13 @@ proc ilo_budget {direction limit delay name} {
     set_${direction}_delay $limit -clock clk -reference_pin $::reference $delay $port
   }
 }
+proc ilo_budget_port {direction limit delay name} {
+  foreach port [get_ports -quiet ${name}*] {
+    if {[regexp {^(\w+)(\[[0-9]+\])?$} [get_name $port] - base] && $base eq $name} {
+      set_${direction}_delay $limit -clock clk -reference_pin $::reference $delay $port
+    }
+  }
+}
 foreach corner {WC BC} {
   source $::env(PNR_BUDGET_DIR)/$::env(DESIGN_NAME).$corner.sdc
 }

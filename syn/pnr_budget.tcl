@@ -58,13 +58,18 @@ foreach {unit path} $::env(BUDGET_UNITS) {
   }
   set budgets [dict create]
 
+  # A unit laid out at reduced sizes has other widths, so its budgets go by
+  # port name, the tightest of the bits, instead of by bit
+  set by_port [expr {$unit in $::env(BUDGET_BY_PORT)}]
+
   # The clock is ideal and the reset has its own rule in pnr.sdc
   foreach pin [get_pins -of_objects $inst] {
-    set name [get_name $pin]
-    if {$name in {clk_i rst_ni}} {
+    set bit [get_name $pin]
+    if {$bit in {clk_i rst_ni}} {
       continue
     }
-    set net [get_nets -quiet "$path/$name"]
+    set name [expr {$by_port ? [regsub {\[[0-9]+\]$} $bit {}] : $bit}]
+    set net [get_nets -quiet "$path/$bit"]
     if {[llength $net] != 1} {
       continue
     }
@@ -98,16 +103,17 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     }
   }
 
-  # One budget per port bit, the tightest of its loads or drivers. Bits
-  # without a timed path keep the block budgets of pnr.sdc.
+  # One budget per port bit or port, the tightest of its loads or drivers.
+  # Bits without a timed path keep the block budgets of pnr.sdc.
   set limit [expr {$corner eq "WC" ? "-max" : "-min"}]
   set pick [expr {$corner eq "WC" ? "max" : "min"}]
   set sdc [open $out_dir/$unit.$corner.sdc w]
   puts $sdc "# $limit port budgets of $unit from $path in the small build"
   dict for {key values} $budgets {
     lassign $key direction port
-    puts $sdc "ilo_budget $direction $limit [format %.1f [worst $values $pick]] {$port}"
+    set command [expr {$by_port ? "ilo_budget_port" : "ilo_budget"}]
+    puts $sdc "$command $direction $limit [format %.1f [worst $values $pick]] {$port}"
   }
   close $sdc
-  puts "budget $unit $corner: [dict size $budgets] of [llength [get_pins -of_objects $inst]] port bits timed"
+  puts "budget $unit $corner: [dict size $budgets] budgets over [llength [get_pins -of_objects $inst]] port bits"
 }
