@@ -50,9 +50,15 @@ a live part never passes 34 and 6 bits are enough. A row can wait behind an
 owed row for much longer than 64 cycles, and without the flag its age would
 wrap and a later alert could mark a command that the stack executed long ago.
 
-A replayed command does not take a new row. It updates the stamp of its own
-row when it is granted, so the owed entries stay in their original order
-across any number of restarts (design review finding 6).
+A replayed command does not take a new row. It updates the stamp and owed
+mark of its own row in the cycle after its grant, when it is on the PHY, so
+the owed entries stay in their original order across any number of restarts
+(design review finding 6). In that cycle the row still holds its marks from
+before the grant, so the window reads it through a bypass as not owed, not
+past the horizon and of age zero, which is exactly what an update at the
+grant would have left. The grant itself reaches only the pick registers and
+the registered replay flags of the engine (``rep_col_q``, ``rep_mnt_q``,
+``rep_ptr_q``), and not the owed marks and stamps of all 48 rows.
 
 ``win_room`` tells the other sources to stop sending column and maintenance
 commands once 36 of the 48 rows are in use. The last 12 rows are kept for the

@@ -3,6 +3,8 @@
 // own stamp and owed mark. An alert or a write-parity error marks parts owed
 // by their age, a replay takes the stamp of its new cycle on the PHY, and rows
 // retire in order once both parts are past the horizon and neither is owed.
+// A replay updates its row only in its cycle on the PHY, and a bypass shows
+// the row in that cycle as if the grant had already cleared it.
 `include "ilo_assert.svh"
 
 module ilo_retry_window
@@ -30,10 +32,7 @@ module ilo_retry_window
     input  phy_cmd_t                    mnt_cmd_i,
     input  row_t                        col_row_i,
     input  col_issue_t                  col_issue_i,
-    // Grant of a replay of the engine's current pick, and that replay on the PHY
-    input  logic                        replay_gnt_i,
-    input  logic                        replay_col_i,
-    input  logic        [     PtrW-1:0] replay_ptr_i,
+    // Replay granted in the previous cycle, now on the PHY
     input  logic                        replayed_col_i,
     input  logic                        replayed_mnt_i,
     input  logic        [     PtrW-1:0] replayed_ptr_i,
@@ -116,6 +115,30 @@ module ilo_retry_window
   assign ins_mnt = mnt_cmd_i.valid && !replayed_mnt_i;
   assign insert  = ins_col || ins_mnt;
 
+  // Rows of the replays now on the PHY. The grant is kept away from the
+  // marks, because it is the last signal of the channel to settle, so in
+  // this cycle their owed and past-horizon flags still hold the values from
+  // before the grant. We read them through this bypass as cleared and with
+  // an age of zero.
+  logic [WIN_DEPTH-1:0] col_replayed;
+  logic [WIN_DEPTH-1:0] mnt_replayed;
+  logic [WIN_DEPTH-1:0] col_owed;
+  logic [WIN_DEPTH-1:0] mnt_owed;
+  logic [WIN_DEPTH-1:0] col_old;
+  logic [WIN_DEPTH-1:0] mnt_old;
+
+  always_comb begin
+    col_replayed = '0;
+    mnt_replayed = '0;
+    if (replayed_col_i) col_replayed[replayed_ptr_i] = 1'b1;
+    if (replayed_mnt_i) mnt_replayed[replayed_ptr_i] = 1'b1;
+  end
+
+  assign col_owed = col_owed_q & ~col_replayed;
+  assign mnt_owed = mnt_owed_q & ~mnt_replayed;
+  assign col_old  = col_old_q & ~col_replayed;
+  assign mnt_old  = mnt_old_q & ~mnt_replayed;
+
   // Ages, horizon flags and error marks per row
   logic [WIN_DEPTH-1:0] col_settled;
   logic [WIN_DEPTH-1:0] mnt_settled;
@@ -134,12 +157,12 @@ module ilo_retry_window
       logic   col_live;
       logic   mnt_live;
       logic   wpe_hit;
-      col_age = now_q - rows_q[i].col_stamp;
-      mnt_age = now_q - rows_q[i].mnt_stamp;
-      col_settled[i] = col_old_q[i] || (col_age >= horizon_i);
-      mnt_settled[i] = mnt_old_q[i] || (mnt_age >= horizon_i);
-      col_live = row_valid_q[i] && col_valid_q[i] && !col_old_q[i];
-      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old_q[i] &&
+      col_age = col_replayed[i] ? '0 : now_q - rows_q[i].col_stamp;
+      mnt_age = mnt_replayed[i] ? '0 : now_q - rows_q[i].mnt_stamp;
+      col_settled[i] = col_old[i] || (col_age >= horizon_i);
+      mnt_settled[i] = mnt_old[i] || (mnt_age >= horizon_i);
+      col_live = row_valid_q[i] && col_valid_q[i] && !col_old[i];
+      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old[i] &&
           !is_clear(mnt_command(rows_q[i].mnt_cmd));
       col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
       mnt_is_ref[i] = is_refresh(mnt_command(rows_q[i].mnt_cmd));
@@ -173,17 +196,17 @@ module ilo_retry_window
   assign head_write = col_valid_q[head_q] && rows_q[head_q].col_tag.valid &&
                       rows_q[head_q].col_tag.write;
   assign head_entry = rows_q[head_q].col_tag.wr;
-  assign head_done = col_settled[head_q] && !col_owed_q[head_q];
+  assign head_done = col_settled[head_q] && !col_owed[head_q];
   assign retire = row_valid_q[head_q] &&
-                  (!col_valid_q[head_q] || (col_settled[head_q] && !col_owed_q[head_q])) &&
-                  (!mnt_valid_q[head_q] || (mnt_settled[head_q] && !mnt_owed_q[head_q]));
+                  (!col_valid_q[head_q] || (col_settled[head_q] && !col_owed[head_q])) &&
+                  (!mnt_valid_q[head_q] || (mnt_settled[head_q] && !mnt_owed[head_q]));
 
   // Dropped refreshes go back to the refresh manager, one per cycle
   logic [WIN_DEPTH-1:0] ref_owed;
   logic                 ref_back;
   ptr_t                 ref_ptr;
 
-  assign ref_owed = row_valid_q & mnt_valid_q & mnt_owed_q & mnt_is_ref;
+  assign ref_owed = row_valid_q & mnt_valid_q & mnt_owed & mnt_is_ref;
   assign ref_back = (ref_owed != '0);
 
   ilo_retry_search #(
@@ -221,8 +244,8 @@ module ilo_retry_window
 
       col_old_q  <= col_settled & col_valid_q;
       mnt_old_q  <= mnt_settled & mnt_valid_q;
-      col_owed_q <= col_owed_q | col_mark | wpe_mark;
-      mnt_owed_q <= mnt_owed_q | mnt_mark;
+      col_owed_q <= col_owed | col_mark | wpe_mark;
+      mnt_owed_q <= mnt_owed | mnt_mark;
       for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
         if (wpe_mark[i]) resends_q[i] <= resends_q[i] + 1'b1;
       end
@@ -230,19 +253,11 @@ module ilo_retry_window
       // A fatal error drops every owed read, write and mode-register write
       if (fatal_now_i || fatal_i) begin
         col_owed_q <= '0;
-        mnt_owed_q <= (mnt_owed_q | mnt_mark) & mnt_is_ref;
+        mnt_owed_q <= (mnt_owed | mnt_mark) & mnt_is_ref;
       end
 
-      // A replay leaves the owed list when granted, takes the stamp of its
-      // cycle on the PHY, and is owed again if the stack is still dropping then
-      if (replay_gnt_i && replay_col_i) begin
-        col_owed_q[replay_ptr_i] <= 1'b0;
-        col_old_q[replay_ptr_i]  <= 1'b0;
-      end
-      if (replay_gnt_i && !replay_col_i) begin
-        mnt_owed_q[replay_ptr_i] <= 1'b0;
-        mnt_old_q[replay_ptr_i]  <= 1'b0;
-      end
+      // A replay on the PHY takes the stamp of this cycle, and is owed
+      // again if the stack is still dropping
       if (replayed_col_i) col_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i;
       if (replayed_mnt_i) mnt_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i;
 
@@ -285,8 +300,8 @@ module ilo_retry_window
       rows_q[tail_q].mnt_stamp <= now_q;
       rows_q[tail_q].mnt_cmd   <= mnt_part(mnt_cmd_i);
     end
-    if (replay_gnt_i && replay_col_i) rows_q[replay_ptr_i].col_stamp <= now_q + 1'b1;
-    if (replay_gnt_i && !replay_col_i) rows_q[replay_ptr_i].mnt_stamp <= now_q + 1'b1;
+    if (replayed_col_i) rows_q[replayed_ptr_i].col_stamp <= now_q;
+    if (replayed_mnt_i) rows_q[replayed_ptr_i].mnt_stamp <= now_q;
   end
 
   // Read with no data: dropped if its row is owed, else a link failure
@@ -294,7 +309,7 @@ module ilo_retry_window
 
   for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_query
     assign query_hit[i] = row_valid_q[i] && col_valid_q[i] && col_is_rd[i] &&
-                          (col_owed_q[i] || col_mark[i]) &&
+                          (col_owed[i] || col_mark[i]) &&
                           (rows_q[i].col_tag.rd.entry == owed_query_i);
   end
 
@@ -344,9 +359,9 @@ module ilo_retry_window
   assign rows_o = rows_q;
   assign row_valid_o = row_valid_q;
   assign col_valid_o = col_valid_q;
-  assign col_owed_o = col_owed_q;
-  assign replay_owed_o = row_valid_q & ((col_valid_q & col_owed_q) |
-                                        (mnt_valid_q & mnt_owed_q & mnt_is_mrw));
+  assign col_owed_o = col_owed;
+  assign replay_owed_o = row_valid_q & ((col_valid_q & col_owed) |
+                                        (mnt_valid_q & mnt_owed & mnt_is_mrw));
   assign head_o = head_q;
   assign free_o = (count_q < count_t'(WIN_DEPTH));
   assign ref_back_o = ref_back;
@@ -372,7 +387,7 @@ module ilo_retry_window
   `ILO_ASSERT(win_parts_in_rows, ((col_valid_q | mnt_valid_q) & ~row_valid_q) == '0)
 
   // Owed entries never leave the window, and nothing is confirmed after a fatal error
-  `ILO_ASSERT(win_owed_kept, retire |-> !col_owed_q[head_q] && !mnt_owed_q[head_q])
+  `ILO_ASSERT(win_owed_kept, retire |-> !col_owed[head_q] && !mnt_owed[head_q])
   `ILO_ASSERT(win_owed_in_rows, ((col_owed_q | mnt_owed_q) & ~row_valid_q) == '0)
   `ILO_ASSERT(win_no_confirm_when_fatal, fatal_i |-> !confirm_q.valid)
 
