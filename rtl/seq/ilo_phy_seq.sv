@@ -152,6 +152,7 @@ module ilo_phy_seq
   logic [NUM_PC-1:0] fire;
   logic [NUM_PC-1:0] pc_done;
   logic [NUM_PC-1:0] grant_expired;
+  logic [NUM_PC-1:0] grant_last;
   logic grant_timeout;
 
   always_comb begin
@@ -168,10 +169,14 @@ module ilo_phy_seq
         STEP_DONE, STEP_REOPEN, STEP_WAIT_DATA: seq_cmd_o[pc] = '0;
         default: seq_cmd_o[pc] = '0;
       endcase
-      seq_valid_o[pc] = seq_cmd_o[pc].valid;
+      // A command is withdrawn in the last cycle of its wait rather than
+      // offered, so that the time-out never depends on this cycle's grant,
+      // which comes late from the issue stages
+      grant_last[pc] = &grant_wait_q[pc];
+      seq_valid_o[pc] = seq_cmd_o[pc].valid && !grant_last[pc];
       fire[pc] = seq_valid_o[pc] && seq_gnt_i[pc];
       pc_done[pc] = step_q[pc] == STEP_DONE;
-      grant_expired[pc] = seq_valid_o[pc] && !seq_gnt_i[pc] && (&grant_wait_q[pc]);
+      grant_expired[pc] = seq_cmd_o[pc].valid && grant_last[pc];
     end
   end
 
@@ -527,7 +532,11 @@ module ilo_phy_seq
   logic [NUM_PC-1:0] may_withdraw;
   logic [NUM_PC-1:0] waiting;
 
-  assign may_withdraw = {NUM_PC{grant_timeout}} | bank0_closed;
+  always_comb begin
+    for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
+      may_withdraw[pc] = grant_timeout || bank0_closed[pc] || (&grant_wait_d[pc]);
+    end
+  end
   assign waiting = seq_valid_o & ~seq_gnt_i & ~may_withdraw;
 
   for (genvar pc = 0; pc < NUM_PC; pc++) begin : gen_check
