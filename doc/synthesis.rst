@@ -398,3 +398,60 @@ flattening would give. The run of the whole channel in ``make synth``
 shows the route from the slot registers at +200.3 ps or better, but the
 route that starts at the command window of ``u_retry`` fails (see the
 results above).
+
+Replay and sequencer grants
+---------------------------
+
+After the results above, we took the issue-stage grant out of two groups of
+registers that it reached last in the cycle.
+
+- The retry window updates the row of a replay in the cycle after the grant,
+  from the registered replay flags of the engine, and reads that row through
+  a bypass in that cycle (the retry document, Command window). The grant now
+  ends at the pick registers and replay flags of ``u_retry`` (the route shown
+  at +392.3 ps above) and no longer at the owed marks of ``u_retry.u_window``
+  (+129.7 ps).
+- The sequencer withdraws a command in the last cycle of its 16,384-cycle
+  grant wait instead of offering it, so the time-out and the status outputs
+  to ``u_regs`` are made from registers alone. The grant now reaches only
+  the step, index and wait registers of ``u_phy_seq``. A command that would
+  have been granted in exactly that last cycle is now abandoned instead,
+  and nothing else on the PHY moves.
+
+``make synth-unit UNIT=ilo_channel UNIT_BUILD=small`` before and after:
+
+=========================== ============ ============
+Figure                      Before       After
+=========================== ============ ============
+worst setup slack           -391.7 ps    -300.5 ps
+TNS                         -77,876.0 ps -4,891.5 ps
+failing endpoints           329          81
+worst register to register  +245.9 ps    +407.4 ps
+=========================== ============ ============
+
+The worst register path of both runs goes from ``u_dead_pin`` to the write
+pick hold of ``u_sched``, which neither change touches. The flattened
+mapping moves such paths by 150 ps or more from one run to the next (a
+run with the same two changes and an equivalent issue stage gave
++605.6 ps), so these figures do not isolate the changes. The pieces below
+were timed by hand with OpenSTA, on netlists of ``syn/unit_synth.tcl`` for
+``ilo_retry`` (``-GNUM_SID=4``) and ``ilo_phy_seq`` (``-GNUM_PC=2``), with
+every input at the clock edge. No make target does this. The status
+outputs are ``mrw_done_o``, ``train_done_o``, ``seq_timeout_o`` and
+``align_fail_o``.
+
+================================================== ================= =========
+Path (delay including setup)                       Before            After
+================================================== ================= =========
+``ilo_retry``, ``rty_gnt_i`` to any register       457.2 ps          377.0 ps
+``ilo_phy_seq``, ``seq_gnt_i`` to any register     343.3 ps          249.5 ps
+``ilo_phy_seq``, ``seq_gnt_i`` to status outputs   236.3 to 269.2 ps no path
+================================================== ================= =========
+
+We also tried granting the urgent refresh and the sequencer in the issue
+stage for both outcomes of the retry request, with the retry grant picking
+one at the end. Yosys ``equiv_induct`` proved it equivalent to the plain
+order, but in the unit flow it gained 31 ps from ``rty_cmd_i`` to
+``seq_gnt_o`` and lost 35 to 87 ps on other routes, among them the column
+pick into the slot registers, so it was not kept. ``make synth`` has not
+been run on these changes.
