@@ -453,5 +453,27 @@ stage for both outcomes of the retry request, with the retry grant picking
 one at the end. Yosys ``equiv_induct`` proved it equivalent to the plain
 order, but in the unit flow it gained 31 ps from ``rty_cmd_i`` to
 ``seq_gnt_o`` and lost 35 to 87 ps on other routes, among them the column
-pick into the slot registers, so it was not kept. ``make synth`` has not
-been run on these changes.
+pick into the slot registers, so it was not kept.
+
+``make synth`` on these changes took 54 minutes and still meets 2,500 ps
+before placement (worst setup slack +92.0 ps on the APB port path, no
+failing endpoint). The worst register-to-register slack went from +129.7 ps
+to +271.0 ps:
+
+=============================== ========= ========= ==========================
+Worst path ending in            Before    After     End register
+=============================== ========= ========= ==========================
+``u_retry.u_window``            +129.7 ps +875.2 ps ``count_q``, from ``u_regs``
+``u_regs``                      +207.9 ps +691.8 ps ``mr_table_o``, from APB
+``u_phy_seq``                   +273.3 ps +271.0 ps ``step_q``
+``u_cmd_issue``                 +303.9 ps +307.1 ps ``slots_q``
+``u_refresh``                   +335.6 ps +338.8 ps ``ref_gnt_q``
+``u_retry``                     +392.3 ps +330.6 ps ``chk_bank_q``
+=============================== ========= ========= ==========================
+
+The sequencer grant still reaches ``step_q``, ``mr_index_q``, ``wait_q``
+and ``refs_left_q`` late (+271.0 to +298.4 ps). In ``u_retry`` the grant now
+ends worst at the look-ahead registers (``chk_*_q``, ``far_valid_q`` and
+``scanned_q``, +330.6 to +341.8 ps) through ``far_gnt``, and at the pick
+registers at +431.6 ps. These paths are still short of the +350 ps that we
+aim at before placement.
