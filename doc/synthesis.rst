@@ -512,3 +512,82 @@ Seed Cycles   Alerts  ``CNT_LINK_RETRY``           Result
 2    17,411   10      32 (32 link errors injected) pass
 3    17,316   20      32 (32 link errors injected) pass
 ==== ======== ======= ============================ ===============
+
+Replay and sequencer grants
+---------------------------
+
+After the results above, we took the issue-stage grant out of two groups of
+registers that it reached last in the cycle.
+
+- The retry window updates the row of a replay in the cycle after the grant,
+  from the registered replay flags of the engine, and reads that row through
+  a bypass in that cycle (the retry document, Command window). The grant now
+  ends at the pick registers and replay flags of ``u_retry`` (the route shown
+  at +392.3 ps above) and no longer at the owed marks of ``u_retry.u_window``
+  (+129.7 ps).
+- The sequencer withdraws a command in the last cycle of its 16,384-cycle
+  grant wait instead of offering it, so the time-out and the status outputs
+  to ``u_regs`` are made from registers alone. The grant now reaches only
+  the step, index and wait registers of ``u_phy_seq``. A command that would
+  have been granted in exactly that last cycle is now abandoned instead,
+  and nothing else on the PHY moves.
+
+``make synth-unit UNIT=ilo_channel UNIT_BUILD=small`` before and after:
+
+=========================== ============ ============
+Figure                      Before       After
+=========================== ============ ============
+worst setup slack           -391.7 ps    -300.5 ps
+TNS                         -77,876.0 ps -4,891.5 ps
+failing endpoints           329          81
+worst register to register  +245.9 ps    +407.4 ps
+=========================== ============ ============
+
+The worst register path of both runs goes from ``u_dead_pin`` to the write
+pick hold of ``u_sched``, which neither change touches. The flattened
+mapping moves such paths by 150 ps or more from one run to the next (a
+run with the same two changes and an equivalent issue stage gave
++605.6 ps), so these figures do not isolate the changes. The pieces below
+were timed by hand with OpenSTA, on netlists of ``syn/unit_synth.tcl`` for
+``ilo_retry`` (``-GNUM_SID=4``) and ``ilo_phy_seq`` (``-GNUM_PC=2``), with
+every input at the clock edge. No make target does this. The status
+outputs are ``mrw_done_o``, ``train_done_o``, ``seq_timeout_o`` and
+``align_fail_o``.
+
+================================================== ================= =========
+Path (delay including setup)                       Before            After
+================================================== ================= =========
+``ilo_retry``, ``rty_gnt_i`` to any register       457.2 ps          377.0 ps
+``ilo_phy_seq``, ``seq_gnt_i`` to any register     343.3 ps          249.5 ps
+``ilo_phy_seq``, ``seq_gnt_i`` to status outputs   236.3 to 269.2 ps no path
+================================================== ================= =========
+
+We also tried granting the urgent refresh and the sequencer in the issue
+stage for both outcomes of the retry request, with the retry grant picking
+one at the end. Yosys ``equiv_induct`` proved it equivalent to the plain
+order, but in the unit flow it gained 31 ps from ``rty_cmd_i`` to
+``seq_gnt_o`` and lost 35 to 87 ps on other routes, among them the column
+pick into the slot registers, so it was not kept.
+
+``make synth`` on these changes took 54 minutes and still meets 2,500 ps
+before placement (worst setup slack +92.0 ps on the APB port path, no
+failing endpoint). The worst register-to-register slack went from +129.7 ps
+to +271.0 ps:
+
+=============================== ========= ========= ==========================
+Worst path ending in            Before    After     End register
+=============================== ========= ========= ==========================
+``u_retry.u_window``            +129.7 ps +875.2 ps ``count_q``, from ``u_regs``
+``u_regs``                      +207.9 ps +691.8 ps ``mr_table_o``, from APB
+``u_phy_seq``                   +273.3 ps +271.0 ps ``step_q``
+``u_cmd_issue``                 +303.9 ps +307.1 ps ``slots_q``
+``u_refresh``                   +335.6 ps +338.8 ps ``ref_gnt_q``
+``u_retry``                     +392.3 ps +330.6 ps ``chk_bank_q``
+=============================== ========= ========= ==========================
+
+The sequencer grant still reaches ``step_q``, ``mr_index_q``, ``wait_q``
+and ``refs_left_q`` late (+271.0 to +298.4 ps). In ``u_retry`` the grant now
+ends worst at the look-ahead registers (``chk_*_q``, ``far_valid_q`` and
+``scanned_q``, +330.6 to +341.8 ps) through ``far_gnt``, and at the pick
+registers at +431.6 ps. These paths are still short of the +350 ps that we
+aim at before placement.
