@@ -131,9 +131,13 @@ Grant time-out
 --------------
 
 Each PC counts the cycles its current command has waited for a grant in
-``grant_wait_q`` (14 bits). When a command has waited 16,384 cycles, every
-step is set to ``STEP_DONE`` in the next cycle, ``seq_timeout_o`` pulses, and
-the operation ends as described in the register map. This is the only case in
+``grant_wait_q`` (14 bits). A command is offered for 16,383 cycles. In the
+cycle after that (the counter at all ones) it is withdrawn instead of
+offered, every step is set to ``STEP_DONE`` in the next cycle,
+``seq_timeout_o`` pulses, and the operation ends as described in the register
+map. We withdraw in that cycle rather than offer the command once more, so
+that the time-out and the status outputs never wait for the grant, which
+arrives late in the cycle from the issue stages. This is the only case in
 which a command is withdrawn without a grant, apart from ``STEP_REOPEN``, and
 the handshake assertion allows exactly these two.
 
