@@ -756,8 +756,8 @@ Commands not granted
 ^^^^^^^^^^^^^^^^^^^^
 
 Every sequencer command waits in its issue stage until it is granted. If a
-command has waited 16,384 cycles without a grant, the sequencer withdraws it
-and abandons the operation on every PC, so none of its later commands is sent,
+command has been offered for 16,383 cycles without a grant, the sequencer
+withdraws it in the next cycle and abandons the operation on every PC, so none of its later commands is sent,
 and ``STATUS.SEQ_TIMEOUT`` and ``INT_STATUS.SEQ_TIMEOUT`` are set. The bound is
 far above any wait that the timing registers can cause (an all-bank refresh is
 at most 1,023 cycles), so a time-out means that an issue stage or the stack
