@@ -455,8 +455,8 @@ module ilo_retry_fv
 
   assign row_valid = u_dut.u_window.row_valid_q;
   assign col_valid = u_dut.u_window.col_valid_q;
-  assign col_owed  = u_dut.u_window.col_owed_q;
-  assign col_old   = u_dut.u_window.col_old_q;
+  assign col_owed  = u_dut.u_window.col_owed;
+  assign col_old   = u_dut.u_window.col_old;
   assign head      = u_dut.u_window.head_q;
   assign tail      = u_dut.u_window.tail_q;
   assign count     = u_dut.u_window.count_q;
@@ -501,7 +501,9 @@ module ilo_retry_fv
       offset[m]    = row_offset(row[m], head);
       live[m]      = here[m] && !col_old[row[m]];
       replaying[m] = here[m] && u_dut.rep_col_q && u_dut.rep_ptr_q == row[m];
-      row_age[m]   = now - u_dut.u_window.rows_q[row[m]].col_stamp;
+      // The window restamps a replayed row in the cycle after its replay and
+      // reads it as age zero until then
+      row_age[m]   = replaying[m] ? '0 : now - u_dut.u_window.rows_q[row[m]].col_stamp;
     end
     // The older command's row comes first
     if (here[0] && here[1] && offset[0] >= offset[1]) rows_ok = 1'b0;

@@ -88,6 +88,8 @@ Two builds come from one top, `ilo_hbmc`:
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
+| `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build, and a check of every unit's reports (outside CI, `doc/layout.rst`) |
+| `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
 27.4 minutes: the test builds with coverage counters, the 215 top-level runs,
