@@ -94,6 +94,7 @@ unit-seq:
 # The top-level builds take longest, so they go ahead of the unit tests
 include dv/tests.mk
 include dv/coverage/coverage.mk
+include dv/ram_macro.mk
 
 test: unit-test
 include dv/mutants/mutants.mk

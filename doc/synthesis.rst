@@ -463,6 +463,24 @@ before placement, without the buffers and clock tree of a layout. Verilator
 has two states, so unknown values are only checked in the Icarus run. Only
 the one test and seed runs on the netlist.
 
+The register-file macros (``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64``) have one read and one write port, each with its own
+clock and enable, and ``ilo_ram_tiled`` puts ``clk_i`` on both. The liberty
+view times ``rdata_out`` from the rising edge of ``rclk``, so a read has one
+cycle of latency like the behavioral ``ilo_ram_1r1w``. It gives no result
+for a read of the row being written at the same edge, so our models return
+X for it and print a warning. They keep ``rdata_out`` while ``ren_in`` is low,
+as the behavioral RAM does. The platform's own model drives X there instead,
+which no RAM user should depend on.
+
+``make test-ram-macro`` runs the RTL testbench with ``ILO_RAM_MACRO``, so
+every RAM is built by ``ilo_ram_tiled`` from our models. It runs
+``random_recovery`` (with ``+LINK_RATE=0.01``), ``random``,
+``alert_write``, ``merge_link_fail``, ``link_retry`` and ``partial``, all on
+seed 1 with ``+verilator+rand+reset+2``, on both builds. A run fails as in
+``make test`` and also on the model's same-row warning. The builds are
+separate from those of ``make test`` and without coverage.
+
 Results of make netlist-check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -487,9 +505,9 @@ the end of its traffic. Four writes wait for B, and the oldest has 9 of its
 13 W beats taken, so ``axi_w_ready_o`` stays low. Up to then 39 reads and 48
 writes completed with correct data and the stack model found no violation.
 The same test, seed and link rate pass on the RTL (below). The cause has not
-been found yet. Two parts run only in the netlist and are the first places
-to look: ``ilo_ram_tiled`` with the register-file models, which no RTL test
-simulates, and the ASAP7 flop models under Verilator. Until the run passes,
+been found yet. ``ilo_ram_tiled`` with the register-file models does not
+cause it on its own, because ``make test-ram-macro`` passes the same run on
+the RTL. The ASAP7 flop models under Verilator are still to be ruled out. Until the run passes,
 the netlist has not been shown to pass a top-level test, so this check is
 not met for a release.
 
