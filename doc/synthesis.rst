@@ -470,8 +470,10 @@ view times ``rdata_out`` from the rising edge of ``rclk``, so a read has one
 cycle of latency like the behavioral ``ilo_ram_1r1w``. It gives no result
 for a read of the row being written at the same edge, so our models return
 X for it and print a warning. They keep ``rdata_out`` while ``ren_in`` is low,
-as the behavioral RAM does. The platform's own model drives X there instead,
-which no RAM user should depend on.
+as the behavioral RAM does. The platform's own model drives X there instead.
+The small-build runs of ``make test-ram-macro`` also passed once with a copy
+of the models that gives random data while ``ren_in`` is low, so no RAM user
+was seen to depend on the hold.
 
 ``make test-ram-macro`` runs the RTL testbench with ``ILO_RAM_MACRO``, so
 every RAM is built by ``ilo_ram_tiled`` from our models. It runs
