@@ -63,8 +63,8 @@ Proof                Properties                Engine   Depth     Result    Time
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      302 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      208 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      157 s
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      271 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      326 s
 ``retry-replay``     ``ret_replay``            bmc3     18        PASS      30 s
 ==================== ========================= ======== ========= ========= ======
 
@@ -75,9 +75,10 @@ the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
 simulation run passed its 20,000 cycles.
 
-The times of the ``rob`` and ``retry`` rows are from a later ``make -j2
-formal`` run, which took 5 minutes 24 seconds in all, most of it in the two
-unbounded retry proofs.
+The times of the ``rob`` rows are from a later ``make -j2 formal`` run,
+which took 5 minutes 24 seconds in all, most of it in the two unbounded
+retry proofs. The ``retry-once`` and ``retry-order`` times are from their
+run on the present window, two proofs at a time beside layout runs.
 
 Harnesses
 ---------
@@ -456,10 +457,13 @@ The invariants read these registers of ``ilo_retry``: ``state_q``,
 ``alert_q``, ``fatal_q``, ``wpe_q``, ``mark_pending_q``, the current pick
 (``cur_valid_q``, ``cur_col_q``, ``cur_ptr_q``) and the replay on the PHY
 (``rep_col_q``, ``rep_mnt_q``, ``rep_ptr_q``). Of ``u_window`` they read
-``row_valid_q``, ``col_valid_q``, ``mnt_valid_q``, ``col_owed_q``,
-``mnt_owed_q``, ``col_old_q``, ``rows_q``, ``head_q``, ``tail_q``,
-``count_q``, ``now_q`` and ``dropping_q``, and the state encodings are those
-of ``rty_state_e``. A change of those names, of the encodings or of the
+``row_valid_q``, ``col_valid_q``, ``mnt_valid_q``, ``mnt_owed_q``,
+``rows_q``, ``head_q``, ``tail_q``, ``count_q``, ``now_q`` and
+``dropping_q``, and the window's own views ``col_owed`` and ``col_old``, and
+the state encodings are those of ``rty_state_e``. The window restamps a
+replayed row and clears its owed mark in the cycle after the replay, and
+reads the row through a bypass until then, so the invariants use those
+views and take the age of the row on the PHY as zero, as the window does. A change of those names, of the encodings or of the
 pick pipeline needs the harness changed with it. With the age test of the
 window changed to leave a failing column slot unmarked, ``ret_inv_owed``
 fails at step 8 of the base case and the 18-cycle run of ``ret_order`` fails
