@@ -75,13 +75,15 @@ Two builds come from one top, `ilo_hbmc`:
 ## Using it
 
 `make test` is the test command (CI runs `.ci/run`, which runs `make lint`,
-`make elab`, `make formal`, `make test`, `make coverage` and `make mutants`).
+`make elab`, `make formal`, `make test`, `make test-ram-macro`, `make coverage`
+and `make mutants`).
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys with slang: no latch, loop, undriven or multiply driven net |
 | `make formal` | proofs (sby) of the FIFO, arbiter, age matrix, reorder buffer, same-line chains, refresh manager and retry engine at small sizes, and the same properties in simulation (`doc/formal.rst`) |
+| `make test-ram-macro` | top-level runs on both builds with every RAM built from the register-file macro models, as in synthesis |
 | `make test` | unit testbenches and the top-level regression, both builds |
 | `make coverage` | line, branch and cover-point coverage of the RTL from the runs of `make test` and the register, sequencer, ECC and issue unit tests, at least 90 % each and every cover point hit (`doc/coverage.rst`) |
 | `make model` | the Murphi models of the recovery protocol (rumur, outside CI) |
@@ -149,11 +151,11 @@ setup uncertainty, before placement; `doc/synthesis.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| cells, flops, area | 1,025,689 cells, 95,033 flops, 141,448.4 um2 (506,391 cells per channel) | none |
+| cells, area | 1,025,872 cells, 141,423.0 um2 (506,474 cells per channel) | none |
 | RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
 | worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
-| worst register-to-register slack | +129.7 ps (issue stage, bank state, timing, replay request, window) | positive |
-| stage-two pick (slot registers through the queues back to the slot registers) | +303.9 ps | positive |
+| worst register-to-register slack | +271.0 ps (issue stage, bank state, timing, retry engine, issue stage, sequencer grant into its step register) | positive |
+| stage-two pick (slot registers through the queues back to the slot registers) | +307.1 ps | positive |
 | largest units per channel | read queue 155,864 cells, write queue 68,481, bank state 43,117, reorder buffer 42,278, hazard chains 41,909 | none |
 
 ## Known issues
