@@ -49,7 +49,7 @@ def check_unit(work, unit):
             faults.append(f"no {key} in the final timing")
     if ("reg2reg_ws", "WC") not in synth:
         faults.append("no register-to-register slack before placement")
-    if ("endpoint_loss", "median") not in final:
+    if ("endpoint_loss", "count") not in final:
         faults.append("no wire loss on the worst endpoints before placement")
     if faults:
         return None, faults
@@ -71,8 +71,8 @@ def check_unit(work, unit):
 
     row = (unit, int(final["instances"]), final[("setup_ws", "WC")], final[("setup_ws", "BC")],
            final[("hold_ws", "WC")], final[("hold_ws", "BC")], synth[("reg2reg_ws", "WC")],
-           final[("reg2reg_ws", "WC")], final[("endpoint_loss", "median")],
-           final[("endpoint_loss", "max")], drc)
+           final[("reg2reg_ws", "WC")], final.get(("endpoint_loss", "median")),
+           final.get(("endpoint_loss", "max")), drc)
     return row, faults
 
 
@@ -90,8 +90,9 @@ def main():
             row, faults = None, [str(error)]
         if row:
             pre, post = (f"{v:9.1f}" if v is not None else f"{'none':>9}" for v in row[6:8])
+            median, worst = (f"{v:8.1f}" if v is not None else f"{'none':>8}" for v in row[8:10])
             print(f"{row[0]:16} {row[1]:9d} {row[2]:9.1f} {row[3]:9.1f} {row[4]:8.1f} {row[5]:8.1f} "
-                  f"{pre} {post} {row[8]:8.1f} {row[9]:8.1f} {row[10]:4d}")
+                  f"{pre} {post} {median} {worst} {row[10]:4d}")
         for fault in faults:
             print(f"FAIL {unit}: {fault}")
             failed = True

@@ -36,8 +36,9 @@ set_input_delay -clock clk -reference_pin $reference -max 250 [get_ports rst_ni]
 # Budgets of the unit's own ports
 # Ports inside the block get the arrival and required times that the whole
 # small build gives them before placement (make pnr derives them with
-# pnr_budget.tcl), and replace the block budgets above. A port that meets only
-# the block's own ports, or no timed path, keeps the block budgets.
+# pnr_budget.tcl), and replace the block budgets above. A port bit that no
+# timed path of the whole build passes is tied off or unloaded there, so
+# paths through it exist only in the unit alone and are not timed.
 # A bit that a reduced unit does not have is skipped
 proc ilo_budget {direction limit delay name} {
   set port [get_ports -quiet $name]
@@ -49,6 +50,23 @@ proc ilo_budget_port {direction limit delay name} {
   foreach port [get_ports -quiet ${name}*] {
     if {[regexp {^(\w+)(\[[0-9]+\])?$} [get_name $port] - base] && $base eq $name} {
       set_${direction}_delay $limit -clock clk -reference_pin $::reference $delay $port
+    }
+  }
+}
+proc ilo_untimed {direction name} {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] == 0} {
+    foreach port [get_ports -quiet ${name}*] {
+      if {[regexp {^(\w+)(\[[0-9]+\])?$} [get_name $port] - base] && $base eq $name} {
+        lappend ports $port
+      }
+    }
+  }
+  if {[llength $ports] > 0} {
+    if {$direction eq "input"} {
+      set_false_path -from $ports
+    } else {
+      set_false_path -to $ports
     }
   }
 }

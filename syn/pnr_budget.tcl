@@ -57,6 +57,7 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     error "no instance $path for $unit"
   }
   set budgets [dict create]
+  set untimed [dict create]
 
   # A unit laid out at reduced sizes has other widths, so its budgets go by
   # port name, the tightest of the bits, instead of by bit
@@ -70,6 +71,8 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     }
     set name [expr {$by_port ? [regsub {\[[0-9]+\]$} $bit {}] : $bit}]
     set net [get_nets -quiet "$path/$bit"]
+    set direction [get_property $pin direction]
+    dict set untimed [list $direction $name] 1
     if {[llength $net] != 1} {
       continue
     }
@@ -109,6 +112,14 @@ foreach {unit path} $::env(BUDGET_UNITS) {
   set pick [expr {$corner eq "WC" ? "max" : "min"}]
   set sdc [open $out_dir/$unit.$corner.sdc w]
   puts $sdc "# $limit port budgets of $unit from $path in the small build"
+  # A port bit with no timed path in the whole build is tied off or drives
+  # nothing there, so no path through it exists in the block
+  dict for {key -} $untimed {
+    if {![dict exists $budgets $key]} {
+      lassign $key direction port
+      puts $sdc "ilo_untimed $direction {$port}"
+    }
+  }
   dict for {key values} $budgets {
     lassign $key direction port
     set command [expr {$by_port ? "ilo_budget_port" : "ilo_budget"}]

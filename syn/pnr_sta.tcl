@@ -71,8 +71,8 @@ if {$stage eq "synth"} {
   }
   close $endpoints
   set losses [lsort -real $losses]
+  puts $out "endpoint_loss count [llength $losses]"
   if {[llength $losses] > 0} {
-    puts $out "endpoint_loss count [llength $losses]"
     puts $out "endpoint_loss median [format %.1f [lindex $losses [expr {[llength $losses] / 2}]]]"
     puts $out "endpoint_loss max [format %.1f [lindex $losses end]]"
   }
