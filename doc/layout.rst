@@ -71,9 +71,12 @@ the paths of the whole build, the max delays at the slow corner and the min
 delays at the fast corner, and writes them per port bit as that unit's
 budget files. ``pnr.sdc`` sets the block budgets
 on every port first and then sources the unit's budget files over them.
-Bits that carry no timed path in the whole build (configuration bits held
-constant by the small build's parameters, for example) keep the block
-budgets. The unit ports that are ports of the block get the block budgets
+A port bit that no timed path of the whole build passes is tied off or
+drives nothing there (a bank bit that one stack ID never uses, for
+example), so paths through it exist only in the unit alone, and the budget
+file declares them false paths. With the block budgets on such bits,
+``ilo_cmd_issue`` failed by 80.2 ps after routing on a path from
+``ref_cmd_i[41]``, which is constant in the small build. The unit ports that are ports of the block get the block budgets
 plus the delay of the glue in front of them, because that is what the whole
 build's timing gives them. The reduced scheduler has other port widths, and
 the fields of a packed port sit at other bits, so its budgets go by port
