@@ -405,7 +405,8 @@ Netlist checks
 The small build (one pseudo-channel, ``NUM_SID=1``, 32 read and 16 write
 entries, 32 reorder slots, ``ADDR_W=29``) is also checked as a gate netlist.
 ``make netlist-check`` maps it with the flow's synthesis and
-``syn/small.mk`` (``FLOW_VARIANT=small``, in ``build/netlist/flow``) and then
+``syn/small.mk`` (``FLOW_VARIANT=small``, in ``build/small``, which
+``make pnr`` also uses for its port budgets) and then
 runs two checks on ``results/asap7/ilo_hbmc/small/1_2_yosys.v``. Mapping
 takes about 7 minutes, so ``NETLIST=<path>`` checks an existing netlist
 instead and skips it. The cells are simulated with the ASAP7 models of the

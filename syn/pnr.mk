@@ -69,3 +69,12 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
 	  $(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_STAGE=$$stage \
 	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=ilo_sta_$$stage > /dev/null || exit 1; \
 	done
+
+# Timing after global routing alone, for a unit whose detailed routing has
+# not finished (make pnr-grt-<unit>); it reports and never passes a unit
+pnr-grt-%:
+	for stage in synth grt; do \
+	  $(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_STAGE=$$stage \
+	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=ilo_sta_$$stage > /dev/null || exit 1; \
+	done
+	cat $(PNR_DIR)/reports/asap7/$*/small/ilo_pnr_grt.txt

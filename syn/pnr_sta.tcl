@@ -12,6 +12,12 @@ if {$stage eq "synth"} {
   # The reset is one unbuffered net until placement builds its tree, so
   # only data pins are timed here, as in make synth
   sta::set_recovery_removal_checks_enabled 0
+} elseif {$stage eq "grt"} {
+  # After global routing, with parasitics estimated from the routing guides,
+  # for units whose detailed routing did not finish
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
 } else {
   load_design 6_final.odb 6_1_fill.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -21,7 +27,7 @@ if {$stage eq "synth"} {
 set out [open $out_file w]
 puts $out "stage $stage"
 puts $out "instances [llength [get_cells *]]"
-if {$stage ne "synth"} {
+if {$stage eq "final"} {
   puts $out "routed [design_is_routed]"
 }
 
