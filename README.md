@@ -190,11 +190,24 @@ Failing tests:
 
 Targets and features:
 
-- The timing margin of the large build before placement is small: +92.0 ps
-  on the APB port path and +129.7 ps from the slot registers through the
-  replay request of the retry engine into its window (`make synth`). The
-  delays have no wires yet and the large build is not placed, so 400 MHz
-  after layout is not shown.
+- The synthesized small build hangs under the top-level testbench
+  (`make netlist-check`): `random_recovery` seed 1 stops making progress at
+  about cycle 4,250 with `axi_w_ready_o` low and four writes waiting for B,
+  while the same run passes on the RTL and with the macro RAM models
+  (`make test-ram-macro`). The cause is not found. Until it is, a mismatch
+  between the RTL and its synthesized netlist cannot be ruled out, so no
+  release is made. The reset check from unknown state passes.
+- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Units
+  that finished pass. The retry engine and the scheduler (the largest units)
+  and the read return path did not finish detailed routing within the time
+  and memory of the machine beside the other runs, and the write data path
+  failed its clock-tree placement at 40 % utilization.
+- The worst register-to-register slack of the large build before placement
+  is +271.0 ps, on the sequencer grant into its step register, with the
+  retry engine's look-ahead registers at +330.6 ps and the stage-two pick at
+  +307.1 ps (`make synth`). The large build is not placed, and the wire loss
+  that layout would take from these paths is estimated from the small
+  build's units only (`doc/layout.rst`, Wire loss).
 - The logic of the large build is still large: 506,391 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
   cells when the per-entry bank selects and compares gave way to one bank
@@ -231,7 +244,6 @@ Targets and features:
   was just granted, for one cycle after the grant. The issue stage refuses it
   by its tRFCpb check, so nothing reaches the PHY, and the refresh proof
   models that rule. Nothing in the manager itself stops it.
-- The layout target (`make pnr`) is not written yet.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
