@@ -31,6 +31,33 @@ def route_violations(path):
                if line.startswith("violation type:"))
 
 
+def untimed_outputs(work, unit):
+    """Output bits that drive nothing in the whole build, from the budgets."""
+    names = set()
+    for corner in CORNERS:
+        budget = work / "budgets" / f"{unit}.{corner}.sdc"
+        for line in budget.read_text().splitlines():
+            match = re.fullmatch(r"ilo_untimed output \{(\S+)\}", line)
+            if match:
+                names.add(match.group(1))
+    return names
+
+
+def setup_faults(path, allowed):
+    """Findings of check_setup. An unconstrained endpoint is allowed only
+    where the budgets left an output untimed because nothing loads it."""
+    faults = []
+    endpoints = False
+    for line in path.read_text().splitlines():
+        if re.fullmatch(r"Warning: There (is|are) \d+ unconstrained endpoints?\.", line):
+            endpoints = True
+        elif endpoints and line.startswith("  ") and line.strip() in allowed:
+            continue
+        elif line.strip():
+            faults.append("timing checks: " + line.strip())
+    return faults
+
+
 def check_unit(work, unit):
     faults = []
     reports = work / "reports/asap7" / unit / "small"
@@ -61,9 +88,7 @@ def check_unit(work, unit):
         faults.append(f"{drc} router DRC violations")
     if "Design has unrouted nets" in (logs / "5_2_route.log").read_text():
         faults.append("router reports unrouted nets")
-    checks = (reports / "ilo_pnr_final_checks.txt").read_text().strip()
-    if checks:
-        faults.append("timing checks: " + checks.splitlines()[0])
+    faults += setup_faults(reports / "ilo_pnr_final_checks.txt", untimed_outputs(work, unit))
     for corner in CORNERS:
         for kind in ("setup_ws", "hold_ws"):
             if final[(kind, corner)] < 0:
