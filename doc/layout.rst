@@ -117,7 +117,9 @@ RAMs                     ``ILO_RAM_MACRO``, so every ``ilo_ram_1r1w`` is
                          built from ``fakeregfile`` macros, placed by the
                          flow's macro placer with a 2 um halo
 utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
-                         bits need a longer edge than its cells give)
+                         bits need a longer edge than its cells give, and
+                         25 % for ``ilo_wr_data``, whose 21 macros left
+                         no legal site for clock buffers at 40 %)
 pin spacing              one track
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
@@ -152,4 +154,94 @@ run by hand and not in CI.
 
 Results
 -------
+
+The units were run one at a time with ``make pnr-<unit>``, up to five side
+by side with two to six threads each, on the shared 8-core machine with
+24 GB. ``make pnr`` as a whole has not been run, so it has not passed.
+
+Six units finished and pass every check of ``check_pnr.py``. Slack is in
+ps, the flop-to-flop columns give the worst flop-to-flop slack at the slow
+corner before placement and after routing, and the loss is that of the 50
+worst flop-to-flop endpoints before placement, read again on the same
+endpoints after routing (median and worst). Instances include the fill
+and tap cells.
+
+================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss   DRC
+                                                              before   after    median worst
+================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+``ilo_dead_pin``  803       +516.9   +818.2   +59.0   +48.0   +1,804.8 +1,770.4 31.0   52.7   0
+``ilo_enq``       1,790     +300.7   +354.2   +27.6   +21.0   +2,122.6 +2,103.7 18.9   18.9   0
+``ilo_scrub``     1,950     +801.7   +932.9   +85.0   +38.4   +1,742.7 +1,668.3 72.8   132.9  0
+``ilo_phy_seq``   3,785     +275.3   +427.9   +74.5   +24.7   +1,858.3 +1,699.0 89.2   165.9  0
+``ilo_refresh``   6,018     +344.9   +442.6   +64.7   +9.4    +1,655.5 +1,476.2 146.0  222.4  0
+``ilo_cmd_issue`` 9,212     +90.3    +279.1   +76.4   +8.9    none     none     none   none   0
+================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+
+Every net of these units is routed and the router left no DRC violation.
+The first five ran before untimed port bits became false paths, with the
+block budgets on those bits, which is the stricter constraint.
+``ilo_cmd_issue`` has no path from one of its flops to another (its slot
+registers feed only its ports), so it has no wire-loss figure. Its worst
+setup path runs from ``rty_cmd_i`` to ``rty_gnt_o`` (+90.3 ps). Its four
+unconstrained endpoints are ``block_o`` bits of bank groups that the
+small build's one stack ID does not load, which the check allows because
+the budgets name them.
+
+The other units did not finish. The retry engine, the scheduler, the read
+return path, the AXI read path and the bank state machines reached global
+routing, and their detailed routing was stopped, either by the
+out-of-memory killer (``ilo_rd_return`` at 10.5 GB) or by hand to keep
+memory for the other runs, after 20 to 45 minutes in its first
+iteration. ``make pnr-grt-<unit>`` times such a unit after global routing,
+with parasitics estimated from the routing guides. That is not a pass, but
+it gives the wire loss on the same endpoints.
+
+================== ========= ======== ======== ======= ======= ======== ======== ====== ======
+Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss
+                                                               before   after    median worst
+================== ========= ======== ======== ======= ======= ======== ======== ====== ======
+``ilo_retry``      55,865    -39.3    +266.2   +69.4   +12.6   +1,177.5 +166.8   875.3  1,020.0
+``ilo_sched``      31,862    -10.3    +563.9   +65.1   +34.5   +1,490.7 +875.6   374.2  622.7
+``ilo_rd_return``  37,545    +587.5   +679.9   +45.6   +13.9   +965.7   +731.8   -278.1 392.0
+``ilo_axi_rd``     20,906    +506.8   +747.8   +60.3   +21.2   +1,342.9 +677.4   424.2  762.6
+``ilo_bank_state`` 12,520    +90.0    +369.7   +87.9   +44.6   +1,765.0 +1,671.3 81.4   106.0
+``ilo_refresh``    2,738     +335.6   +436.3   +67.5   +13.7   +1,655.5 +1,429.6 184.0  269.0
+================== ========= ======== ======== ======= ======= ======== ======== ====== ======
+
+``ilo_refresh`` is in both tables to show how the estimate after global
+routing compares with the extracted result: it overstates the loss by 38
+to 47 ps there. The two negative setup figures are paths to the units'
+output ports (``rty_cmd_o`` of the retry engine, TNS -593.5 ps, and a
+column pick of the scheduler), whose repair the flow leaves to the
+detailed-routing steps that did not run. A negative loss means that the
+flow's repair made those endpoints faster than they were before placement.
+
+``ilo_wr_data`` failed its clock-tree step at 40 % utilization (``DPL-0036``,
+no legal site for the clock buffers between its 21 macros), and a second
+run at 25 % was started. ``ilo_timing`` and ``ilo_regs`` reached detailed
+routing, and ``ilo_axi_wr`` was not run.
+
+Wire loss
+---------
+
+The large build is not placed, so we take the loss that layout costs a path
+from the units of the small build. The figures above are for each unit's own
+worst flop-to-flop paths, which are not the cross-unit paths that limit the
+large build. For the path kinds that do (the retry engine's replay request
+and look-ahead, the scheduler's stage two and the issue stage), the retry
+engine lost a median of 875 ps and the scheduler 374 ps after global
+routing, against 19 to 146 ps in the small units that were routed. The
+issue stage has no flop-to-flop path of its own to measure.
+
+We have not found out why the two large units lose so much more. At the
+flop that the port delays count from, the clock arrives after 334 ps in the
+retry engine and 217 ps in the scheduler, against 29 ps in
+``ilo_dead_pin``, so skew between launching and capturing flops over such
+deep trees is one candidate, and the long broadcast nets of the 48-row
+window and of the entry arrays are another. Neither was measured. Either way, the worst flop-to-flop paths of the large
+build before placement (+271.0 ps on the sequencer grant, +307.1 ps on the
+stage-two pick and +330.6 ps into the retry engine's look-ahead, from
+``make synth``) are below both losses, so the large build cannot be shown to
+keep 400 MHz after layout.
 
