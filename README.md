@@ -202,12 +202,17 @@ Targets and features:
   and the read return path did not finish detailed routing within the time
   and memory of the machine beside the other runs, and the write data path
   failed its clock-tree placement at 40 % utilization.
-- The worst register-to-register slack of the large build before placement
-  is +271.0 ps, on the sequencer grant into its step register, with the
-  retry engine's look-ahead registers at +330.6 ps and the stage-two pick at
-  +307.1 ps (`make synth`). The large build is not placed, and the wire loss
-  that layout would take from these paths is estimated from the small
-  build's units only (`doc/layout.rst`, Wire loss).
+- The large build's margin before placement does not cover the wire loss.
+  Its worst register-to-register slack is +271.0 ps (sequencer grant into
+  its step register), the stage-two pick +307.1 ps and the retry engine's
+  look-ahead +330.6 ps (`make synth`), while after global routing in the
+  small build the retry engine's worst flop-to-flop endpoints lost a median
+  of 875.3 ps and the scheduler's 374.2 ps (`make pnr-grt-ilo_retry`,
+  `make pnr-grt-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
+  of changes (the replay grant off the window's owed marks, the sequencer
+  grant off its status) raised the worst path from +129.7 ps. A second
+  round was not made, and why the two large units lose so much was not
+  found.
 - The logic of the large build is still large: 506,391 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
   cells when the per-entry bank selects and compares gave way to one bank
