@@ -158,6 +158,32 @@ setup uncertainty, before placement; `doc/synthesis.rst`):
 | stage-two pick (slot registers through the queues back to the slot registers) | +307.1 ps | positive |
 | largest units per channel | read queue 155,864 cells, write queue 68,481, bank state 43,117, reorder buffer 42,278, hazard chains 41,909 | none |
 
+Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
+400 MHz, corners WC and BC, port budgets from the timing of the whole small
+build before placement; the scheduler at 16 read and 8 write entries, every
+other unit at full size; `doc/layout.rst`). The build has 220,671 cells, too
+many for one layout on this machine. `make pnr` as a whole has not passed:
+
+| unit (`make pnr-<unit>`) | result |
+|---|---|
+| `ilo_dead_pin`, `ilo_enq`, `ilo_scrub`, `ilo_phy_seq`, `ilo_refresh`, `ilo_cmd_issue` | routed, no DRC violation, worst setup slack +90.3 ps (`ilo_cmd_issue`, WC), worst hold slack +8.9 ps (BC) |
+| `ilo_retry`, `ilo_sched`, `ilo_rd_return`, `ilo_axi_rd`, `ilo_bank_state` | global routing only; detailed routing stopped for memory. After global routing (`make pnr-grt-<unit>`): setup -39.3 ps (retry engine output port) and -10.3 ps (scheduler output port), the rest met, hold met |
+| `ilo_wr_data` | clock-tree placement failed at 40 % utilization; a second run at 25 % did not finish |
+| `ilo_timing`, `ilo_regs`, `ilo_axi_wr` | not finished or not run |
+
+Netlist checks of the small build (`make netlist-check`, the synthesis
+document, Netlist checks): started from unknown values in Icarus, the
+netlist leaves reset with every checked control output known for 2,000
+cycles (pass). Under the top-level testbench, `random_recovery` on the
+netlist hangs at about cycle 4,250 (fail, see Known issues).
+
+## Release
+
+No release is made. Release 1.0 needs `make pnr` to pass on every unit and
+the netlist to pass its top-level test, and neither does (Known issues).
+The version register and the header already read 1.0 (`ILO_VERSION`), which
+is the version the first release will carry.
+
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built or a
