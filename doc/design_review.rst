@@ -331,3 +331,26 @@ unit testbench.
        decodes the address in the APB setup phase.
      - ``make synth`` (+92.0 ps, 0 failing endpoints), ``alert_*`` and
        register tests, register unit test
+   * - The replay grant reaches the window's owed marks and the sequencer
+       grant its status outputs late in the cycle, so the large build has
+       +129.7 ps before placement, and the small build's units lose a median
+       of 374 to 875 ps on their worst flop-to-flop paths after global
+       routing.
+     - high, clock
+     - The window updates a replayed row in the next cycle through a bypass,
+       and the sequencer withdraws a command in the last cycle of its wait
+       (+271.0 ps). Not enough against the measured loss, which is listed as
+       a known issue.
+     - ``make synth``, ``make pnr-grt-ilo_retry``, ``make pnr-grt-ilo_sched``,
+       retry proofs, recovery tests, ``make model``
+   * - The synthesized small build stops taking W beats at about cycle 4,250
+       of ``random_recovery`` while the RTL passes the same run.
+     - high, hang
+     - None yet. The macro RAM wrapper and its models are ruled out.
+     - ``make netlist-check`` (fails), ``make test-ram-macro``
+   * - The refresh manager can repeat a per-bank refresh request for the
+       bank it was just granted, for one cycle.
+     - low, refresh
+     - None in the manager. The issue stage refuses it by tRFCpb.
+     - ``refresh-debt`` proof (models that rule), ``ref_limit_kept``
+       assertion in every top-level run
