@@ -56,7 +56,7 @@ Every check below runs in every test.
 * No AXI transfer is accepted before the initialization sequence has put its 17 mode-register writes on every PC.
 * The stack models report no rule violation (timing, bank state, parity, slot class, write data, refresh debt above ``REF_POSTPONE + 1``).
 * A watchdog fails the test when no B or R arrives for 20,000 cycles with work open, or at the cycle limit.
-* ``ref_limit_kept`` (``ilo_refresh_check``, bound into each channel) counts every bank's refresh debt from the PHY slots as the stack does, with the refreshes of an alert's dropped cycles owed again, and fails when a bank owes more than ``REF_POSTPONE``. It is the concurrent assertion of the ``refresh-debt`` proof (formal document, Refresh manager).
+* ``ref_limit_kept`` (``ilo_refresh_check``, bound into each channel) counts every bank's refresh debt from the PHY slots as the stack does, with the refreshes of an alert's dropped cycles owed again, and fails when a bank owes more than ``REF_POSTPONE + 1``, the stack's own limit. It is the concurrent assertion of the ``refresh-debt`` proof (formal document, Refresh manager).
 
 A test ends with one line, ``PASS <test> build=<build> seed=<seed>`` or
 ``FAIL ...``, and a failing test also ends with ``$fatal``.
