@@ -159,7 +159,7 @@ The units were run one at a time with ``make pnr-<unit>``, up to five side
 by side with two to six threads each, on the shared 8-core machine with
 24 GB. ``make pnr`` as a whole has not been run, so it has not passed.
 
-Six units finished and pass every check of ``check_pnr.py``. Slack is in
+Seven units finished and pass every check of ``check_pnr.py``. Slack is in
 ps, the flop-to-flop columns give the worst flop-to-flop slack at the slow
 corner before placement and after routing, and the loss is that of the 50
 worst flop-to-flop endpoints before placement, read again on the same
@@ -176,12 +176,20 @@ Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   
 ``ilo_phy_seq``   3,785     +275.3   +427.9   +74.5   +24.7   +1,858.3 +1,699.0 89.2   165.9  0
 ``ilo_refresh``   6,018     +344.9   +442.6   +64.7   +9.4    +1,655.5 +1,476.2 146.0  222.4  0
 ``ilo_cmd_issue`` 9,212     +90.3    +279.1   +76.4   +8.9    none     none     none   none   0
+``ilo_regs``      18,067    +14.0    +214.0   +55.5   +13.8   +1,743.9 +1,448.4 214.5  274.4  0
 ================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+
+``ilo_timing`` was also routed and meets timing (setup +48.5 ps at WC,
+hold +46.9 ps at BC, loss 65.5 and 80.5 ps), but the router left two
+``Cut Spacing`` violations, so it fails the check.
 
 Every net of these units is routed and the router left no DRC violation.
 The first five ran before untimed port bits became false paths, with the
 block budgets on those bits, which is the stricter constraint.
-``ilo_cmd_issue`` has no path from one of its flops to another (its slot
+The worst setup path of ``ilo_regs`` runs from ``apb_i`` to ``apb_o``
+through the register block (+14.0 ps), the APB port path that is also the
+worst path of ``make synth``. ``ilo_cmd_issue`` has no path from one of its
+flops to another (its slot
 registers feed only its ports), so it has no wire-loss figure. Its worst
 setup path runs from ``rty_cmd_i`` to ``rty_gnt_o`` (+90.3 ps). Its four
 unconstrained endpoints are ``block_o`` bits of bank groups that the
@@ -219,8 +227,8 @@ flow's repair made those endpoints faster than they were before placement.
 
 ``ilo_wr_data`` failed its clock-tree step at 40 % utilization (``DPL-0036``,
 no legal site for the clock buffers between its 21 macros), and a second
-run at 25 % was started. ``ilo_timing`` and ``ilo_regs`` reached detailed
-routing, and ``ilo_axi_wr`` was not run.
+run at 25 % was stopped in placement for memory. ``ilo_axi_wr`` was not
+run.
 
 Wire loss
 ---------
@@ -231,7 +239,7 @@ worst flop-to-flop paths, which are not the cross-unit paths that limit the
 large build. For the path kinds that do (the retry engine's replay request
 and look-ahead, the scheduler's stage two and the issue stage), the retry
 engine lost a median of 875 ps and the scheduler 374 ps after global
-routing, against 19 to 146 ps in the small units that were routed. The
+routing, against 19 to 215 ps in the units that were routed. The
 issue stage has no flop-to-flop path of its own to measure.
 
 We have not found out why the two large units lose so much more. At the

@@ -136,8 +136,8 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 98.9 % (543 of 549) | at least 90 % |
-| branches (Verilator branch points) | 98.7 % (731 of 741) | at least 90 % |
+| lines (Verilator line points) | 98.9 % (546 of 552) | at least 90 % |
+| branches (Verilator branch points) | 98.9 % (737 of 745) | at least 90 % |
 | cover points (`ILO_COVER` and the test plan's `cov_` points) | 94 of 94 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
@@ -166,10 +166,11 @@ many for one layout on this machine. `make pnr` as a whole has not passed:
 
 | unit (`make pnr-<unit>`) | result |
 |---|---|
-| `ilo_dead_pin`, `ilo_enq`, `ilo_scrub`, `ilo_phy_seq`, `ilo_refresh`, `ilo_cmd_issue` | routed, no DRC violation, worst setup slack +90.3 ps (`ilo_cmd_issue`, WC), worst hold slack +8.9 ps (BC) |
+| `ilo_dead_pin`, `ilo_enq`, `ilo_scrub`, `ilo_phy_seq`, `ilo_refresh`, `ilo_cmd_issue`, `ilo_regs` | pass: routed, no DRC violation, worst setup slack +14.0 ps (`ilo_regs`, APB port path, WC), worst hold slack +8.9 ps (`ilo_cmd_issue`, BC) |
+| `ilo_timing` | routed and timing met (+48.5 ps setup, +46.9 ps hold), 2 router DRC violations (cut spacing) |
 | `ilo_retry`, `ilo_sched`, `ilo_rd_return`, `ilo_axi_rd`, `ilo_bank_state` | global routing only; detailed routing stopped for memory. After global routing (`make pnr-grt-<unit>`): setup -39.3 ps (retry engine output port) and -10.3 ps (scheduler output port), the rest met, hold met |
 | `ilo_wr_data` | clock-tree placement failed at 40 % utilization; a second run at 25 % did not finish |
-| `ilo_timing`, `ilo_regs`, `ilo_axi_wr` | not finished or not run |
+| `ilo_axi_wr` | not run |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks): started from unknown values in Icarus, the
@@ -223,11 +224,13 @@ Targets and features:
   (`make test-ram-macro`). The cause is not found. Until it is, a mismatch
   between the RTL and its synthesized netlist cannot be ruled out, so no
   release is made. The reset check from unknown state passes.
-- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Units
-  that finished pass. The retry engine and the scheduler (the largest units)
-  and the read return path did not finish detailed routing within the time
-  and memory of the machine beside the other runs, and the write data path
-  failed its clock-tree placement at 40 % utilization.
+- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Seven
+  units pass. The retry engine, the scheduler, the read return path, the
+  AXI read path and the bank state machines did not finish detailed routing
+  within the memory of the machine beside the other runs, the write data
+  path failed its clock-tree placement at 40 % utilization, `ilo_timing`
+  was left with 2 router DRC violations, and `ilo_axi_wr` was not run. The
+  register block's APB port path has +14.0 ps after routing.
 - The large build's margin before placement does not cover the wire loss.
   Its worst register-to-register slack is +271.0 ps (sequencer grant into
   its step register), the stage-two pick +307.1 ps and the retry engine's
