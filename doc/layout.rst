@@ -181,7 +181,7 @@ Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   
 
 ``ilo_timing`` was also routed and meets timing (setup +48.5 ps at WC,
 hold +46.9 ps at BC, loss 65.5 and 80.5 ps), but the router left two
-``Cut Spacing`` violations, so it fails the check.
+``Metal Spacing`` violations, so it fails the check.
 
 Every net of these units is routed and the router left no DRC violation.
 The first five ran before untimed port bits became false paths, with the

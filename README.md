@@ -167,7 +167,7 @@ many for one layout on this machine. `make pnr` as a whole has not passed:
 | unit (`make pnr-<unit>`) | result |
 |---|---|
 | `ilo_dead_pin`, `ilo_enq`, `ilo_scrub`, `ilo_phy_seq`, `ilo_refresh`, `ilo_cmd_issue`, `ilo_regs` | pass: routed, no DRC violation, worst setup slack +14.0 ps (`ilo_regs`, APB port path, WC), worst hold slack +8.9 ps (`ilo_cmd_issue`, BC) |
-| `ilo_timing` | routed and timing met (+48.5 ps setup, +46.9 ps hold), 2 router DRC violations (cut spacing) |
+| `ilo_timing` | routed and timing met (+48.5 ps setup, +46.9 ps hold), 2 router DRC violations (metal spacing) |
 | `ilo_retry`, `ilo_sched`, `ilo_rd_return`, `ilo_axi_rd`, `ilo_bank_state` | global routing only; detailed routing stopped for memory. After global routing (`make pnr-grt-<unit>`): setup -39.3 ps (retry engine output port) and -10.3 ps (scheduler output port), the rest met, hold met |
 | `ilo_wr_data` | clock-tree placement failed at 40 % utilization; a second run at 25 % did not finish |
 | `ilo_axi_wr` | not run |
