@@ -94,9 +94,10 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
-27.4 minutes: the test builds with coverage counters, the 215 top-level runs,
-lint, elab, formal and the coverage unit builds in one parallel make run,
-then 7.0 minutes of `make mutants`.
+39.6 minutes while layout runs shared the machine: the test builds with
+coverage counters, the 215 top-level runs, lint, elab, formal, the coverage
+unit builds and `make test-ram-macro` in one parallel make run, then 8.4
+minutes of `make mutants`. The longest proof, `refresh-debt`, took 402 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
