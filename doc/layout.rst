@@ -147,7 +147,9 @@ Running it
 
 ``make pnr`` runs every unit in turn, largest first, and then the check.
 ``make pnr-<unit>`` runs one unit, and ``make -j`` runs several side by
-side. ``PNR_CORES`` sets the threads of each flow run. The work folder is
+side. ``make pnr-grt-<unit>`` times a unit that has reached global routing,
+with parasitics estimated from the routing guides, and reports without
+checking. ``PNR_CORES`` sets the threads of each flow run. The work folder is
 ``build/pnr`` (``PNR_DIR``), with the whole small build in ``build/small``
 (``SMALL_DIR``) and the budget files in ``build/pnr/budgets``. The target is
 run by hand and not in CI.
