@@ -46,6 +46,7 @@ export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL = $(ILO_ROOT)/syn/pnr_pins.tcl
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Repair every violating endpoint, not the default share of them
