@@ -394,6 +394,12 @@ Test                     Stimulus                                       Checked
                                                                          ``FIRST_UE_ADDR``; no link retry
 ``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
                          with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``ecc_sweep``            every single symbol of both codewords and       OKAY with the written line on every
+                         every pair of symbols of each codeword (two     read, ``CNT_CORRECTED`` equal to the
+                         pairs per line, codeword 1's shuffled), a       reads of those lines, nothing
+                         clean line after every two; read alone, in      uncorrectable, no link retry,
+                         4-line bursts without gaps and on random IDs    ``FIRST_CE_*`` naming the injected
+                                                                         symbols of the lines read alone
 ``link_errors``          uncaught flips of one and two symbols, galois   RD count per read, RRESP, and exact
                          patterns sent uncaught (uncorrectable and       ``CNT_LINK_RETRY``,
                          miscorrected), one and three lost reads, three  ``CNT_LINK_EXHAUSTED``,
@@ -433,6 +439,15 @@ Test                     Stimulus                                       Checked
                          stuck inside the stack
 ``random_errors_link``   as above with the pin stuck on the link         as above
 ======================== ============================================== ========================================
+
+``ecc_sweep`` holds the code's guarantee at the ports: every one- and
+two-symbol error in a codeword is corrected. Its 702 patterns are the 72
+single symbols and the 630 pairs of codeword 0, each beside a pair of
+codeword 1 in shuffled order, so every pair of either codeword occurs once,
+with random non-zero values from the seed. Before the reads the testbench
+decoder must correct each pattern on the stored codeword. The bursts put
+corrected and clean lines back to back through the decoder, so a clean line
+overtaking a corrected one shows up as wrong data.
 
 A lost read and a caught link error count alike. The first three failures of
 a read are retried and the fourth failing copy goes to ECC, so a read with

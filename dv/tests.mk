@@ -43,6 +43,7 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
 TB_RECOVERY += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
 TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
                  dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
+               $(foreach s,1 2,large:ecc_sweep:$(s) small:ecc_sweep:$(s)) \
                $(foreach s,1 2 3,large:random_errors:$(s) small:random_errors:$(s)) \
                $(foreach s,2 3 4,large:random_errors_link:$(s)) $(foreach s,4 5 6,small:random_errors_link:$(s))
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \

@@ -1115,8 +1115,142 @@ task automatic test_dead_pin_nomark();
   copy_log(1'b0);
 endtask
 
+// Every one-symbol error and every pair of symbols of each codeword, stored
+// in the stack under written lines, with a clean line after every two bad
+// ones. Each line is read alone, then in 4-line bursts without gaps, then on
+// random IDs with gaps and stalls. Every read must return the written line
+// with OKAY and count as corrected, with no link retry.
+task automatic test_ecc_sweep();
+  localparam int unsigned PAIRS = RS_N * (RS_N - 1) / 2;
+  localparam int unsigned ALONE = 4;
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = 64'h0B00_0000 + 64'h10_0000 * rng.range(0, 15);
+    longint unsigned addr[$];
+    line_data_t      err_data[$];
+    check_t          err_check[$];
+    sym_mask_t       err_mask[$];
+    int unsigned     pair_first[PAIRS];
+    int unsigned     pair_second[PAIRS];
+    int unsigned     order[PAIRS];
+    int unsigned     dirty = 0;
+    int unsigned     dirty_reads = 0;
+    int unsigned     slverr0 = sb[p].cov_slverr;
+    int unsigned     not_corrected = 0;
+    ilo_errlog_t     log;
+    logic [31:0]     value;
+    sym_mask_t       mask;
+    ilo_axi_txn      rd;
+
+    // Error patterns: singles of both codewords, then every pair of
+    // codeword 0 beside a shuffled pair of codeword 1
+    begin
+      int unsigned n = 0;
+      for (int i = 0; i < RS_N; i++)
+        for (int k = i + 1; k < RS_N; k++) begin
+          pair_first[n]  = i;
+          pair_second[n] = k;
+          order[n]       = n;
+          n++;
+        end
+      for (int i = PAIRS - 1; i > 0; i--) begin
+        int unsigned j = rng.range(0, i);
+        int unsigned t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+    end
+    for (int line = 0; line < 2 * RS_N + PAIRS; line++) begin
+      line_data_t data = '0;
+      check_t     check = '0;
+      sym_mask_t  positions = '0;
+      if (line < 2 * RS_N) begin
+        int cw = line / RS_N;
+        int i = line % RS_N;
+        ilo_rs_ref::put(data, check, cw, i, symbol_t'(rng.range(1, 255)));
+        positions[RS_N*cw+i] = 1'b1;
+      end else begin
+        int unsigned j = line - 2 * RS_N;
+        int unsigned pick[NUM_CW] = '{j, order[j]};
+        for (int cw = 0; cw < NUM_CW; cw++) begin
+          ilo_rs_ref::put(data, check, cw, pair_first[pick[cw]], symbol_t'(rng.range(1, 255)));
+          ilo_rs_ref::put(data, check, cw, pair_second[pick[cw]], symbol_t'(rng.range(1, 255)));
+          positions[RS_N*cw+pair_first[pick[cw]]]  = 1'b1;
+          positions[RS_N*cw+pair_second[pick[cw]]] = 1'b1;
+        end
+      end
+      err_data.push_back(data);
+      err_check.push_back(check);
+      err_mask.push_back(positions);
+    end
+
+    // Lines: two with an error, then a clean one
+    for (int slot = 0; dirty < err_data.size(); slot++) begin
+      addr.push_back(base + 64'h40 * slot);
+      if (slot % 3 != 2) dirty++;
+    end
+    write_lines(p, addr);
+
+    // The reference decoder must correct each pattern on the stored line
+    dirty = 0;
+    foreach (addr[slot]) begin
+      line_data_t      data;
+      check_t          check = '0;
+      line_data_t      seen;
+      check_t          seen_check;
+      sym_mask_t       fixed;
+      if (slot % 3 == 2) continue;
+      data = model_data(p, addr[slot]);
+      ilo_rs_ref::encode(data, check);
+      seen       = data ^ err_data[dirty];
+      seen_check = check ^ err_check[dirty];
+      if (ilo_rs_ref::decode(seen, seen_check, fixed) != RS_CORRECTED || seen != data || fixed != err_mask[dirty])
+        not_corrected++;
+      stack_cell(p, addr[slot], err_data[dirty], err_check[dirty]);
+      dirty++;
+    end
+    require(not_corrected == 0, "the reference decoder corrects every one- and two-symbol pattern");
+    errlog_clear(p);
+
+    // Alone: the first capture names exactly the injected symbols
+    for (int k = 0; k < ALONE; k++) begin
+      int unsigned slot = 3 * rng.range(RS_N, dirty / 2 - 1) + rng.range(0, 1);
+      int unsigned index = 2 * (slot / 3) + slot % 3;
+      read_alone(p, axi_id_t'(k), addr[slot], rd);
+      first_ce(p, value, mask);
+      require(rd.slverr_beats == 0, "a line with two symbol errors per codeword answers OKAY");
+      require(value[31] && value[24:0] == 25'(sb[p].line_of(addr[slot])), "FIRST_CE_ADDR holds the line read");
+      require(mask == err_mask[index], "FIRST_CE_SYM* name the injected symbols");
+      apb.write_ok(errlog_reg(p, REG_FIRST_CE_ADDR), 32'h0);
+      dirty_reads++;
+    end
+
+    // Back to back in 4-line bursts, then single lines on random IDs
+    axi[p].set_shape(0, 0);
+    for (int slot = 0; slot < addr.size(); slot += 4) begin
+      int unsigned len = (addr.size() - slot >= 4) ? 3 : addr.size() - slot - 1;
+      axi[p].push(make_burst(1'b0, axi_id_t'(rng.range(0, 15)), addr[slot], len, 6, BURST_INCR));
+    end
+    wait_idle();
+    axi[p].set_shape(20, 30);
+    foreach (addr[slot]) axi[p].push(line_read(axi_id_t'(rng.range(16, 47)), addr[slot]));
+    wait_idle();
+    dirty_reads += 2 * dirty;
+
+    errlog_read(p, log);
+    $display("PC%0d: %0d lines with one or two symbol errors per codeword, %0d clean, %0d corrected reads expected",
+             p, dirty, addr.size() - dirty, dirty_reads);
+    require(sb[p].cov_slverr == slverr0, "no SLVERR");
+    require(log.corrected == dirty_reads, "CNT_CORRECTED counts every read of a line with errors");
+    require(log.uncorrectable == 0 && log.merge_uncorrectable == 0, "nothing uncorrectable");
+    require(log.link_retry == 0 && log.link_exhausted == 0, "stored errors cause no link retry");
+    cov_ecc_sweep: cover (log.corrected == dirty_reads && log.uncorrectable == 0 && sb[p].cov_slverr == slverr0);
+  end
+endtask
+
 `ILO_TEST("cell_errors", test_cell_errors())
 `ILO_TEST("ecc_latency", test_ecc_latency())
+`ILO_TEST("ecc_sweep", test_ecc_sweep())
 `ILO_TEST("link_errors", test_link_errors())
 `ILO_TEST("poison_write_order", test_poison_write_order())
 `ILO_TEST("cell_retry_order", test_cell_retry_order())
