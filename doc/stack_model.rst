@@ -243,6 +243,8 @@ Hook                                 Use
 ``now()``                            cycle number
 ``violation_count()``                all violations
 ``violations_of(rule)``              violations of one rule
+``tight_count(rule)``                command pairs exactly at the spacing of a
+                                     timing rule
 ``cmd_count(kind)``                  executed commands of a kind
 ``dropped_count(kind)``              commands of a kind dropped by the error state
 ``alert_count()``, ``wpe_raised()``  alerts and write-parity errors raised

@@ -84,6 +84,11 @@ Test                 What it checks                                        Requi
 ``refresh_pb``       2:1 traffic for eight refresh intervals with          enough REFPB, no REFAB, stack
                      ``REF_POSTPONE`` 2 in per-bank mode                   debt check
 ``refresh_ab``       as above in all-bank mode (set while quiesced)        enough REFAB, no REFPB
+``timing_program``   a second timing set from the seed, every              every listed rule met at exactly its
+                     spacing and latency slower and ``T_REFI``             programmed spacing, refreshes keep up,
+                     shorter, written while quiesced and given to          eight idle reads within 12 + t_rcd + rl
+                     the stack models; 2:1 traffic in per-bank, then       of the new set
+                     all-bank mode, then idle reads
 ``drain_hiwater``    600 narrow partial writes from 4 IDs, no gaps         at least ``WR_HI_MARK`` writes
                                                                            queued at once, no hang
 ``drain_wait_read``  one queued write, a read of its line, 16 IDs          the read completes within 800 cycles
@@ -121,6 +126,16 @@ Test                 What it checks                                        Requi
 ``random``           everything mixed, shapes drawn from the seed          traffic in both directions
 ``random_hash``      ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
 ==================== ===================================================== =====================================
+
+``timing_program`` is the only test that moves the DRAM timing parameters
+away from the test timing set in both the controller and the stack models,
+so it is what shows that the scheduler takes every spacing from the
+registers. Each spacing is drawn above its test value and ``T_REFI`` below,
+so a register the controller ignored would break a stack rule or the
+refresh limit. The stack also counts command pairs that meet a rule at
+exactly its spacing (``tight_count``), and the test requires such a pair for
+tRCD, tRP, tCCD_S, tCCD_L, tRRD_S, tFAW, tRTW and tWTR_S, so those rules were
+reached at the new values and not at larger ones.
 
 A refresh sits in the command window for a few cycles, and ``STATUS.QUIESCED``
 is clear while it does. The tests therefore retry a locked-register write that
@@ -517,7 +532,9 @@ The random tests (``random``, ``random_hash``, ``random_recovery``,
 Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
-on both builds. The other directed tests run on one seed.
+on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
+or error values from the seed and run on two seeds as well. The other
+directed tests run on one seed.
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -696,6 +713,7 @@ Cover point                      Test                         Counts when
 ``cov_hazard_both_ways``         ``hazard``                   races resolved to the old and to the new line
 ``cov_refresh_pb``               ``refresh_pb``               enough REFPB for the intervals and no REFAB
 ``cov_refresh_ab``               ``refresh_ab``               enough REFAB for the intervals and no REFPB
+``cov_timing_program``           ``timing_program``           eight idle reads within the target of the new set
 ``cov_drain_hiwater``            ``drain_hiwater``            ``WR_HI_MARK`` writes were queued at once
 ``cov_drain_wait_read``          ``drain_wait_read``          the waiting read completed within 800 cycles
 ``cov_drain_r1wr2``              ``drain_r1wr2``              R1, W and R2 completed

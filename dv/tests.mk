@@ -50,6 +50,7 @@ TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align,large:$(t):1 small:$(t):1) \
                large:lock_wait:1 small_x:reset_scrub:14
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
+              $(foreach s,1 2,large:timing_program:$(s) small:timing_program:$(s)) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
               large:random:1 large:random:2 large:random:3 \
               small:random:1 small:random:2 small:random:3 small:random:4 \

@@ -258,6 +258,10 @@ module ilo_stack_model
     return stack.executed[kind];
   endfunction
 
+  function automatic int unsigned tight_count(ilo_stack_pkg::timing_rule_e rule);
+    return stack.rule_tight.exists(rule) ? stack.rule_tight[rule] : 0;
+  endfunction
+
   function automatic int unsigned dropped_count(cmd_e kind);
     return stack.dropped[kind];
   endfunction

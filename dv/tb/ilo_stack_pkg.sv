@@ -359,6 +359,8 @@ package ilo_stack_pkg;
     // Statistics
     int unsigned violations = 0;
     int unsigned rule_count[string];
+    // Pairs of commands at exactly the spacing of their rule, per rule
+    int unsigned rule_tight[timing_rule_e];
     int unsigned executed[16];
     int unsigned dropped[16];
     int unsigned alerts = 0;
@@ -491,6 +493,10 @@ package ilo_stack_pkg;
                       cmd_e kind, int bank, int min_gap);
       string earlier;
       string later;
+      if (cycle - first == longint'(min_gap)) begin
+        if (rule_tight.exists(rule)) rule_tight[rule]++;
+        else rule_tight[rule] = 1;
+      end
       if (cycle - first >= longint'(min_gap)) return;
       earlier = $sformatf("%s @%0d", cmd_text(first_kind, first_bank), first);
       later   = $sformatf("%s @%0d", cmd_text(kind, bank), cycle);

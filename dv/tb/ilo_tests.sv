@@ -510,6 +510,161 @@ task automatic test_refresh(bit all_bank);
   end
 endtask
 
+// A second timing set, slower in every spacing and latency and with a
+// shorter refresh interval, programmed while quiesced and given to the stack
+// models. The stack checks every rule against the new values under 2:1
+// traffic in per-bank and then all-bank mode, and idle reads keep to
+// 12 + t_rcd + rl of the new set.
+localparam logic [APB_ADDR_W-1:0] REG_TIMING1 = 12'h024;
+localparam logic [APB_ADDR_W-1:0] REG_TIMING2 = 12'h028;
+localparam logic [APB_ADDR_W-1:0] REG_TIMING4 = 12'h030;
+localparam logic [APB_ADDR_W-1:0] REG_TIMING5 = 12'h034;
+
+function automatic timing_cfg_t slow_timing();
+  timing_cfg_t t = test_timing();
+  t.t_rcd     += timer_t'(rng.range(1, 4));
+  t.t_rp      += timer_t'(rng.range(1, 4));
+  t.t_ras     += timer_t'(rng.range(2, 8));
+  t.t_rc       = t.t_ras + t.t_rp + timer_t'(rng.range(0, 3));
+  t.t_rtp     += timer_t'(rng.range(1, 3));
+  t.t_wr      += timer_t'(rng.range(1, 5));
+  t.t_ccd_s   += timer_t'(rng.range(1, 2));
+  t.t_ccd_l    = t.t_ccd_s + timer_t'(rng.range(1, 3));
+  t.t_rrd_s   += timer_t'(rng.range(1, 2));
+  t.t_rrd_l    = t.t_rrd_s + timer_t'(rng.range(1, 3));
+  t.t_faw      = 4 * t.t_rrd_s + timer_t'(rng.range(1, 6));
+  t.t_wtr_s   += timer_t'(rng.range(1, 3));
+  t.t_wtr_l    = t.t_wtr_s + timer_t'(rng.range(1, 4));
+  t.t_rtw     += timer_t'(rng.range(1, 4));
+  t.t_rfc_pb  += timer_t'(rng.range(4, 32));
+  t.t_rfc_ab  += 10'(rng.range(10, 80));
+  t.t_rrefd   += timer_t'(rng.range(1, 3));
+  t.t_mrd     += timer_t'(rng.range(1, 4));
+  t.t_refi    -= 16'(rng.range(300, 500));
+  t.rl        += lat_t'(rng.range(1, 6));
+  t.wl        += lat_t'(rng.range(1, 4));
+  t.alert_lat += lat_t'(rng.range(0, 2));
+  t.wpe_lat    = t.wl + lat_t'(rng.range(2, 4));
+  return t;
+endfunction
+
+function automatic logic [31:0] timing_word(timing_cfg_t t, int unsigned index);
+  case (index)
+    0: return {t.t_rc, t.t_ras, t.t_rp, t.t_rcd};
+    1: return {t.t_ccd_l, t.t_ccd_s, t.t_wr, t.t_rtp};
+    2: return {t.t_wtr_s, t.t_faw, t.t_rrd_l, t.t_rrd_s};
+    3: return {t.t_rrefd, t.t_rfc_pb, t.t_rtw, t.t_wtr_l};
+    4: return {8'd0, t.t_mrd, 6'd0, t.t_rfc_ab};
+    5: return {16'd0, t.t_refi};
+    default: return {3'd0, t.wpe_lat, 3'd0, t.alert_lat, 3'd0, t.wl, 3'd0, t.rl};
+  endcase
+endfunction
+
+function automatic int unsigned stack_tight(int unsigned pc, ilo_stack_pkg::timing_rule_e rule);
+  return pc == 0 ? u_stack0.tight_count(rule) : u_stack1.tight_count(rule);
+endfunction
+
+task automatic test_timing_program();
+  localparam int unsigned POSTPONE = 2;
+  localparam int unsigned READS = 8;
+  logic [APB_ADDR_W-1:0] regs[7] = '{REG_TIMING0, REG_TIMING1, REG_TIMING2, REG_TIMING3, REG_TIMING4,
+                                     REG_TIMING5, REG_LATENCY};
+  ilo_stack_pkg::timing_rule_e rules[$] = '{ilo_stack_pkg::RULE_TRCD, ilo_stack_pkg::RULE_TRP,
+                                            ilo_stack_pkg::RULE_TCCD_S, ilo_stack_pkg::RULE_TCCD_L,
+                                            ilo_stack_pkg::RULE_TRRD_S, ilo_stack_pkg::RULE_TFAW,
+                                            ilo_stack_pkg::RULE_TRTW, ilo_stack_pkg::RULE_TWTR_S};
+  timing_cfg_t  timing = slow_timing();
+  ilo_traffic_t shape = default_shape();
+  real          target = 12.0 + real'(timing.t_rcd) + real'(timing.rl);
+  logic [31:0]  value;
+
+  wait_init();
+  $display("timing set: t_rcd %0d t_rp %0d t_ras %0d t_rc %0d t_rtp %0d t_wr %0d t_ccd %0d/%0d t_rrd %0d/%0d t_faw %0d",
+           timing.t_rcd, timing.t_rp, timing.t_ras, timing.t_rc, timing.t_rtp, timing.t_wr, timing.t_ccd_s,
+           timing.t_ccd_l, timing.t_rrd_s, timing.t_rrd_l, timing.t_faw);
+  $display("timing set: t_wtr %0d/%0d t_rtw %0d t_rfc %0d/%0d t_rrefd %0d t_mrd %0d t_refi %0d rl %0d wl %0d alert_lat %0d wpe_lat %0d",
+           timing.t_wtr_s, timing.t_wtr_l, timing.t_rtw, timing.t_rfc_pb, timing.t_rfc_ab, timing.t_rrefd,
+           timing.t_mrd, timing.t_refi, timing.rl, timing.wl, timing.alert_lat, timing.wpe_lat);
+
+  // Program while quiesced, and the stacks take the same set
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
+  foreach (regs[i]) write_quiesced(regs[i], timing_word(timing, i));
+  for (int p = 0; p < NUM_PC; p++) stack_setup(p, timing, POSTPONE);
+  foreach (regs[i]) begin
+    apb.read_ok(regs[i], value);
+    require(value == timing_word(timing, i), $sformatf("timing register 0x%03h reads back", regs[i]));
+  end
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, POSTPONE));
+
+  // 2:1 traffic in per-bank mode, then in all-bank mode
+  shape.read_pct = 67;
+  shape.hot_pct  = 20;
+  for (int mode = 0; mode < 2; mode++) begin
+    longint unsigned start = cycle;
+    int unsigned     refpb0[NUM_PC];
+    int unsigned     refab0[NUM_PC];
+    for (int p = 0; p < NUM_PC; p++) begin
+      refpb0[p]     = commands(p, CMD_REFPB);
+      refab0[p]     = commands(p, CMD_REFAB);
+      feed_shape[p] = shape;
+      feed_on[p]    = 1;
+    end
+    wait_cycles(8 * timing.t_refi);
+    for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+    wait_idle();
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned intervals = int'((cycle - start) / timing.t_refi);
+      int unsigned pb = commands(p, CMD_REFPB) - refpb0[p];
+      int unsigned ab = commands(p, CMD_REFAB) - refab0[p];
+      $display("PC%0d: %0d per-bank and %0d all-bank refreshes in %0d intervals of %0d cycles", p, pb, ab,
+               intervals, timing.t_refi);
+      if (mode == 0) require(ab == 0 && pb >= NUM_BANKS * (intervals - 2 * POSTPONE - 1),
+                             "per-bank refreshes keep up with the programmed interval");
+      else require(pb == 0 && ab >= intervals - 2 * POSTPONE - 1,
+                   "all-bank refreshes keep up with the programmed interval");
+    end
+    if (mode == 0) begin
+      apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
+      write_quiesced(REG_CTRL, ctrl_word(1'b0, 1'b1, POSTPONE));
+      apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b1, POSTPONE));
+    end
+  end
+
+  // Rules met at exactly the programmed spacing, so the new values were used
+  for (int p = 0; p < NUM_PC; p++) begin
+    string counts = "";
+    foreach (rules[i]) begin
+      counts = {counts, $sformatf(" %s %0d", ilo_stack_pkg::rule_name(rules[i]), stack_tight(p, rules[i]))};
+      require(stack_tight(p, rules[i]) > 0, $sformatf("%s met at exactly its programmed value",
+                                                      ilo_stack_pkg::rule_name(rules[i])));
+    end
+    $display("PC%0d: command pairs at exactly the programmed spacing:%s", p, counts);
+    require(sb[p].reads_done > 200 && sb[p].writes_done > 100, "traffic both ways");
+  end
+
+  // Idle reads on banks without a refresh under way
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned worst = 0;
+    int unsigned taken = 0;
+    axi[p].set_shape(0, 0);
+    for (int tries = 0; tries < 3 * READS && taken < READS; tries++) begin
+      ilo_axi_txn  rd = line_read(axi_id_t'(tries % 16), 64'h0200_0000 + 64'h40 * rng.range(0, 1 << 20));
+      int unsigned latency;
+      wait_cycles(200);
+      axi[p].push(rd);
+      wait_done(rd, 1000, "idle read");
+      latency = int'(rd.first_resp_cycle - rd.addr_cycle);
+      if (refresh_left(p, rd.ax.addr, rd.addr_cycle, timing) > 0) continue;
+      taken++;
+      if (latency > worst) worst = latency;
+    end
+    require(taken == READS, $sformatf("%0d idle reads on banks without a refresh", READS));
+    perf("idle read latency, programmed timing (worst of 8)", p, real'(worst), "cycles", "<=", target);
+    require(real'(worst) <= target, "idle read latency within 12 + t_rcd + rl of the programmed set");
+    cov_timing_program: cover (taken == READS && real'(worst) <= target && tb_errors == 0);
+  end
+endtask
+
 // Narrow partial writes flood the write queue past the high watermark
 task automatic test_drain_hiwater();
   ilo_traffic_t    shape = default_shape();
@@ -1535,6 +1690,7 @@ bit test_body_done;
 `ILO_TEST("hazard", test_hazard())
 `ILO_TEST("refresh_pb", test_refresh(1'b0))
 `ILO_TEST("refresh_ab", test_refresh(1'b1))
+`ILO_TEST("timing_program", test_timing_program())
 `ILO_TEST("drain_hiwater", test_drain_hiwater())
 `ILO_TEST("drain_wait_read", test_drain_wait_read())
 `ILO_TEST("drain_r1wr2", test_drain_r1wr2())
