@@ -109,7 +109,9 @@ First review
        the read to that bank in 8 of 16 rounds, but the retry engine opens
        the bank two cycles after the first replayed activate, ahead of the
        refresh, so the case is not reached there and the run is a listed
-       known failure.
+       known failure. In all-bank mode ``alert_refab`` fails a REFAB in four
+       rounds and requires it sent again within half an interval, with every
+       first replay within 64 cycles.
    * - 11
      - With only the reserved read entries for merge reads, sub-line writes
        run at a few percent of line rate.

@@ -253,6 +253,11 @@ Test                         Stimulus                                           
                              them, and the first to fourth RD of the round fails        ``CNT_LINK_RETRY`` or
                                                                                         ``CNT_LINK_EXHAUSTED``, every read
                                                                                         OKAY, ``rd_dropped_after_replay``
+``alert_refab``              all-bank refresh and ``REF_POSTPONE`` 1 (set while         a dropped REFAB for each failing
+                             quiesced): four rounds of a failing REFAB, RD and WR, then REFAB and the next REFAB within half
+                             command-parity faults at 0.15 % per command and            an interval of its alert, nothing
+                             write-parity faults at 1 % per write for 8,000 cycles      owed at the end, first replay within
+                                                                                        64 cycles of every alert
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -330,6 +335,19 @@ opens B two cycles after the first replayed activate, ahead of B's refresh,
 so the test fails there and is a listed known failure. For each round that
 drops the read to B without a refresh under it, the test prints the
 commands the stack executed from the alert to B's REFPB.
+
+``alert_refab`` is the all-bank counterpart of ``alert_refresh``. With the
+test timing set a REFAB comes ``t_rp`` plus two cycles after the last
+precharge and nothing follows it within ``ALERT_LAT``, so only a failing
+REFAB itself is dropped. The dropped refresh is owed again, and with the
+channel count at one the refresh manager blocks activates and sends it once
+the recovery's PREA has closed every bank (17 cycles after the alert in the
+runs so far). A forgotten one would only come with the next tick, so the
+test requires the next REFAB within half an interval of the alert. Four
+forgotten ones would also pass the stack's limit of ``REF_POSTPONE + 1``.
+The test requires the 64-cycle bound of the first replay for every
+recovery, because in all-bank mode no refresh that the stack executed can
+hold the bank of an owed command.
 
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
@@ -753,6 +771,8 @@ Cover point                      Test                         Counts when
                                                               read was refreshing
 ``cov_alert_rd_late``            ``alert_rd_late``            a dropped RD replayed before its data slot, no
                                                               error
+``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
+                                                              writes dropped, no error
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
 ``cov_reg_header``               ``reg_header``               all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh

@@ -1392,6 +1392,107 @@ task automatic test_alert_refresh_owed();
   recovery_finish("alert_replay_refresh_owed");
 endtask
 
+// All-bank refresh under alerts, with REF_POSTPONE 1 so that the stack's
+// limit leaves no room for a lost refresh. Directed rounds fail a REFAB, a
+// RD or a WR, then random command-parity and write-parity faults run for a
+// while. Every recovery must replay its first read or write within 64
+// cycles of the alert. With the test timing set no command follows a REFAB
+// within the alert latency, and a REFAB comes t_rp plus two cycles after
+// the last precharge, so only a failing REFAB itself is dropped.
+//
+// A dropped REFAB is owed again. The channel count is then at least one, so
+// the manager blocks activates and sends the REFAB once the recovery's PREA
+// has closed every bank. We require it within half an interval of the
+// alert, because a forgotten one would only come with the next tick, and
+// four forgotten ones would also pass the stack's limit.
+task automatic test_alert_refab();
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned POSTPONE = 1;
+  localparam real CMD_RATE = 0.0015;
+  localparam real WPE_RATE = 0.01;
+  cmd_e         kinds[3] = '{CMD_REFAB, CMD_RD, CMD_WR};
+  ilo_traffic_t shape = default_shape();
+  int unsigned  refab_rounds[NUM_PC];
+  int unsigned  refab_drops[NUM_PC];
+  recovery_start(POSTPONE, 8);
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
+  write_quiesced(REG_CTRL, ctrl_word(1'b0, 1'b1, POSTPONE));
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b1, POSTPONE));
+  shape.hot_pct   = 70;
+  shape.hot_lines = 64;
+  shape.max_len   = 7;
+  for (int p = 0; p < NUM_PC; p++) begin
+    refab_rounds[p] = 0;
+    feed_shape[p]   = shape;
+    feed_on[p]      = 1;
+  end
+
+  // Directed faults
+  for (int round = 0; round < ROUNDS; round++) begin
+    foreach (kinds[k]) begin
+      for (int p = 0; p < NUM_PC; p++) begin
+        int unsigned start = stk_recoveries(p);
+        int unsigned refabs;
+        int unsigned paid;
+        int unsigned drops = stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR);
+        int          slot = (kinds[k] == CMD_REFAB) ? SLOT_MNT : SLOT_COL;
+        wait_cycles(rng.range(100, 400));
+        // The fault takes the next REFAB, so none runs between here and the drop
+        refabs = stk_dropped(p, CMD_REFAB);
+        paid   = stk_executed(p, CMD_REFAB);
+        stk_fault(p, slot, int'(kinds[k]));
+        wait_alert(p, start, 6000, $sformatf("the fault on a %s", kinds[k].name()));
+        wait_recovered(p, 3000);
+        if (stk_recoveries(p) > start) begin
+          ilo_stack_pkg::recovery_t rec = stk_recovery(p, start);
+          require(rec.kind == kinds[k] && rec.slot == slot, "the alert names the faulted command");
+        end
+        if (kinds[k] == CMD_REFAB && stk_recoveries(p) > start) begin
+          longint unsigned alert_at = stk_recovery(p, start).alert_cycle;
+          longint unsigned bound = alert_at + test_timing().t_refi / 2;
+          require(stk_dropped(p, CMD_REFAB) > refabs, "the failing REFAB is dropped");
+          while (stk_executed(p, CMD_REFAB) == paid && cycle < bound) @(posedge clk);
+          $display("PC%0d: REFAB dropped, the next one %0d cycles after the alert", p,
+                   int'(refab_cycle[p]) - int'(alert_at));
+          require(stk_executed(p, CMD_REFAB) > paid && stk_refresh_owed(p, -1) == 0,
+                  "a dropped REFAB issues again within half an interval of the alert");
+          if (stk_dropped(p, CMD_REFAB) > refabs && stk_executed(p, CMD_REFAB) > paid) refab_rounds[p]++;
+        end
+        if (stk_dropped(p, CMD_RD) + stk_dropped(p, CMD_WR) > drops) column_drops[p]++;
+      end
+    end
+  end
+
+  // Random faults
+  for (int p = 0; p < NUM_PC; p++) stk_rates(p, CMD_RATE, WPE_RATE);
+  wait_cycles(8000);
+  for (int p = 0; p < NUM_PC; p++) begin
+    stk_rates(p, 0.0, 0.0);
+    feed_on[p] = 0;
+  end
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_recovered(p, 3000);
+    for (int waited = 0; waited < int'(test_timing().t_refi) && stk_refresh_owed(p, -1) != 0; waited++)
+      @(posedge clk);
+    refab_drops[p] = stk_dropped(p, CMD_REFAB);
+    $display("PC%0d: %0d REFAB dropped in all, %0d still owed", p, refab_drops[p], stk_refresh_owed(p, -1));
+    require(stk_refresh_owed(p, -1) == 0, "every dropped REFAB issued again");
+  end
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+    collect_latency(p, rec_base[p]);
+    require(refab_rounds[p] == ROUNDS, "each failing REFAB dropped and paid again");
+    require(column_drops[p] > 0, "an alert dropped reads or writes in flight");
+    if (measured[p] > 0)
+      require(worst_latency[p] <= int'(ALERT_TARGET), "first replay within 64 cycles of every alert");
+    cov_alert_refab: cover (refab_rounds[p] == ROUNDS && column_drops[p] > 0 && tb_errors == 0);
+  end
+  wait_idle();
+  recovery_finish("alert_replay_refab");
+endtask
+
 `ILO_TEST("alert_read", test_alert_kind(CMD_RD))
 `ILO_TEST("alert_write", test_alert_kind(CMD_WR))
 `ILO_TEST("alert_refresh", test_alert_kind(CMD_REFPB))
@@ -1413,6 +1514,7 @@ endtask
 `ILO_TEST("alert_lat_long", test_alert_lat_long())
 `ILO_TEST("alert_link_same_cycle", test_alert_link_same_cycle())
 `ILO_TEST("alert_refresh_owed", test_alert_refresh_owed())
+`ILO_TEST("alert_refab", test_alert_refab())
 
 // Counterexample of the cycle model: write W and read R, in banks of two bank
 // groups, are dropped by an alert on W's WR. The recovery replays W, opens R's
