@@ -287,5 +287,6 @@ Targets and features:
   exact cycle (`hazard_retire_same_cycle` sweeps the write over 24 cycles
   around it).
 - The directed tests of the data-error and maintenance groups run on one
-  seed each. The random tests run on three seeds per build and the directed
-  recovery tests on two.
+  seed each, except `ecc_sweep`, which runs on two like `timing_program`.
+  The random tests run on three seeds per build and the directed recovery
+  tests on two.
