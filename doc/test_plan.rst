@@ -84,6 +84,11 @@ Test                 What it checks                                        Requi
 ``refresh_pb``       2:1 traffic for eight refresh intervals with          enough REFPB, no REFAB, stack
                      ``REF_POSTPONE`` 2 in per-bank mode                   debt check
 ``refresh_ab``       as above in all-bank mode (set while quiesced)        enough REFAB, no REFPB
+``timing_program``   a second timing set from the seed, every              every listed rule met at exactly its
+                     spacing and latency slower and ``T_REFI``             programmed spacing, refreshes keep up,
+                     shorter, written while quiesced and given to          eight idle reads within 12 + t_rcd + rl
+                     the stack models; 2:1 traffic in per-bank, then       of the new set
+                     all-bank mode, then idle reads
 ``drain_hiwater``    600 narrow partial writes from 4 IDs, no gaps         at least ``WR_HI_MARK`` writes
                                                                            queued at once, no hang
 ``drain_wait_read``  one queued write, a read of its line, 16 IDs          the read completes within 800 cycles
@@ -121,6 +126,16 @@ Test                 What it checks                                        Requi
 ``random``           everything mixed, shapes drawn from the seed          traffic in both directions
 ``random_hash``      ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
 ==================== ===================================================== =====================================
+
+``timing_program`` is the only test that moves the DRAM timing parameters
+away from the test timing set in both the controller and the stack models,
+so it is what shows that the scheduler takes every spacing from the
+registers. Each spacing is drawn above its test value and ``T_REFI`` below,
+so a register the controller ignored would break a stack rule or the
+refresh limit. The stack also counts command pairs that meet a rule at
+exactly its spacing (``tight_count``), and the test requires such a pair for
+tRCD, tRP, tCCD_S, tCCD_L, tRRD_S, tFAW, tRTW and tWTR_S, so those rules were
+reached at the new values and not at larger ones.
 
 A refresh sits in the command window for a few cycles, and ``STATUS.QUIESCED``
 is clear while it does. The tests therefore retry a locked-register write that
@@ -238,6 +253,11 @@ Test                         Stimulus                                           
                              them, and the first to fourth RD of the round fails        ``CNT_LINK_RETRY`` or
                                                                                         ``CNT_LINK_EXHAUSTED``, every read
                                                                                         OKAY, ``rd_dropped_after_replay``
+``alert_refab``              all-bank refresh and ``REF_POSTPONE`` 1 (set while         a dropped REFAB for each failing
+                             quiesced): four rounds of a failing REFAB, RD and WR, then REFAB and the next REFAB within half
+                             command-parity faults at 0.15 % per command and            an interval of its alert, nothing
+                             write-parity faults at 1 % per write for 8,000 cycles      owed at the end, first replay within
+                                                                                        64 cycles of every alert
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -315,6 +335,19 @@ opens B two cycles after the first replayed activate, ahead of B's refresh,
 so the test fails there and is a listed known failure. For each round that
 drops the read to B without a refresh under it, the test prints the
 commands the stack executed from the alert to B's REFPB.
+
+``alert_refab`` is the all-bank counterpart of ``alert_refresh``. With the
+test timing set a REFAB comes ``t_rp`` plus two cycles after the last
+precharge and nothing follows it within ``ALERT_LAT``, so only a failing
+REFAB itself is dropped. The dropped refresh is owed again, and with the
+channel count at one the refresh manager blocks activates and sends it once
+the recovery's PREA has closed every bank (17 cycles after the alert in the
+runs so far). A forgotten one would only come with the next tick, so the
+test requires the next REFAB within half an interval of the alert. Four
+forgotten ones would also pass the stack's limit of ``REF_POSTPONE + 1``.
+The test requires the 64-cycle bound of the first replay for every
+recovery, because in all-bank mode no refresh that the stack executed can
+hold the bank of an owed command.
 
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
@@ -394,6 +427,12 @@ Test                     Stimulus                                       Checked
                                                                          ``FIRST_UE_ADDR``; no link retry
 ``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
                          with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``ecc_sweep``            every single symbol of both codewords and       OKAY with the written line on every
+                         every pair of symbols of each codeword (two     read, ``CNT_CORRECTED`` equal to the
+                         pairs per line, codeword 1's shuffled), a       reads of those lines, nothing
+                         clean line after every two; read alone, in      uncorrectable, no link retry,
+                         4-line bursts without gaps and on random IDs    ``FIRST_CE_*`` naming the injected
+                                                                         symbols of the lines read alone
 ``link_errors``          uncaught flips of one and two symbols, galois   RD count per read, RRESP, and exact
                          patterns sent uncaught (uncorrectable and       ``CNT_LINK_RETRY``,
                          miscorrected), one and three lost reads, three  ``CNT_LINK_EXHAUSTED``,
@@ -433,6 +472,15 @@ Test                     Stimulus                                       Checked
                          stuck inside the stack
 ``random_errors_link``   as above with the pin stuck on the link         as above
 ======================== ============================================== ========================================
+
+``ecc_sweep`` holds the code's guarantee at the ports: every one- and
+two-symbol error in a codeword is corrected. Its 702 patterns are the 72
+single symbols and the 630 pairs of codeword 0, each beside a pair of
+codeword 1 in shuffled order, so every pair of either codeword occurs once,
+with random non-zero values from the seed. Before the reads the testbench
+decoder must correct each pattern on the stored codeword. The bursts put
+corrected and clean lines back to back through the decoder, so a clean line
+overtaking a corrected one shows up as wrong data.
 
 A lost read and a caught link error count alike. The first three failures of
 a read are retried and the fourth failing copy goes to ECC, so a read with
@@ -502,7 +550,9 @@ The random tests (``random``, ``random_hash``, ``random_recovery``,
 Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
-on both builds. The other directed tests run on one seed.
+on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
+or error values from the seed and run on two seeds as well. The other
+directed tests run on one seed.
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -681,6 +731,7 @@ Cover point                      Test                         Counts when
 ``cov_hazard_both_ways``         ``hazard``                   races resolved to the old and to the new line
 ``cov_refresh_pb``               ``refresh_pb``               enough REFPB for the intervals and no REFAB
 ``cov_refresh_ab``               ``refresh_ab``               enough REFAB for the intervals and no REFPB
+``cov_timing_program``           ``timing_program``           eight idle reads within the target of the new set
 ``cov_drain_hiwater``            ``drain_hiwater``            ``WR_HI_MARK`` writes were queued at once
 ``cov_drain_wait_read``          ``drain_wait_read``          the waiting read completed within 800 cycles
 ``cov_drain_r1wr2``              ``drain_r1wr2``              R1, W and R2 completed
@@ -720,6 +771,8 @@ Cover point                      Test                         Counts when
                                                               read was refreshing
 ``cov_alert_rd_late``            ``alert_rd_late``            a dropped RD replayed before its data slot, no
                                                               error
+``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
+                                                              writes dropped, no error
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
 ``cov_reg_header``               ``reg_header``               all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh
