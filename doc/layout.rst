@@ -121,9 +121,17 @@ utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
                          25 % for ``ilo_wr_data``, whose 21 macros left
                          no legal site for clock buffers at 40 %)
 pin spacing              one track
+clock pin                ``clk_i`` alone in the middle of the left edge,
+                         no other pin within 1 um (``syn/pnr_pins.tcl``)
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
 ======================== =================================================
+
+The clock pin is placed before the others because the router widens the
+clock net at its pin. With ``clk_i`` between two data pins one track apart,
+the first two runs of ``ilo_timing`` ended with the same two metal-spacing
+violations on M5, one against each neighbour. With the pin on its own, the
+third run routed clean.
 
 Checks
 ------
