@@ -13,6 +13,10 @@ NETLIST_LIBS  := $(addprefix $(NETLIST_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v as
                    asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
                    asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v) \
                  $(addprefix syn/models/,fakeregfile_64x64.v fakeregfile_128x64.v fakeregfile_32x46.v)
+# Verilator runs the flip-flops from syn/models/asap7_dff.v instead of the PDK's
+# UDP tables, which it turns into blocking updates that let a value pass two
+# flops in one clock edge. Icarus keeps the PDK models for the reset from X.
+NETLIST_VLIBS := $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v,$(NETLIST_LIBS)) syn/models/asap7_dff.v
 
 # Top-level run on the netlist. random_recovery has alerts on every seed, and
 # the caught link errors added by +LINK_RATE give it link retries.
@@ -69,15 +73,15 @@ $(NETLIST_DIR)/netlist.path: netlist-force
 
 netlist-present:
 	@test -s $(NETLIST_FILE) || { echo "FAIL netlist: no netlist at $(NETLIST_FILE)"; exit 1; }
-	@for f in $(NETLIST_LIBS); do test -s $$f || { echo "FAIL netlist: no cell model $$f"; exit 1; }; done
+	@for f in $(sort $(NETLIST_LIBS) $(NETLIST_VLIBS)); do test -s $$f || { echo "FAIL netlist: no cell model $$f"; exit 1; }; done
 
 .PHONY: netlist-present
 
 $(NETLIST_TB): $(NETLIST_DIR)/netlist.path $(NETLIST_FILE) $(TB_SRC) $(wildcard $(TB_DIR)/ilo_tests*.sv) \
-               $(NETLIST_PKGS) $(NETLIST_LIBS) | netlist-present
+               $(NETLIST_PKGS) $(NETLIST_VLIBS) | netlist-present
 	@mkdir -p $(@D)
 	$(SYNTH_TIME) -o $(@D)/build.time \
-	  verilator $(NETLIST_VFLAGS) -Mdir $(@D) $(NETLIST_PKGS) $(TB_SRC) $(NETLIST_FILE) $(NETLIST_LIBS) \
+	  verilator $(NETLIST_VFLAGS) -Mdir $(@D) $(NETLIST_PKGS) $(TB_SRC) $(NETLIST_FILE) $(NETLIST_VLIBS) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	@cat $(@D)/build.time
 	@if grep -q "port connection '.*' expects" $(@D)/build.log; then \
