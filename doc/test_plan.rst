@@ -125,7 +125,25 @@ Test                 What it checks                                        Requi
                                                                            the full write
 ``random``           everything mixed, shapes drawn from the seed          traffic in both directions
 ``random_hash``      ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
+``addr_map``         lines written and read one at a time: walking ones    every line at its mapped bank, row
+                     over every mapped line bit with ``BANK_HASH`` clear,  and column with the hash off and on
+                     walking zeros with it set, consecutive and random
+                     lines (random bits above ``ADDR_W`` on the small
+                     build) and the front-end document's example
 ==================== ===================================================== =====================================
+
+``addr_map`` takes the place of every line from the address map of the
+interface specification, which the testbench implements on its own
+(``spec_map``), and compares it with the WR and RD that the stack model
+executed for the line (bank group, bank, stack ID, the row the stack has
+open and the column). It also reads the stored line through the stack's
+backdoor at that place. The map implementation is checked first against the
+worked example of the front-end document on the large build. Walking ones
+and walking zeros keep the two phases on different lines, because a line
+written under one setting sits elsewhere under the other. On the small build
+the row is line bits 22:8, the 15 bits below ``ADDR_W``, and line bit 23 is
+AXI address bit 29, which is ignored. The field table of the interface
+specification gives 23:8 there.
 
 ``timing_program`` is the only test that moves the DRAM timing parameters
 away from the test timing set in both the controller and the stack models,
@@ -551,8 +569,9 @@ Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
 on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
-or error values from the seed and run on two seeds as well. The other
-directed tests run on one seed.
+or error values from the seed and run on two seeds as well, and so does
+``addr_map``, which takes its lines from it. The other directed tests run on
+one seed.
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -748,6 +767,8 @@ Cover point                      Test                         Counts when
 ``cov_merge_link_fail``          ``merge_link_fail``          every check of the merge, OKAY after the full write
 ``cov_random``                   ``random``                   reads and writes completed
 ``cov_random_hash``              ``random_hash``              reads and writes completed with the hash on
+``cov_addr_map``                 ``addr_map``                 every line at its mapped place, hash off
+``cov_addr_map_hash``            ``addr_map``                 every line at its mapped place, hash on
 ``cov_alert_read``               ``alert_read``               a RD alert dropped column commands, alerts named
 ``cov_alert_write``              ``alert_write``              the same for WR alerts
 ``cov_alert_refresh``            ``alert_refresh``            the same for REFPB alerts

@@ -1,0 +1,158 @@
+// Top-level tests: address map
+
+// Stack command log and backdoor by PC
+function automatic void feature_log(int unsigned pc, bit on);
+  if (pc == 0) u_stack0.set_cmd_log(on);
+  else u_stack1.set_cmd_log(on);
+endfunction
+
+function automatic bit feature_record(int unsigned pc, output ilo_stack_pkg::cmd_record_t record);
+  return pc == 0 ? u_stack0.next_cmd_record(record) : u_stack1.next_cmd_record(record);
+endfunction
+
+function automatic line_data_t feature_peek(int unsigned pc, dram_addr_t where);
+  line_data_t data;
+  check_t     check;
+  if (pc == 0) void'(u_stack0.peek(where, data, check));
+  else void'(u_stack1.peek(where, data, check));
+  return data;
+endfunction
+
+// Address map of the interface specification, from its field table
+localparam int unsigned MAP_SID_W = (NUM_SID > 1) ? $clog2(NUM_SID) : 0;
+localparam int unsigned MAP_LINE_W = ADDR_W - LINE_OFFSET_W;
+
+function automatic dram_addr_t spec_map(longint unsigned addr, bit hash);
+  longint unsigned line = (addr & ((64'd1 << ADDR_W) - 1)) >> LINE_OFFSET_W;
+  dram_addr_t      where = '0;
+  where.bank.bg  = bg_t'(line);
+  where.col      = col_t'(line >> 2);
+  where.bank.ba  = ba_t'(line >> 6);
+  where.bank.sid = sid_t'((line >> 8) & ((64'd1 << MAP_SID_W) - 1));
+  where.row      = row_t'(line >> (8 + MAP_SID_W));
+  if (hash) begin
+    where.bank.ba ^= where.row[1:0];
+    where.bank.bg ^= where.row[3:2];
+  end
+  return where;
+endfunction
+
+// AXI address of a bank, row and column with the hash off
+function automatic longint unsigned spec_addr(bank_addr_t bank, row_t row, col_t col);
+  longint unsigned line = longint'(bank.bg) | (longint'(col) << 2) | (longint'(bank.ba) << 6) |
+                          (longint'(bank.sid) << 8) | (longint'(row) << (8 + MAP_SID_W));
+  return line << LINE_OFFSET_W;
+endfunction
+
+function automatic string where_text(dram_addr_t where);
+  return $sformatf("sid %0d bg %0d ba %0d row 0x%04h col %0d", where.bank.sid, where.bank.bg, where.bank.ba,
+                   where.row, where.col);
+endfunction
+
+function automatic dram_addr_t record_where(ilo_stack_pkg::cmd_record_t record);
+  dram_addr_t where;
+  where.bank = bank_addr_t'(record.bank);
+  where.row  = record.row;
+  where.col  = record.col;
+  return where;
+endfunction
+
+// Address map
+
+// One line written and read back alone. The stack must execute exactly one
+// WR and one RD for it, both at the bank, row and column of the map, and
+// hold the written data there.
+task automatic map_line_check(int unsigned pc, longint unsigned addr, bit hash, ref int unsigned matched);
+  ilo_axi_txn                 wr = line_write(axi_id_t'(rng.range(0, 63)), addr);
+  ilo_axi_txn                 rd = line_read(axi_id_t'(rng.range(0, 63)), addr);
+  dram_addr_t                 expect_where = spec_map(addr, hash);
+  ilo_stack_pkg::cmd_record_t record;
+  int unsigned                writes = 0;
+  int unsigned                reads = 0;
+  int unsigned                wrong = 0;
+  line_data_t                 stored;
+
+  feature_log(pc, 1'b1);
+  axi[pc].push(wr);
+  wait_done(wr, 2000, "map write");
+  axi[pc].push(rd);
+  wait_done(rd, 2000, "map read");
+  wait_cycles(4);
+
+  while (feature_record(pc, record)) begin
+    if (record.kind != CMD_RD && record.kind != CMD_WR) continue;
+    if (record.kind == CMD_RD) reads++;
+    else writes++;
+    if (record_where(record) != expect_where) begin
+      wrong++;
+      tb_error($sformatf("PC%0d address 0x%08h (hash %0d): %s at %s, the map gives %s", pc, addr, hash,
+                         record.kind.name(), where_text(record_where(record)), where_text(expect_where)));
+    end
+  end
+  stored = feature_peek(pc, expect_where);
+  if (writes != 1 || reads != 1)
+    tb_error($sformatf("PC%0d address 0x%08h: %0d WR and %0d RD in the stack, expected one each", pc, addr, writes,
+                       reads));
+  if (stored != wr.data[0])
+    tb_error($sformatf("PC%0d address 0x%08h (hash %0d): the stack does not hold the written line at %s", pc, addr,
+                       hash, where_text(expect_where)));
+  if (writes == 1 && reads == 1 && wrong == 0 && stored == wr.data[0]) matched++;
+endtask
+
+// Walking ones over every mapped line bit with the hash off and walking zeros
+// with it on, so that each bit is seen alone in both settings. Random lines
+// carry random bits above ADDR_W, which the small build must ignore.
+task automatic map_phase(int unsigned pc, bit hash, output int unsigned total, output int unsigned matched);
+  longint unsigned mask = (64'd1 << MAP_LINE_W) - 1;
+  longint unsigned base = longint'(rng.next32()) & mask;
+  longint unsigned lines[$];
+  matched = 0;
+  lines.push_back(64'h48D);
+  for (int bit_index = 0; bit_index < MAP_LINE_W; bit_index++)
+    lines.push_back(hash ? (mask ^ (64'd1 << bit_index)) : (64'd1 << bit_index));
+  for (int i = 0; i < 8; i++) lines.push_back((base + longint'(i)) & mask);
+  for (int i = 0; i < 16; i++) lines.push_back(longint'(rng.next32()) & mask);
+  total = lines.size();
+  foreach (lines[i]) begin
+    longint unsigned addr = (lines[i] << LINE_OFFSET_W) | alias_bits();
+    map_line_check(pc, addr, hash, matched);
+  end
+  $display("PC%0d: %0d of %0d lines at the mapped bank, row and column with BANK_HASH %0d", pc, matched, total, hash);
+endtask
+
+task automatic test_addr_map();
+  logic [31:0] ctrl;
+  int unsigned total;
+  int unsigned matched;
+  dram_addr_t  example = spec_map(64'h0001_2345, 1'b0);
+  dram_addr_t  example_hash = spec_map(64'h0001_2345, 1'b1);
+
+  // The worked example of the front-end document, on the large build
+  if (NUM_SID == 4)
+    require(example.bank.bg == 1 && example.col == 3 && example.bank.ba == 2 && example.bank.sid == 0 &&
+            example.row == 1 && example_hash.bank.ba == 3 && example_hash.bank.bg == 1,
+            "the testbench map gives the documented example");
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) axi[p].set_shape(rng.range(0, 30), rng.range(0, 30));
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    map_phase(p, 1'b0, total, matched);
+    require(matched == total, "every line at its mapped place, hash off");
+    cov_addr_map: cover (matched == total && total > 0);
+  end
+
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  write_quiesced(REG_CTRL, ctrl_word(1'b0, 1'b0, 8) | 32'h8);
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8) | 32'h8);
+  apb.read_ok(REG_CTRL, ctrl);
+  require(ctrl[3], "CTRL.BANK_HASH set");
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    map_phase(p, 1'b1, total, matched);
+    require(matched == total, "every line at its mapped place, hash on");
+    cov_addr_map_hash: cover (matched == total && total > 0);
+  end
+  for (int p = 0; p < NUM_PC; p++) feature_log(p, 1'b0);
+endtask
+
+`ILO_TEST("addr_map", test_addr_map())
