@@ -130,6 +130,12 @@ Test                 What it checks                                        Requi
                      walking zeros with it set, consecutive and random
                      lines (random bits above ``ADDR_W`` on the small
                      build) and the front-end document's example
+``burst256``         256-beat INCR bursts at every size up to 16 bytes,    every 256-beat burst complete with
+                     full and partial strobes, aligned and unaligned       256 beats and OKAY, the short bursts
+                     starts, on IDs 0, 1, 31, 33, 62 and 63 with short     beside them complete
+                     bursts of the same IDs between them; every page read
+                     whole, then long reads and writes of the same pages
+                     at once
 ==================== ===================================================== =====================================
 
 ``addr_map`` takes the place of every line from the address map of the
@@ -144,6 +150,11 @@ written under one setting sits elsewhere under the other. On the small build
 the row is line bits 22:8, the 15 bits below ``ADDR_W``, and line bit 23 is
 AXI address bit 29, which is ignored. The field table of the interface
 specification gives 23:8 there.
+
+AXI4 allows 256 beats only for INCR bursts and a burst must not cross a 4 KB
+boundary, so ``burst256`` uses sizes of 16 bytes and less. A 16-byte burst of
+256 beats is a whole 4 KB page, or 64 line visits of four beats each. WRAP
+and FIXED bursts stop at 16 beats and are left to ``bursts``.
 
 ``timing_program`` is the only test that moves the DRAM timing parameters
 away from the test timing set in both the controller and the stack models,
@@ -569,9 +580,9 @@ Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
 on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
-or error values from the seed and run on two seeds as well, and so does
-``addr_map``, which takes its lines from it. The other directed tests run on
-one seed.
+or error values from the seed and run on two seeds as well, and so do
+``addr_map`` and ``burst256``, which take their lines and IDs from it. The
+other directed tests run on one seed.
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -769,6 +780,7 @@ Cover point                      Test                         Counts when
 ``cov_random_hash``              ``random_hash``              reads and writes completed with the hash on
 ``cov_addr_map``                 ``addr_map``                 every line at its mapped place, hash off
 ``cov_addr_map_hash``            ``addr_map``                 every line at its mapped place, hash on
+``cov_burst256``                 ``burst256``                 every 256-beat read and write complete
 ``cov_alert_read``               ``alert_read``               a RD alert dropped column commands, alerts named
 ``cov_alert_write``              ``alert_write``              the same for WR alerts
 ``cov_alert_refresh``            ``alert_refresh``            the same for REFPB alerts

@@ -1,4 +1,4 @@
-// Top-level tests: address map
+// Top-level tests: address map and 256-beat bursts
 
 // Stack command log and backdoor by PC
 function automatic void feature_log(int unsigned pc, bit on);
@@ -155,4 +155,106 @@ task automatic test_addr_map();
   for (int p = 0; p < NUM_PC; p++) feature_log(p, 1'b0);
 endtask
 
+// 256-beat bursts
+
+// A 256-beat INCR burst of 2^size bytes per beat inside one 4 KB page. A
+// first beat off the size alignment is allowed for INCR, and the span from
+// the aligned start must stay in the page.
+function automatic ilo_axi_txn long_burst(bit write, axi_id_t id, longint unsigned page, int unsigned size,
+                                          bit unaligned, int unsigned partial_pct);
+  int unsigned     size_bytes = 1 << size;
+  int unsigned     room = (4096 - 256 * size_bytes) / size_bytes;
+  longint unsigned addr = page + longint'(rng.range(0, room)) * size_bytes;
+  ilo_axi_txn      txn;
+  if (unaligned && size > 0) addr += rng.range(1, size_bytes - 1);
+  txn = make_burst(write, id, addr, 255, size, BURST_INCR);
+  if (write) fill_write(txn, partial_pct);
+  return txn;
+endfunction
+
+task automatic test_burst256();
+  localparam int unsigned PAGES = 6;
+  axi_id_t ids[6] = '{0, 63, 1, 33, 62, 31};
+
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned base = (64'h0300_0000 + 64'h1_0000 * rng.range(0, 255)) & ((64'd1 << ADDR_W) - 1);
+    ilo_axi_txn      long_list[$];
+    int unsigned     long_reads = 0;
+    int unsigned     long_writes = 0;
+    int unsigned     short_done = 0;
+    ilo_axi_txn      short_list[$];
+
+    axi[p].set_shape(rng.range(0, 30), rng.range(0, 30));
+
+    // Writes of every size that allows 256 beats, full and partial strobes,
+    // with short bursts on the same IDs and lines between them
+    for (int unsigned size = 0; size <= 4; size++) begin
+      for (int variant = 0; variant < 2; variant++) begin
+        longint unsigned page = base + 4096 * ((2 * size + variant) % PAGES);
+        axi_id_t         id = ids[rng.range(0, 5)];
+        ilo_axi_txn      txn = long_burst(1'b1, id, page, size, variant == 1, variant == 1 ? 40 : 0);
+        ilo_axi_txn      other;
+        long_list.push_back(txn);
+        axi[p].push(txn);
+        other = line_write(id, page + 64 * rng.range(0, 63));
+        short_list.push_back(other);
+        axi[p].push(other);
+        other = make_burst(1'b0, ids[rng.range(0, 5)], page + 64 * rng.range(0, 60), rng.range(0, 3), 6, BURST_INCR);
+        short_list.push_back(other);
+        axi[p].push(other);
+      end
+    end
+    wait_idle();
+
+    // Each page read whole in 16-byte beats, then reads of the write shapes
+    for (int page = 0; page < PAGES; page++) begin
+      ilo_axi_txn txn = make_burst(1'b0, ids[page], base + 4096 * page, 255, 4, BURST_INCR);
+      long_list.push_back(txn);
+      axi[p].push(txn);
+    end
+    for (int unsigned size = 0; size <= 4; size++) begin
+      ilo_axi_txn txn = long_burst(1'b0, ids[rng.range(0, 5)], base + 4096 * rng.range(0, PAGES - 1), size,
+                                   rng.chance(50), 0);
+      long_list.push_back(txn);
+      axi[p].push(txn);
+      txn = line_read(ids[rng.range(0, 5)], txn.ax.addr);
+      short_list.push_back(txn);
+      axi[p].push(txn);
+    end
+    wait_idle();
+
+    // Long reads and writes of the same pages at once, on mixed IDs
+    for (int i = 0; i < 12; i++) begin
+      bit         write = rng.chance(50);
+      ilo_axi_txn txn = long_burst(write, ids[rng.range(0, 5)], base + 4096 * rng.range(0, PAGES - 1),
+                                   rng.range(0, 4), rng.chance(50), 30);
+      long_list.push_back(txn);
+      axi[p].push(txn);
+      if (rng.chance(50)) begin
+        txn = make_burst(1'b0, ids[rng.range(0, 5)], base + 4096 * rng.range(0, PAGES - 1) + 64 * rng.range(0, 63),
+                         0, rng.range(0, 6), BURST_INCR);
+        short_list.push_back(txn);
+        axi[p].push(txn);
+      end
+    end
+    wait_idle();
+
+    foreach (long_list[i]) begin
+      ilo_axi_txn txn = long_list[i];
+      if (!txn.done) continue;
+      if (txn.write && txn.w_beats == 256) long_writes++;
+      if (!txn.write && txn.beats_seen == 256 && txn.slverr_beats == 0) long_reads++;
+    end
+    foreach (short_list[i]) short_done += short_list[i].done;
+    $display("PC%0d: %0d of %0d 256-beat bursts complete (%0d writes, %0d reads), %0d of %0d short bursts", p,
+             long_writes + long_reads, long_list.size(), long_writes, long_reads, short_done, short_list.size());
+    require(long_writes + long_reads == long_list.size(), "every 256-beat burst complete with 256 beats and OKAY");
+    require(short_done == short_list.size(), "every short burst beside them complete");
+    require(long_writes >= 10 && long_reads >= 11, "256-beat reads and writes");
+    cov_burst256: cover (long_writes >= 10 && long_reads >= 11 && long_writes + long_reads == long_list.size());
+  end
+endtask
+
 `ILO_TEST("addr_map", test_addr_map())
+`ILO_TEST("burst256", test_burst256())
