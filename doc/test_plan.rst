@@ -136,6 +136,11 @@ Test                 What it checks                                        Requi
                      bursts of the same IDs between them; every page read
                      whole, then long reads and writes of the same pages
                      at once
+``sched_order``      eight rounds of a read that opens a bank, an older    hits in age order before the miss and
+                     miss to another row and eight younger hits; then      two ACT per round; drains that start
+                     three rounds of writes sent one at a time up to       at the high mark and end at the low
+                     ``WR_HI_MARK`` under a full read queue, with both     mark, no write below it while reads
+                     marks drawn from the seed, no valid gaps or stalls    wait, the rest once none wait
 ==================== ===================================================== =====================================
 
 ``addr_map`` takes the place of every line from the address map of the
@@ -155,6 +160,31 @@ AXI4 allows 256 beats only for INCR bursts and a burst must not cross a 4 KB
 boundary, so ``burst256`` uses sizes of 16 bytes and less. A 16-byte burst of
 256 beats is a whole 4 KB page, or 64 line visits of four beats each. WRAP
 and FIXED bursts stop at 16 beats and are left to ``bursts``.
+
+``sched_order`` sees two rules of the scheduler document at the PHY through
+the stack model's command log. The first is FR-FCFS: a row hit goes ahead of
+an older miss, a bank is precharged for a miss only when no hit to it is
+pending (until ``RD_AGE_LIMIT``), and among equals the oldest entry wins. In
+each round read X opens bank B on row R, then an older miss M to another row
+of B and eight hits H1 to H8 on R follow without gaps. The stack must execute
+the RD of X, H1 to H8 in that order, and then M's RD, with one ACT of R and
+one of M's row. tRAS alone would allow M's precharge after the fourth hit. A
+round in which B is refreshed, or a PREA or REFAB comes, is not counted, and
+at most two of the eight may be lost that way.
+
+The second rule is the write drain. With an AXI read ready and no urgent
+write, write mode starts when the write count reaches ``WR_HI_MARK`` and ends
+when it is down to ``WR_LO_MARK``. The count follows the grants late, so a
+drain may go up to four writes below the low mark. The test draws the marks
+from the seed, sets ``WR_AGE_LIMIT`` to 1,023 so that no write becomes
+urgent, and keeps the read queue full with reads of one stack ID, which issue
+at about half the column rate. Reads and writes use different halves of the
+port, so no read waits on a write. The writes of a round are sent one at a
+time, each 12 cycles after the previous one's last W beat. The first WR of
+the round must come after the last of them (a write is enqueued only after
+its last W beat), the drain must take ``WR_HI_MARK - WR_LO_MARK`` to four more
+writes, no WR may follow for 360 cycles while reads are served, and once the
+reads stop the writes left must drain.
 
 ``timing_program`` is the only test that moves the DRAM timing parameters
 away from the test timing set in both the controller and the stack models,
@@ -581,8 +611,9 @@ background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
 on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
 or error values from the seed and run on two seeds as well, and so do
-``addr_map`` and ``burst256``, which take their lines and IDs from it. The
-other directed tests run on one seed.
+``addr_map``, ``burst256`` and ``sched_order``, which take their lines, IDs
+and watermarks from it. The other directed tests run on one seed.
+
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -781,6 +812,8 @@ Cover point                      Test                         Counts when
 ``cov_addr_map``                 ``addr_map``                 every line at its mapped place, hash off
 ``cov_addr_map_hash``            ``addr_map``                 every line at its mapped place, hash on
 ``cov_burst256``                 ``burst256``                 every 256-beat read and write complete
+``cov_row_hit_first``            ``sched_order``              hits before the older miss in every counted round
+``cov_drain_low_mark``           ``sched_order``              every drain between the marks, the rest drained
 ``cov_alert_read``               ``alert_read``               a RD alert dropped column commands, alerts named
 ``cov_alert_write``              ``alert_write``              the same for WR alerts
 ``cov_alert_refresh``            ``alert_refresh``            the same for REFPB alerts

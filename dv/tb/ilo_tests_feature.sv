@@ -1,4 +1,4 @@
-// Top-level tests: address map and 256-beat bursts
+// Top-level tests: address map, 256-beat bursts and scheduler order
 
 // Stack command log and backdoor by PC
 function automatic void feature_log(int unsigned pc, bit on);
@@ -256,5 +256,234 @@ task automatic test_burst256();
   end
 endtask
 
+// Scheduler order
+
+localparam logic [APB_ADDR_W-1:0] REG_SCHED0 = 12'h040;
+
+// Row hits before an older miss. A read X opens bank B on one row, an older
+// miss M to another row of B follows it, and HITS younger reads hit X's row.
+// The hits must all be served on the open row, oldest first, before M's
+// precharge, so the stack sees X, the hits in order, then M, and only two
+// ACTs to B. tRAS alone would allow M's precharge from the fourth hit on.
+task automatic hit_first_round(int unsigned pc, int unsigned bank, output bit clean, output bit ordered);
+  localparam int unsigned HITS = 8;
+  bank_addr_t                 b = bank_addr_t'(bank);
+  row_t                       open_row = row_t'(rng.range(0, (1 << ROW_W) - 1));
+  row_t                       miss_row = open_row ^ row_t'(rng.range(1, (1 << ROW_W) - 1));
+  col_t                       cols[16];
+  col_t                       expect_cols[$];
+  col_t                       seen_cols[$];
+  row_t                       act_rows[$];
+  ilo_stack_pkg::cmd_record_t record;
+  bit                         disturbed = 0;
+
+  foreach (cols[i]) cols[i] = col_t'(i);
+  for (int i = 15; i > 0; i--) begin
+    int unsigned j = rng.range(0, i);
+    col_t        keep = cols[i];
+    cols[i] = cols[j];
+    cols[j] = keep;
+  end
+  expect_cols.push_back(cols[0]);
+  for (int h = 0; h < HITS; h++) expect_cols.push_back(cols[2+h]);
+  expect_cols.push_back(cols[1]);
+
+  wait_cycles(100);
+  feature_log(pc, 1'b1);
+  axi[pc].push(line_read(1, spec_addr(b, open_row, cols[0])));
+  axi[pc].push(line_read(2, spec_addr(b, miss_row, cols[1])));
+  for (int h = 0; h < HITS; h++) axi[pc].push(line_read(axi_id_t'(3 + h), spec_addr(b, open_row, cols[2+h])));
+  wait_idle();
+  wait_cycles(4);
+
+  while (feature_record(pc, record)) begin
+    bit mine = record.bank == int'(bank);
+    if (record.kind == CMD_REFAB || record.kind == CMD_PREA || (mine && record.kind == CMD_REFPB)) disturbed = 1;
+    if (!mine) continue;
+    if (record.kind == CMD_ACT) act_rows.push_back(record.row);
+    if (record.kind == CMD_RD) seen_cols.push_back(record.col);
+  end
+  feature_log(pc, 1'b0);
+
+  clean   = !disturbed;
+  ordered = seen_cols.size() == expect_cols.size() && act_rows.size() == 2 && act_rows[0] == open_row &&
+            act_rows[1] == miss_row;
+  foreach (seen_cols[i]) if (ordered && seen_cols[i] != expect_cols[i]) ordered = 0;
+  if (disturbed) begin
+    $display("NOTE PC%0d: bank %0d refreshed or precharged from outside during the round, not counted", pc, bank);
+  end else if (!ordered) begin
+    string text = "";
+    foreach (seen_cols[i]) text = {text, $sformatf(" %0d", seen_cols[i])};
+    text = {text, " expected"};
+    foreach (expect_cols[i]) text = {text, $sformatf(" %0d", expect_cols[i])};
+    tb_error($sformatf("PC%0d bank %0d: RD columns%s, %0d ACT (rows 0x%04h then 0x%04h expected)", pc, bank, text,
+                       act_rows.size(), open_row, miss_row));
+  end
+endtask
+
+// Write drains between the watermarks, with reads always waiting
+int unsigned     drain_wlast     [NUM_PC];
+int unsigned     drain_wr        [NUM_PC];
+int unsigned     drain_rd        [NUM_PC];
+longint unsigned drain_last_wr   [NUM_PC];
+bit              drain_armed     [NUM_PC];
+int              drain_first_pend[NUM_PC];
+int unsigned     drain_min_reads [NUM_PC];
+bit              drain_sample = 0;
+
+always @(posedge clk) begin : drain_watch
+  for (int p = 0; p < NUM_PC; p++) begin
+    phy_cmd_t column;
+    column = phy_cmd[p][SLOT_COL];
+    if (column.valid && column.cmd == CMD_WR) begin
+      if (drain_armed[p]) begin
+        drain_first_pend[p] = int'(drain_wlast[p]) - int'(drain_wr[p]);
+        drain_armed[p]      = 0;
+      end
+      drain_wr[p]++;
+      drain_last_wr[p] = cycle;
+    end
+    if (column.valid && column.cmd == CMD_RD) drain_rd[p]++;
+    if (w_valid[p] && w_ready[p] && w[p].last) drain_wlast[p]++;
+    if (drain_sample && axi[p] != null && axi[p].reads_open < drain_min_reads[p])
+      drain_min_reads[p] = axi[p].reads_open;
+  end
+end
+
+// Reads feed the lower half of the port, in one stack ID, so that they issue
+// at about half the column rate and the read queue stays full
+bit read_stream_on = 0;
+
+task automatic drain_read_feed(int unsigned pc);
+  longint unsigned half = (64'd1 << (MAP_LINE_W - 1)) - 1;
+  while (read_stream_on) begin
+    @(posedge clk);
+    while (axi[pc].ar_queue.size() < 8) begin
+      longint unsigned line = longint'(rng.next32()) & half & ~(longint'((1 << MAP_SID_W) - 1) << 8);
+      axi[pc].push(line_read(axi_id_t'(rng.range(0, 31)), line << LINE_OFFSET_W));
+    end
+  end
+endtask
+
+function automatic longint unsigned drain_write_addr();
+  longint unsigned line = (64'd1 << (MAP_LINE_W - 1)) | (longint'(rng.next32()) & ((64'd1 << (MAP_LINE_W - 1)) - 1));
+  return line << LINE_OFFSET_W;
+endfunction
+
+task automatic test_sched_order();
+  localparam int unsigned HIT_ROUNDS = 8;
+  localparam int unsigned DRAIN_ROUNDS = 3;
+  localparam int unsigned HOLD = 300;
+  localparam int unsigned OVERSHOOT = 4;
+  localparam int unsigned PACE = 12;
+  int unsigned lo_mark = NUM_PC == 1 ? rng.range(5, 7) : rng.range(8, 14);
+  int unsigned hi_mark = lo_mark + (NUM_PC == 1 ? rng.range(4, 6) : rng.range(8, 16));
+
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) axi[p].set_shape(0, 0);
+
+  // Row hits first
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned clean_rounds = 0;
+    int unsigned ordered_rounds = 0;
+    int unsigned last_bank = NUM_BANKS;
+    for (int round = 0; round < HIT_ROUNDS; round++) begin
+      int unsigned bank;
+      bit          clean;
+      bit          ordered;
+      do bank = rng.range(0, NUM_BANKS - 1); while (bank == last_bank);
+      last_bank = bank;
+      hit_first_round(p, bank, clean, ordered);
+      clean_rounds += clean;
+      ordered_rounds += clean && ordered;
+    end
+    $display("PC%0d: row hits ahead of the older miss in %0d of %0d undisturbed rounds", p, ordered_rounds,
+             clean_rounds);
+    require(clean_rounds >= HIT_ROUNDS - 2, "most rounds free of refreshes");
+    require(ordered_rounds == clean_rounds, "row hits before the older miss, oldest first, on the open row");
+    cov_row_hit_first: cover (clean_rounds >= HIT_ROUNDS - 2 && ordered_rounds == clean_rounds);
+  end
+
+  // Watermarks, programmed from the seed. The write age limit is at its
+  // largest so that only the watermarks decide. Every round starts with the
+  // read queue full and the write queue empty, and stops the reads at its
+  // end so that the writes below the low mark drain.
+  $display("WR_HI_MARK %0d, WR_LO_MARK %0d", hi_mark, lo_mark);
+  apb.write_ok(REG_SCHED0, {8'd0, 8'd32, 1'b0, 7'(lo_mark), 1'b0, 7'(hi_mark)});
+  apb.write_ok(REG_SCHED1, {6'd0, 10'd1023, 6'd0, 10'd256});
+  for (int p = 0; p < NUM_PC; p++) begin
+    longint unsigned written[$];
+    int unsigned     good_rounds = 0;
+    axi[p].max_reads = 128;
+
+    for (int round = 0; round < DRAIN_ROUNDS; round++) begin
+      int unsigned start = drain_wr[p];
+      int unsigned reads_before;
+      int unsigned drained;
+      int unsigned waited = 0;
+      bit          round_ok;
+
+      read_stream_on = 1;
+      fork
+        drain_read_feed(p);
+      join_none
+      wait_cycles(400);
+
+      // Exactly enough writes to reach the high mark, one at a time, so that
+      // a drain one write early would start before the last one is sent
+      drain_min_reads[p]  = 1000;
+      drain_sample        = 1;
+      drain_first_pend[p] = -1;
+      drain_armed[p]      = 1;
+      for (int unsigned i = 0; i < hi_mark; i++) begin
+        longint unsigned addr = drain_write_addr();
+        int unsigned     sent = drain_wlast[p];
+        written.push_back(addr);
+        axi[p].push(line_write(axi_id_t'(40 + i % 8), addr));
+        while (drain_wlast[p] == sent) @(posedge clk);
+        wait_cycles(PACE);
+      end
+      while (drain_wr[p] - start < hi_mark - lo_mark && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+      while (cycle - drain_last_wr[p] < 60) @(posedge clk);
+      drained      = drain_wr[p] - start;
+      reads_before = drain_rd[p];
+      wait_cycles(HOLD);
+      drain_sample = 0;
+
+      $display("PC%0d round %0d: %0d writes queued, first WR with %0d written, %0d drained, %0d left; %0d more WR and %0d RD in the next %0d cycles; at least %0d reads open",
+               p, round, hi_mark, drain_first_pend[p], drained, hi_mark - drained, drain_wr[p] - start - drained,
+               drain_rd[p] - reads_before, HOLD, drain_min_reads[p]);
+      require(drain_min_reads[p] >= RD_ENTRIES / 2, "reads waiting throughout the round");
+      require(drain_first_pend[p] >= int'(hi_mark), "no write drain before the high mark");
+      require(drained >= hi_mark - lo_mark && drained <= hi_mark - lo_mark + OVERSHOOT,
+              "the drain ends at the low mark");
+      require(drain_wr[p] - start == drained, "no write while reads wait below the high mark");
+      require(drain_rd[p] - reads_before >= HOLD / 8, "reads served after the drain");
+      round_ok = drain_first_pend[p] >= int'(hi_mark) && drained >= hi_mark - lo_mark &&
+                 drained <= hi_mark - lo_mark + OVERSHOOT && drain_wr[p] - start == drained;
+
+      // With no read left the writes below the low mark drain too
+      read_stream_on = 0;
+      wait_idle();
+      waited = 0;
+      while (drain_wr[p] < drain_wlast[p] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      require(drain_wr[p] == drain_wlast[p], "the writes left drain once no read waits");
+      good_rounds += round_ok && drain_wr[p] == drain_wlast[p];
+    end
+
+    foreach (written[i]) axi[p].push(line_read(axi_id_t'(48 + i % 8), written[i]));
+    wait_idle();
+    axi[p].max_reads = 64;
+    cov_drain_low_mark: cover (good_rounds == DRAIN_ROUNDS);
+  end
+endtask
+
 `ILO_TEST("addr_map", test_addr_map())
 `ILO_TEST("burst256", test_burst256())
+`ILO_TEST("sched_order", test_sched_order())
