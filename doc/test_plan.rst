@@ -320,6 +320,16 @@ Test                         Stimulus                                           
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
+``random_link``              ``random_recovery``'s faults for 10,000 cycles, caught     ``CNT_LINK_RETRY`` and
+                             link errors at 3 % per read, and every 300 to 700 cycles   ``CNT_LINK_EXHAUSTED`` equal to the
+                             a caught link error on the next RD with a command-parity   retried and exhausted copies and
+                             fault on one of the next three column commands             together to the link errors
+                                                                                        injected, ``CNT_CORRECTED``,
+                                                                                        nothing uncorrectable,
+                                                                                        ``CNT_WPE_REPLAY`` and
+                                                                                        ``CNT_WPE_EXHAUSTED``, an alert
+                                                                                        within 32 cycles of a link error,
+                                                                                        no PC fatal
 ============================ ========================================================== ===================================
 
 Three tests are the counterexamples of the recovery models (recovery model
@@ -407,6 +417,18 @@ forgotten ones would also pass the stack's limit of ``REF_POSTPONE + 1``.
 The test requires the 64-cycle bound of the first replay for every
 recovery, because in all-bank mode no refresh that the stack executed can
 hold the bank of an owed command.
+
+``random_link`` mixes the two kinds of recovery. A read that the stack
+executed and sent with a caught link error is a link failure even when an
+alert drops the commands after it, and a read that an alert dropped sent
+nothing, so it keeps its try count. The stack model's copies of every
+executed read therefore decide each count, with the rule of the read path:
+a copy that fails parity is retried unless it is the fourth failure in a row
+of its line, which goes to ECC. The test requires the stack's link errors to
+equal the retried plus exhausted copies, and ``CNT_LINK_RETRY`` and
+``CNT_LINK_EXHAUSTED`` to equal those two numbers. At the rates used, an
+exhausted read is rare. ``CNT_ALERT`` must equal the alerts the stack raised,
+as in every recovery test.
 
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
@@ -605,7 +627,9 @@ changes the cycle limit.
 The seed starts the test's own generator, the generators of both AXI masters
 (valid gaps and ready stalls) and the fault generators of the stack models.
 The random tests (``random``, ``random_hash``, ``random_recovery``,
-``random_errors`` and ``random_errors_link``) run on three seeds per build.
+``random_errors`` and ``random_errors_link``) run on three seeds per build,
+except ``random_link``, which runs on seeds 1 and 2 on the large build and 1
+to 3 on the small one.
 Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
@@ -613,7 +637,6 @@ on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
 or error values from the seed and run on two seeds as well, and so do
 ``addr_map``, ``burst256`` and ``sched_order``, which take their lines, IDs
 and watermarks from it. The other directed tests run on one seed.
-
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -840,6 +863,7 @@ Cover point                      Test                         Counts when
 ``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
                                                               writes dropped, no error
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
+``cov_random_link``              ``random_link``              link errors counted exactly, an alert beside one
 ``cov_reg_header``               ``reg_header``               all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh
 ``cov_errlog``                   ``errlog``                   every counter, capture and status bit, no error

@@ -57,8 +57,9 @@ TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(foreach s,4 5 6,large:random_hash:$(s)) $(foreach s,5 6 7,small:random_hash:$(s)) \
               large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
               small_x:random:11 small_x:random:15 small_x:random:16 small_x:first_access:12 small_x:reset_traffic:13
-# Address map, 256-beat bursts and scheduler order
-TB_TESTS   += $(foreach t,addr_map burst256 sched_order,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
+# Address map, 256-beat bursts, scheduler order, and link errors beside alerts
+TB_TESTS   += $(foreach t,addr_map burst256 sched_order,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
+              $(foreach s,1 2,large:random_link:$(s)) $(foreach s,1 2 3,small:random_link:$(s))
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it

@@ -1,4 +1,4 @@
-// Top-level tests: address map, 256-beat bursts and scheduler order
+// Top-level tests: address map, 256-beat bursts, scheduler order, link errors beside alerts
 
 // Stack command log and backdoor by PC
 function automatic void feature_log(int unsigned pc, bit on);
@@ -484,6 +484,156 @@ task automatic test_sched_order();
   end
 endtask
 
+// Link errors beside alerts
+
+// Caught link errors as the stack injects them, by stack cycle
+bit              link_watch = 0;
+int unsigned     link_seen  [NUM_PC];
+longint          link_cycles[NUM_PC][$];
+
+always @(posedge clk) begin : link_error_watch
+  if (link_watch) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned count;
+      count = link_injected(p);
+      if (count != link_seen[p]) begin
+        link_cycles[p].push_back(p == 0 ? u_stack0.now() : u_stack1.now());
+        link_seen[p] = count;
+      end
+    end
+  end
+end
+
+function automatic void feature_link_rate(int unsigned pc, real rate, int symbols);
+  if (pc == 0) u_stack0.set_link_error_rate(rate, symbols, -1, 1'b1);
+  else u_stack1.set_link_error_rate(rate, symbols, -1, 1'b1);
+endfunction
+
+// Recoveries whose failing command came within `span` cycles of a link error
+function automatic int unsigned alerts_near_link(int unsigned pc, int unsigned from, longint span);
+  int unsigned count = 0;
+  for (int unsigned i = from; i < stk_recoveries(pc); i++) begin
+    ilo_stack_pkg::recovery_t rec = stk_recovery(pc, i);
+    foreach (link_cycles[pc][j]) begin
+      longint gap = link_cycles[pc][j] - rec.fail_cycle;
+      if (gap >= -span && gap <= span) begin
+        count++;
+        break;
+      end
+    end
+  end
+  return count;
+endfunction
+
+// Directed pairs on top of the random faults: a caught link error on the next
+// RD, then a command-parity fault on one of the next three column commands,
+// so that the alert comes while the failed read waits for its retry
+bit          pair_on = 0;
+int unsigned pair_count[NUM_PC];
+
+task automatic link_alert_pairs(int unsigned pc);
+  while (pair_on) begin
+    int unsigned count;
+    int unsigned waited = 0;
+    wait_cycles(rng.range(300, 700));
+    if (!pair_on) break;
+    count = link_injected(pc);
+    inject_link(pc, 1);
+    while (link_injected(pc) == count && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    stk_fault(pc, SLOT_COL, -1, rng.range(0, 2));
+    pair_count[pc]++;
+  end
+endtask
+
+// Command-parity and write-parity faults and caught link errors together
+// under random traffic. Every caught link error is one link failure: a retry,
+// or on the fourth failure in a row of a read the decoder's turn. The copies
+// the stack sent tell which.
+task automatic test_random_link();
+  localparam real CMD_RATE = 0.0015;
+  localparam real WPE_RATE = 0.01;
+  localparam real LINK_RATE = 0.03;
+  localparam int unsigned CYCLES = 10000;
+  ilo_traffic_t shape = default_shape();
+  ilo_errlog_t  log[NUM_PC];
+  int unsigned  wpe0[NUM_PC];
+  int unsigned  link0[NUM_PC];
+
+  recovery_start();
+  copy_log(1'b1);
+  shape.hot_lines = 128;
+  for (int p = 0; p < NUM_PC; p++) begin
+    wpe0[p]      = stk_wpe(p);
+    link0[p]     = link_injected(p);
+    link_seen[p] = link0[p];
+    link_cycles[p].delete();
+    shape.read_pct = rng.range(50, 70);
+    feed_shape[p]  = shape;
+    feed_on[p]     = 1;
+    stk_rates(p, CMD_RATE, WPE_RATE);
+    feature_link_rate(p, LINK_RATE, rng.range(1, 2));
+  end
+  link_watch = 1;
+  pair_on    = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    automatic int unsigned pc = p;
+    pair_count[pc] = 0;
+    fork
+      link_alert_pairs(pc);
+    join_none
+  end
+  wait_cycles(CYCLES);
+  pair_on = 0;
+  wait_cycles(2100);
+  for (int p = 0; p < NUM_PC; p++) begin
+    stk_rates(p, 0.0, 0.0);
+    feature_link_rate(p, 0.0, 1);
+    feed_on[p] = 0;
+  end
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) read_back(p, shape.hot_base, shape.hot_lines, shape.hot_stride);
+  wait_idle();
+  wait_cycles(100);
+  link_watch = 0;
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned links = link_injected(p) - link0[p];
+    int unsigned alerts = stk_alerts(p) - alert_base[p];
+    int unsigned wpe = stk_wpe(p) - wpe0[p];
+    int unsigned near = alerts_near_link(p, rec_base[p], 32);
+    int unsigned replays;
+    int unsigned wpe_exhausted;
+    logic [31:0] status;
+    collect_latency(p, rec_base[p]);
+    errlog_read(p, log[p]);
+    log_count(p, LOG_WPE_REPLAY, replays);
+    log_count(p, LOG_WPE_EXHAUSTED, wpe_exhausted);
+    $display("PC%0d: stack injected %0d link errors, %0d alerts (%0d within 32 cycles of a link error, %0d directed pairs), %0d write-parity errors",
+             p, links, alerts, near, pair_count[p], wpe);
+    $display("PC%0d: copies retried %0d, exhausted %0d, corrected %0d; CNT_WPE_REPLAY %0d, CNT_WPE_EXHAUSTED %0d", p,
+             sb[p].copies_retried, sb[p].copies_exhausted, sb[p].copies_corrected, replays, wpe_exhausted);
+    require(links > 0 && alerts > 0 && wpe > 0, "link errors, alerts and write-parity errors injected");
+    require(pair_count[p] > 0 && near > 0, "an alert within 32 cycles of a link error");
+    require(sb[p].reads_done > 200 && sb[p].writes_done > 100, "traffic both ways");
+    require(sb[p].copies_retried + sb[p].copies_exhausted == links, "every caught link error failed parity");
+    require(log[p].link_retry == sb[p].copies_retried, "CNT_LINK_RETRY counts every retried link error");
+    require(log[p].link_exhausted == sb[p].copies_exhausted, "CNT_LINK_EXHAUSTED counts four failures in a row");
+    require(log[p].link_retry + log[p].link_exhausted == links, "every injected link error counted once");
+    require(log[p].corrected == sb[p].copies_corrected, "CNT_CORRECTED matches the corrected copies");
+    require(log[p].uncorrectable == 0 && log[p].merge_uncorrectable == 0, "nothing uncorrectable");
+    require(replays + wpe_exhausted == wpe, "CNT_WPE_REPLAY and CNT_WPE_EXHAUSTED count every write-parity error");
+    apb.read_ok(REG_STATUS, status);
+    require(status[9:8] == 2'b00, "no PC fatal");
+    cov_random_link: cover (near > 0 && log[p].link_retry + log[p].link_exhausted == links && links > 0);
+  end
+  recovery_finish("alert_replay_link");
+  copy_log(1'b0);
+endtask
+
 `ILO_TEST("addr_map", test_addr_map())
 `ILO_TEST("burst256", test_burst256())
 `ILO_TEST("sched_order", test_sched_order())
+`ILO_TEST("random_link", test_random_link())
