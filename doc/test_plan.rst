@@ -638,6 +638,14 @@ or error values from the seed and run on two seeds as well, and so do
 ``addr_map``, ``burst256`` and ``sched_order``, which take their lines, IDs
 and watermarks from it. The other directed tests run on one seed.
 
+Every check of ``addr_map``, ``burst256``, ``sched_order`` and
+``random_link`` was also run once against a copy of the test with that
+check's expected value broken (the map fields swapped or the hash left out,
+255 beats, a line of the model altered, the miss expected before the hits,
+each watermark bound moved past its limit, each counter expected one off),
+on the small build with seed 1 and for a few of them on the large build. Each
+copy failed, and the test as committed passes.
+
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
 from the same runs (coverage document).
