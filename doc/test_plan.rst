@@ -125,7 +125,66 @@ Test                 What it checks                                        Requi
                                                                            the full write
 ``random``           everything mixed, shapes drawn from the seed          traffic in both directions
 ``random_hash``      ``random`` with ``CTRL.BANK_HASH`` set while quiesced traffic in both directions
+``addr_map``         lines written and read one at a time: walking ones    every line at its mapped bank, row
+                     over every mapped line bit with ``BANK_HASH`` clear,  and column with the hash off and on
+                     walking zeros with it set, consecutive and random
+                     lines (random bits above ``ADDR_W`` on the small
+                     build) and the front-end document's example
+``burst256``         256-beat INCR bursts at every size up to 16 bytes,    every 256-beat burst complete with
+                     full and partial strobes, aligned and unaligned       256 beats and OKAY, the short bursts
+                     starts, on IDs 0, 1, 31, 33, 62 and 63 with short     beside them complete
+                     bursts of the same IDs between them; every page read
+                     whole, then long reads and writes of the same pages
+                     at once
+``sched_order``      eight rounds of a read that opens a bank, an older    hits in age order before the miss and
+                     miss to another row and eight younger hits; then      two ACT per round; drains that start
+                     three rounds of writes sent one at a time up to       at the high mark and end at the low
+                     ``WR_HI_MARK`` under a full read queue, with both     mark, no write below it while reads
+                     marks drawn from the seed, no valid gaps or stalls    wait, the rest once none wait
 ==================== ===================================================== =====================================
+
+``addr_map`` takes the place of every line from the address map of the
+interface specification, which the testbench implements on its own
+(``spec_map``), and compares it with the WR and RD that the stack model
+executed for the line (bank group, bank, stack ID, the row the stack has
+open and the column). It also reads the stored line through the stack's
+backdoor at that place. The map implementation is checked first against the
+worked example of the front-end document on the large build. Walking ones
+and walking zeros keep the two phases on different lines, because a line
+written under one setting sits elsewhere under the other. On the small build
+the row is line bits 22:8, the 15 bits below ``ADDR_W``, and line bit 23 is
+AXI address bit 29, which is ignored. The field table of the interface
+specification gives 23:8 there.
+
+AXI4 allows 256 beats only for INCR bursts and a burst must not cross a 4 KB
+boundary, so ``burst256`` uses sizes of 16 bytes and less. A 16-byte burst of
+256 beats is a whole 4 KB page, or 64 line visits of four beats each. WRAP
+and FIXED bursts stop at 16 beats and are left to ``bursts``.
+
+``sched_order`` sees two rules of the scheduler document at the PHY through
+the stack model's command log. The first is FR-FCFS: a row hit goes ahead of
+an older miss, a bank is precharged for a miss only when no hit to it is
+pending (until ``RD_AGE_LIMIT``), and among equals the oldest entry wins. In
+each round read X opens bank B on row R, then an older miss M to another row
+of B and eight hits H1 to H8 on R follow without gaps. The stack must execute
+the RD of X, H1 to H8 in that order, and then M's RD, with one ACT of R and
+one of M's row. tRAS alone would allow M's precharge after the fourth hit. A
+round in which B is refreshed, or a PREA or REFAB comes, is not counted, and
+at most two of the eight may be lost that way.
+
+The second rule is the write drain. With an AXI read ready and no urgent
+write, write mode starts when the write count reaches ``WR_HI_MARK`` and ends
+when it is down to ``WR_LO_MARK``. The count follows the grants late, so a
+drain may go up to four writes below the low mark. The test draws the marks
+from the seed, sets ``WR_AGE_LIMIT`` to 1,023 so that no write becomes
+urgent, and keeps the read queue full with reads of one stack ID, which issue
+at about half the column rate. Reads and writes use different halves of the
+port, so no read waits on a write. The writes of a round are sent one at a
+time, each 12 cycles after the previous one's last W beat. The first WR of
+the round must come after the last of them (a write is enqueued only after
+its last W beat), the drain must take ``WR_HI_MARK - WR_LO_MARK`` to four more
+writes, no WR may follow for 360 cycles while reads are served, and once the
+reads stop the writes left must drain.
 
 ``timing_program`` is the only test that moves the DRAM timing parameters
 away from the test timing set in both the controller and the stack models,
@@ -261,6 +320,16 @@ Test                         Stimulus                                           
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
+``random_link``              ``random_recovery``'s faults for 10,000 cycles, caught     ``CNT_LINK_RETRY`` and
+                             link errors at 3 % per read, and every 300 to 700 cycles   ``CNT_LINK_EXHAUSTED`` equal to the
+                             a caught link error on the next RD with a command-parity   retried and exhausted copies and
+                             fault on one of the next three column commands             together to the link errors
+                                                                                        injected, ``CNT_CORRECTED``,
+                                                                                        nothing uncorrectable,
+                                                                                        ``CNT_WPE_REPLAY`` and
+                                                                                        ``CNT_WPE_EXHAUSTED``, an alert
+                                                                                        within 32 cycles of a link error,
+                                                                                        no PC fatal
 ============================ ========================================================== ===================================
 
 Three tests are the counterexamples of the recovery models (recovery model
@@ -348,6 +417,18 @@ forgotten ones would also pass the stack's limit of ``REF_POSTPONE + 1``.
 The test requires the 64-cycle bound of the first replay for every
 recovery, because in all-bank mode no refresh that the stack executed can
 hold the bank of an owed command.
+
+``random_link`` mixes the two kinds of recovery. A read that the stack
+executed and sent with a caught link error is a link failure even when an
+alert drops the commands after it, and a read that an alert dropped sent
+nothing, so it keeps its try count. The stack model's copies of every
+executed read therefore decide each count, with the rule of the read path:
+a copy that fails parity is retried unless it is the fourth failure in a row
+of its line, which goes to ECC. The test requires the stack's link errors to
+equal the retried plus exhausted copies, and ``CNT_LINK_RETRY`` and
+``CNT_LINK_EXHAUSTED`` to equal those two numbers. At the rates used, an
+exhausted read is rare. ``CNT_ALERT`` must equal the alerts the stack raised,
+as in every recovery test.
 
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
@@ -546,13 +627,24 @@ changes the cycle limit.
 The seed starts the test's own generator, the generators of both AXI masters
 (valid gaps and ready stalls) and the fault generators of the stack models.
 The random tests (``random``, ``random_hash``, ``random_recovery``,
-``random_errors`` and ``random_errors_link``) run on three seeds per build.
+``random_errors`` and ``random_errors_link``) run on three seeds per build,
+except ``random_link``, which runs on seeds 1 and 2 on the large build and 1
+to 3 on the small one.
 Every directed recovery test also takes something from the seed, whether
 background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
 on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
-or error values from the seed and run on two seeds as well. The other
-directed tests run on one seed.
+or error values from the seed and run on two seeds as well, and so do
+``addr_map``, ``burst256`` and ``sched_order``, which take their lines, IDs
+and watermarks from it. The other directed tests run on one seed.
+
+Every check of ``addr_map``, ``burst256``, ``sched_order`` and
+``random_link`` was also run once against a copy of the test with that
+check's expected value broken (the map fields swapped or the hash left out,
+255 beats, a line of the model altered, the miss expected before the hits,
+each watermark bound moved past its limit, each counter expected one off),
+on the small build with seed 1 and for a few of them on the large build. Each
+copy failed, and the test as committed passes.
 
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
@@ -748,6 +840,11 @@ Cover point                      Test                         Counts when
 ``cov_merge_link_fail``          ``merge_link_fail``          every check of the merge, OKAY after the full write
 ``cov_random``                   ``random``                   reads and writes completed
 ``cov_random_hash``              ``random_hash``              reads and writes completed with the hash on
+``cov_addr_map``                 ``addr_map``                 every line at its mapped place, hash off
+``cov_addr_map_hash``            ``addr_map``                 every line at its mapped place, hash on
+``cov_burst256``                 ``burst256``                 every 256-beat read and write complete
+``cov_row_hit_first``            ``sched_order``              hits before the older miss in every counted round
+``cov_drain_low_mark``           ``sched_order``              every drain between the marks, the rest drained
 ``cov_alert_read``               ``alert_read``               a RD alert dropped column commands, alerts named
 ``cov_alert_write``              ``alert_write``              the same for WR alerts
 ``cov_alert_refresh``            ``alert_refresh``            the same for REFPB alerts
@@ -774,6 +871,7 @@ Cover point                      Test                         Counts when
 ``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
                                                               writes dropped, no error
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
+``cov_random_link``              ``random_link``              link errors counted exactly, an alert beside one
 ``cov_reg_header``               ``reg_header``               all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh
 ``cov_errlog``                   ``errlog``                   every counter, capture and status bit, no error
