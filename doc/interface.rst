@@ -117,7 +117,7 @@ bank group 1:0           consecutive lines rotate over bank groups
 column     5:2           64-byte column in a 1 KB row
 bank       7:6
 stack ID   9:8           absent in the small build
-row        24:10         23:8 in the small build, 15 bits
+row        24:10         22:8 in the small build, 15 bits
 ========== ============= ===========================================
 
 With ``CTRL.BANK_HASH`` set, the bank field is XORed with row bits 1:0 and
