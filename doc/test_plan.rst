@@ -153,8 +153,7 @@ worked example of the front-end document on the large build. Walking ones
 and walking zeros keep the two phases on different lines, because a line
 written under one setting sits elsewhere under the other. On the small build
 the row is line bits 22:8, the 15 bits below ``ADDR_W``, and line bit 23 is
-AXI address bit 29, which is ignored. The field table of the interface
-specification gives 23:8 there.
+AXI address bit 29, which is ignored.
 
 AXI4 allows 256 beats only for INCR bursts and a burst must not cross a 4 KB
 boundary, so ``burst256`` uses sizes of 16 bytes and less. A 16-byte burst of
