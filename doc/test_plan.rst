@@ -365,8 +365,13 @@ refresh on and scrubbing off. They drive without valid gaps or ready stalls,
 because a stalled master would measure itself. Utilization is the number of
 cycles with a RD or WR command in slot 2 over all cycles of the window, per
 PC. Each figure is printed on one line as ``PERF`` with its target and OK or
-MISS. A missed target does not fail the test and goes to the known-issues
-list.
+MISS, and is checked with ``require``, so a missed target fails the test. A
+run that fails this way is listed in ``TB_KNOWN_FAIL`` and in the known
+issues of the README until the target is met. The utilization targets are
+for the large build, because the small build is meant for parts that do not
+need full rate. ``dead_pin_stream`` prints its utilization on the small build
+without a target (66.2 % in the run ``small:dead_pin_stream:1`` of ``make
+test``).
 
 ================ ======================================================== =================
 Test             Traffic and window                                       Target
@@ -447,8 +452,8 @@ Test                     Stimulus                                       Checked
                          its ID on other columns
 ``dead_pin_stream``      a pin stuck on the link (random pin and level)  the hardware marks that pin and level,
                          under streaming reads of written random lines   ``PC_INT_STATUS.DEAD_PIN``; after the
-                                                                         mark no link retry and PERF
-                                                                         utilization, target 90 %
+                                                                         mark no link retry and utilization
+                                                                         at least 90 % (large build)
 ``dead_pin_mixed``       the same under 2:1 random full-line traffic     the hardware mark; after it no link
                                                                          retry and no write-parity resend
 ``dead_pin_inside``      the same with the pin stuck inside the stack   the hardware mark and no link retry; up

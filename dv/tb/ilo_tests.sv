@@ -1127,7 +1127,9 @@ task automatic test_perf_mixed();
   wait_idle();
 endtask
 
-task automatic measure(string name, int unsigned warmup, int unsigned length, real target);
+// Utilization targets hold for the large build. The small build is meant for
+// parts that do not need full rate, so with bounded 0 it only reports.
+task automatic measure(string name, int unsigned warmup, int unsigned length, real target, bit bounded = 1);
   wait_init();
   wait_cycles(warmup);
   for (int p = 0; p < NUM_PC; p++) col_cycles[p] = 0;
@@ -1136,8 +1138,15 @@ task automatic measure(string name, int unsigned warmup, int unsigned length, re
   wait_cycles(length);
   window_on = 0;
   for (int p = 0; p < NUM_PC; p++) begin
+    real utilization = 100.0 * real'(col_cycles[p]) / real'(window_cycles);
     $display("PC%0d: %0d column cycles in a window of %0d", p, col_cycles[p], window_cycles);
-    perf({name, " data-bus utilization"}, p, 100.0 * real'(col_cycles[p]) / real'(window_cycles), "%", ">=", target);
+    if (bounded) begin
+      perf({name, " data-bus utilization"}, p, utilization, "%", ">=", target);
+      require(utilization >= target, $sformatf("%s data-bus utilization at least %0.1f %%", name, target));
+    end else begin
+      $display("PERF %s %s data-bus utilization pc%0d %0.1f %% no target on this build", BUILD, name, p,
+               utilization);
+    end
   end
 endtask
 

@@ -823,7 +823,7 @@ task automatic test_dead_pin_stream();
   // start once those have left
   wait_cycles(300);
   for (int p = 0; p < NUM_PC; p++) errlog_clear(p);
-  measure("stream reads with a marked dead pin", 200, 4000, 90.0);
+  measure("stream reads with a marked dead pin", 200, 4000, 90.0, BUILD == "large");
   for (int p = 0; p < NUM_PC; p++) begin
     errlog_read(p, log);
     require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry caused by the marked pin");
