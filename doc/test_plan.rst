@@ -301,11 +301,15 @@ The time from the alert on ``phy_alert_i`` to the first replayed read or
 write on the PHY is printed as ``PERF alert_replay`` (and
 ``alert_replay_stream``, ``alert_replay_restart``, ``alert_replay_long``,
 ``alert_replay_random`` from the tests of those shapes) with the target of 64
-cycles, the worst recovery of the test per PC. The interface specification
-holds the same bound when the stack is refreshing the bank of the oldest owed
-command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
-alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
-12 attempts waited behind a refresh.
+cycles, the worst recovery of the test per PC. Every test that prints it
+fails when that recovery misses the target. ``alert_lat_long`` runs with
+``ALERT_LAT`` 12, outside the test timing set for which the specification
+gives the bound, so it prints ``alert_replay_long`` without a target. The
+interface specification holds the same bound when the stack is refreshing
+the bank of the oldest owed command. ``alert_ref_open_bank`` looks for that
+case and prints it as ``PERF alert_replay_refresh``, checked against the
+same target, when it finds it, or a ``NOTE`` when no replay of its 12
+attempts waited behind a refresh.
 
 A refresh can also start during a recovery. With ``REF_POSTPONE`` 1 a
 per-bank refresh is urgent from its rotation tick, and the refresh manager

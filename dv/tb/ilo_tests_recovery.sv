@@ -321,8 +321,10 @@ function automatic void collect_latency(int unsigned pc, int unsigned from);
   end
 endfunction
 
-// Common end checks of a recovery test
-task automatic recovery_finish(string perf_name);
+// Common end checks of a recovery test. The 64-cycle bound of the first
+// replay is given for the test timing set only, so a test that changes
+// ALERT_LAT reports its figure without a target (bounded 0).
+task automatic recovery_finish(string perf_name, bit bounded = 1);
   hold_check = 0;
   for (int p = 0; p < NUM_PC; p++) begin
     int unsigned alerts;
@@ -336,7 +338,14 @@ task automatic recovery_finish(string perf_name);
     require(stk_owed(p) == 0, "nothing owed is lost");
     if (perf_name != "") begin
       require(measured[p] > 0, "at least one recovery replayed a read or write");
-      if (measured[p] > 0) perf(perf_name, p, real'(worst_latency[p]), "cycles", "<=", real'(ALERT_TARGET));
+      if (measured[p] > 0 && bounded) begin
+        perf(perf_name, p, real'(worst_latency[p]), "cycles", "<=", real'(ALERT_TARGET));
+        require(worst_latency[p] <= int'(ALERT_TARGET),
+                $sformatf("first replay within %0d cycles of every alert", ALERT_TARGET));
+      end else if (measured[p] > 0) begin
+        $display("PERF %s %s pc%0d %0d cycles, no target outside the test timing set", BUILD, perf_name, p,
+                 worst_latency[p]);
+      end
     end
   end
 endtask
@@ -1012,8 +1021,11 @@ task automatic test_alert_ref_open_bank();
     end
     require(during > 0, "bank B's refresh issued during a recovery");
     cov_alert_ref_open_bank: cover (during > 0);
-    if (waits > 0) perf("alert_replay_refresh", p, real'(worst_wait), "cycles", "<=", real'(ALERT_TARGET));
-    else
+    if (waits > 0) begin
+      perf("alert_replay_refresh", p, real'(worst_wait), "cycles", "<=", real'(ALERT_TARGET));
+      require(worst_wait <= int'(ALERT_TARGET),
+              $sformatf("first replay within %0d cycles behind a refresh of its bank", ALERT_TARGET));
+    end else
       $display("NOTE PC%0d: in %0d attempts no replay waited behind a refresh of its bank", p, ATTEMPTS);
     collect_latency(p, rec_base[p]);
   end
@@ -1170,7 +1182,7 @@ task automatic test_alert_lat_long();
     end
     collect_latency(p, rec_base[p]);
   end
-  recovery_finish("alert_replay_long");
+  recovery_finish("alert_replay_long", 1'b0);
 endtask
 
 // A link retry and an alert close together, with the alert swept across the
