@@ -434,8 +434,10 @@ Test                     Stimulus                                       Checked
                          a corrected and an uncorrectable line           ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
                                                                          (address and symbol registers) and
                                                                          ``FIRST_UE_ADDR``; no link retry
-``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
-                         with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``ecc_latency``          pairs of idle reads to two columns of one row,  every corrected read at most 6 cycles
+                         a clean one, then one with one or two symbol    slower than the clean read of its
+                         errors per codeword, until eight pairs meet no  pair, eight such pairs within 40,
+                         maintenance (40 pairs at most)                  ``CNT_CORRECTED``; PERF worst pair
 ``ecc_sweep``            every single symbol of both codewords and       OKAY with the written line on every
                          every pair of symbols of each codeword (two     read, ``CNT_CORRECTED`` equal to the
                          pairs per line, codeword 1's shuffled), a       reads of those lines, nothing
@@ -481,6 +483,18 @@ Test                     Stimulus                                       Checked
                          stuck inside the stack
 ``random_errors_link``   as above with the pin stuck on the link         as above
 ======================== ============================================== ========================================
+
+``ecc_latency`` compares each corrected read with a clean read of another
+column in the same bank and row. Each read comes after at least 200 idle
+cycles, when ``IDLE_CLOSE`` has closed the bank, so both reads open the row
+and differ only in the decoder path. A read is left out when a maintenance
+command on the PHY could have held it between its AR handshake and its first
+R beat: a REFPB of its own bank or a REFAB still running (``t_rfc_pb``,
+``t_rfc_ab``), a REFPB of another bank of its stack ID within ``t_rrefd``, or
+a MRW within ``t_mrd``. A pair counts only when neither read is left out, and
+the test prints the pairs it left out with the command each met. Every pair
+that counts must stay within 6 cycles, and the test fails unless eight pairs
+count within 40.
 
 ``ecc_sweep`` holds the code's guarantee at the ports: every one- and
 two-symbol error in a codeword is corrected. Its 702 patterns are the 72

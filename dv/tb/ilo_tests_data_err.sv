@@ -314,59 +314,138 @@ task automatic test_cell_errors();
   end
 endtask
 
-// Corrected read latency against a clean one, both idle, AR to first R beat
-task automatic test_ecc_latency();
-  wait_init();
-  for (int p = 0; p < NUM_PC; p++) begin
-    longint unsigned clean[8];
-    longint unsigned dirty[8];
-    longint unsigned all[$];
-    int unsigned     clean_lat[$];
-    int unsigned     dirty_lat[$];
-    ilo_errlog_t     log;
-    real             clean_median;
-    real             dirty_median;
-    axi[p].set_shape(0, 0);
-    for (int i = 0; i < 8; i++) begin
-      clean[i] = 64'h0A00_0000 + 64'h10_0000 * i + 64'h40 * rng.range(0, 4095);
-      dirty[i] = clean[i] + 64'h8_0000;
-      all.push_back(clean[i]);
-      all.push_back(dirty[i]);
+// Maintenance commands on the PHY, kept while maintenance_log_on is set
+typedef struct {
+  longint unsigned cycle;
+  cmd_e            cmd;
+  bank_addr_t      bank;
+} ilo_maintenance_t;
+
+bit               maintenance_log_on = 0;
+ilo_maintenance_t maintenance_log[NUM_PC][$];
+
+always @(posedge clk) begin : maintenance_monitor
+  if (maintenance_log_on) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      phy_cmd_t c;
+      c = phy_cmd[p][SLOT_MNT];
+      if (c.valid) maintenance_log[p].push_back('{cycle: cycle, cmd: c.cmd, bank: c.bank});
     end
-    write_lines(p, all);
-    wait_cycles(20);
+  end
+end
+
+// The maintenance command that could have held a read of `addr` while it was
+// outstanding, or -1. REFPB of its own bank and REFAB hold it for their
+// t_rfc, REFPB of another bank of its stack ID for t_rrefd, and MRW for t_mrd.
+function automatic int maintenance_hold(int unsigned pc, longint unsigned addr, ilo_axi_txn rd,
+                                        timing_cfg_t timing);
+  dram_addr_t where = stack_addr(pc, addr);
+  foreach (maintenance_log[pc][i]) begin
+    ilo_maintenance_t m = maintenance_log[pc][i];
+    int unsigned      hold = 0;
+    case (m.cmd)
+      CMD_REFPB: begin
+        if (m.bank == where.bank) hold = timing.t_rfc_pb;
+        else if (m.bank.sid == where.bank.sid) hold = timing.t_rrefd;
+      end
+      CMD_REFAB: hold = timing.t_rfc_ab;
+      default:   hold = timing.t_mrd;
+    endcase
+    if (hold > 0 && m.cycle < rd.first_resp_cycle && m.cycle + longint'(hold) > rd.addr_cycle) return int'(i);
+  end
+  return -1;
+endfunction
+
+// Corrected read latency, AR handshake to first R beat, against a clean read
+// of another column in the same bank and row. Each read of a pair comes after
+// at least 200 idle cycles, by when IDLE_CLOSE (32) has closed the bank, so
+// both open the row. A pair counts only when neither read could have been
+// held by maintenance (maintenance_hold), and every pair that counts must
+// stay within the bound of the requirements.
+task automatic test_ecc_latency();
+  localparam int unsigned PAIRS = 8;
+  localparam int unsigned MAX_PAIRS = 40;
+  localparam int BOUND = 6;
+  timing_cfg_t timing = test_timing();
+  wait_init();
+  maintenance_log_on = 1;
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned counted = 0;
+    int unsigned left_out = 0;
+    int unsigned tries = 0;
+    int          worst = 0;
+    ilo_errlog_t log;
+    axi[p].set_shape(0, 0);
+    maintenance_log[p].delete();
     errlog_clear(p);
-    for (int i = 0; i < 8; i++) begin
-      line_data_t data = '0;
-      check_t     check = '0;
-      // Two symbols in each codeword for half of them, one for the rest
+
+    while (counted < PAIRS && tries < MAX_PAIRS) begin
+      int unsigned     bank = rng.range(0, NUM_BANKS - 1);
+      int unsigned     row = rng.range(0, 4095);
+      int unsigned     col = rng.range(0, 15);
+      longint unsigned clean = bank_line(bank, row, col);
+      longint unsigned dirty = bank_line(bank, row, (col + rng.range(1, 15)) % 16);
+      longint unsigned lines[$] = '{clean, dirty};
+      line_data_t      data = '0;
+      check_t          check = '0;
+      ilo_axi_txn      clean_rd;
+      ilo_axi_txn      dirty_rd;
+      int              clean_hold;
+      int              dirty_hold;
+      int              extra;
+
+      // Two symbols in each codeword in every other pair, one in the rest
+      write_lines(p, lines);
       for (int cw = 0; cw < NUM_CW; cw++) begin
         int unsigned first = rng.range(0, RS_N - 1);
         ilo_rs_ref::put(data, check, cw, first, symbol_t'(rng.range(1, 255)));
-        if (i % 2 == 0) ilo_rs_ref::put(data, check, cw, (first + 1 + rng.range(0, RS_N - 2)) % RS_N,
-                                        symbol_t'(rng.range(1, 255)));
+        if (tries % 2 == 0)
+          ilo_rs_ref::put(data, check, cw, (first + 1 + rng.range(0, RS_N - 2)) % RS_N,
+                          symbol_t'(rng.range(1, 255)));
       end
-      stack_cell(p, dirty[i], data, check);
+      stack_cell(p, dirty, data, check);
+      tries++;
+
+      // Random pauses, so the reads do not keep one phase of the refresh rotation
+      wait_cycles(200 + rng.range(0, 99));
+      clean_rd = line_read(axi_id_t'(tries % 16), clean);
+      axi[p].push(clean_rd);
+      wait_done(clean_rd, 1000, "clean read");
+      wait_cycles(200 + rng.range(0, 99));
+      dirty_rd = line_read(axi_id_t'(16 + tries % 16), dirty);
+      axi[p].push(dirty_rd);
+      wait_done(dirty_rd, 1000, "corrected read");
+
+      clean_hold = maintenance_hold(p, clean, clean_rd, timing);
+      dirty_hold = maintenance_hold(p, dirty, dirty_rd, timing);
+      extra = int'(dirty_rd.first_resp_cycle - dirty_rd.addr_cycle) -
+              int'(clean_rd.first_resp_cycle - clean_rd.addr_cycle);
+      if (clean_hold >= 0 || dirty_hold >= 0) begin
+        ilo_maintenance_t m = maintenance_log[p][clean_hold >= 0 ? clean_hold : dirty_hold];
+        string            which = clean_hold >= 0 ? "clean" : "corrected";
+        $display("PC%0d: pair on bank %0d left out (%0d more), the %s read met %s @%0d", p, bank, extra, which,
+                 ilo_stack_pkg::cmd_text(m.cmd, int'(m.bank)), m.cycle);
+        left_out++;
+        continue;
+      end
+      $display("PC%0d: bank %0d clean read %0d cycles, corrected read %0d cycles, %0d more", p, bank,
+               clean_rd.first_resp_cycle - clean_rd.addr_cycle, dirty_rd.first_resp_cycle - dirty_rd.addr_cycle,
+               extra);
+      require(extra <= BOUND,
+              $sformatf("corrected read at most %0d cycles slower than a clean read of its bank and row", BOUND));
+      if (counted == 0 || extra > worst) worst = extra;
+      counted++;
     end
-    for (int i = 0; i < 8; i++) begin
-      ilo_axi_txn rd;
-      wait_cycles(200);
-      read_alone(p, axi_id_t'(i), clean[i], rd);
-      clean_lat.push_back(int'(rd.first_resp_cycle - rd.addr_cycle));
-      wait_cycles(200);
-      read_alone(p, axi_id_t'(8 + i), dirty[i], rd);
-      dirty_lat.push_back(int'(rd.first_resp_cycle - rd.addr_cycle));
-      $display("PC%0d: clean read %0d cycles, corrected read %0d cycles", p, clean_lat[$], dirty_lat[$]);
-    end
+
     errlog_read(p, log);
-    require(log.corrected == 8, "every corrected read counted");
-    clean_lat.sort();
-    dirty_lat.sort();
-    clean_median = real'(clean_lat[3] + clean_lat[4]) / 2.0;
-    dirty_median = real'(dirty_lat[3] + dirty_lat[4]) / 2.0;
-    $display("PC%0d: median clean %0.1f, median corrected %0.1f cycles", p, clean_median, dirty_median);
-    perf("corrected read extra latency (median of 8)", p, dirty_median - clean_median, "cycles", "<=", 6.0);
+    require(log.corrected == tries, "every corrected read counted");
+    $display("PC%0d: %0d pairs measured, %0d left out because a read met a maintenance command", p, counted,
+             left_out);
+    require(counted == PAIRS, $sformatf("%0d pairs without maintenance", PAIRS));
+    if (counted == PAIRS)
+      perf("corrected read extra latency (worst of 8 pairs)", p, real'(worst), "cycles", "<=", real'(BOUND));
   end
+  maintenance_log_on = 0;
 endtask
 
 // Link errors: uncaught symbol flips go to ECC at once, lost read data is a

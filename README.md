@@ -114,7 +114,7 @@ Figures from `make test` on the large build with the test timing set
 | idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
 | idle read latency, worst of 8 reads on banks without a refresh | 26 cycles | at most 26 | `perf_latency` |
 | idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 80 cycles, 20 after the refresh ended | none | `perf_latency` |
-| corrected read, extra latency (median of 8) | 4 cycles | at most 6 | `ecc_latency` |
+| corrected read, extra latency over a clean read of another column of its row, worst of 8 pairs that met no maintenance | 4 cycles | at most 6 | `ecc_latency` |
 | alert to first replayed command | 23 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery`, `random_recovery` |
 | alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before) | 33 to 55 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait | 8 cycles | at most max(ALERT_LAT, WPE_LAT) + 4 = 10 | `lock_wait` |
