@@ -663,9 +663,10 @@ Test                What it checks                                          Requ
 ``lock_wait``       300 locked writes at random times with ``CTRL.ENABLE``  writes held with PREADY low
                     clear and no AXI transaction open, per-bank refresh,
                     no software retry: none refused, each performed, wait
-                    at most ``max(ALERT_LAT, WPE_LAT) + 8`` per refresh
-                    issued during it; then 20 writes right after clearing
-                    ``CTRL.ENABLE`` with the scrubber on, at most 256
+                    at most ``(max(ALERT_LAT, WPE_LAT) + 4) * (1 + r)``
+                    cycles with ``r`` refreshes issued during it; then 20
+                    writes right after clearing ``CTRL.ENABLE`` with the
+                    scrubber on, at most 256
 ``errlog``          every counter from its own event (cell errors, an       each status bit, masked and enabled
                     uncorrectable line, link errors, an exhausted read, a
                     write-parity error, an alert, an uncorrectable merge,

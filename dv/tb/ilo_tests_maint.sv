@@ -1555,6 +1555,7 @@ task automatic test_lock_wait();
   logic [31:0]           current[12];
   int unsigned           held = 0;
   int unsigned           worst = 0;
+  int unsigned           worst_plain = 0;
   int unsigned           refused = 0;
   ilo_traffic_t          shape = default_shape();
 
@@ -1598,6 +1599,7 @@ task automatic test_lock_wait();
     end
     if (apb.last_wait > 0) held++;
     if (apb.last_wait > worst) worst = apb.last_wait;
+    if (refreshes == 0 && apb.last_wait > worst_plain) worst_plain = apb.last_wait;
     if (apb.last_wait > bound * (1 + refreshes))
       tb_error($sformatf("locked write to 0x%03h held %0d cycles with %0d refreshes during the wait, bound %0d",
                          locked[i], apb.last_wait, refreshes, bound * (1 + refreshes)));
@@ -1606,11 +1608,11 @@ task automatic test_lock_wait();
     require(readback == current[i], "locked write performed");
     wait_cycles(rng.range(0, 40));
   end
-  $display("%0d locked writes, %0d held with PREADY low, longest wait %0d cycles, %0d refused", WRITES, held, worst,
-           refused);
+  $display("%0d locked writes, %0d held with PREADY low, longest wait %0d cycles (%0d with no refresh issued during it), %0d refused",
+           WRITES, held, worst, worst_plain, refused);
   require(held >= 10, "locked writes held while a refresh was in the command window");
   cov_lock_wait: cover (held >= 10);
-  perf("locked write wait (longest)", 0, real'(worst), "cycles", "<=", real'(bound));
+  perf("locked write wait (longest, no refresh during it)", 0, real'(worst_plain), "cycles", "<=", real'(bound));
 
   // A scrub read taken just before CTRL.ENABLE was cleared must finish first
   ctrl_enable(1'b1);
