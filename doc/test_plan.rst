@@ -369,11 +369,15 @@ The time from the alert on ``phy_alert_i`` to the first replayed read or
 write on the PHY is printed as ``PERF alert_replay`` (and
 ``alert_replay_stream``, ``alert_replay_restart``, ``alert_replay_long``,
 ``alert_replay_random`` from the tests of those shapes) with the target of 64
-cycles, the worst recovery of the test per PC. The interface specification
-holds the same bound when the stack is refreshing the bank of the oldest owed
-command. ``alert_ref_open_bank`` looks for that case and prints it as ``PERF
-alert_replay_refresh`` when it finds it, or a ``NOTE`` when no replay of its
-12 attempts waited behind a refresh.
+cycles, the worst recovery of the test per PC. Every test that prints it
+fails when that recovery misses the target. ``alert_lat_long`` runs with
+``ALERT_LAT`` 12, outside the test timing set for which the specification
+gives the bound, so it prints ``alert_replay_long`` without a target. The
+interface specification holds the same bound when the stack is refreshing
+the bank of the oldest owed command. ``alert_ref_open_bank`` looks for that
+case and prints it as ``PERF alert_replay_refresh``, checked against the
+same target, when it finds it, or a ``NOTE`` when no replay of its 12
+attempts waited behind a refresh.
 
 A refresh can also start during a recovery. With ``REF_POSTPONE`` 1 a
 per-bank refresh is urgent from its rotation tick, and the refresh manager
@@ -445,8 +449,13 @@ refresh on and scrubbing off. They drive without valid gaps or ready stalls,
 because a stalled master would measure itself. Utilization is the number of
 cycles with a RD or WR command in slot 2 over all cycles of the window, per
 PC. Each figure is printed on one line as ``PERF`` with its target and OK or
-MISS. A missed target does not fail the test and goes to the known-issues
-list.
+MISS, and is checked with ``require``, so a missed target fails the test. A
+run that fails this way is listed in ``TB_KNOWN_FAIL`` and in the known
+issues of the README until the target is met. The utilization targets are
+for the large build, because the small build is meant for parts that do not
+need full rate. ``dead_pin_stream`` prints its utilization on the small build
+without a target (66.2 % in the run ``small:dead_pin_stream:1`` of ``make
+test``).
 
 ================ ======================================================== =================
 Test             Traffic and window                                       Target
@@ -505,8 +514,10 @@ Test                     Stimulus                                       Checked
                          a corrected and an uncorrectable line           ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
                                                                          (address and symbol registers) and
                                                                          ``FIRST_UE_ADDR``; no link retry
-``ecc_latency``          eight idle clean reads and eight idle reads     PERF: median corrected latency minus
-                         with one or two symbol errors per codeword      median clean latency, target 6 cycles
+``ecc_latency``          pairs of idle reads to two columns of one row,  every corrected read at most 6 cycles
+                         a clean one, then one with one or two symbol    slower than the clean read of its
+                         errors per codeword, until eight pairs meet no  pair, eight such pairs within 40,
+                         maintenance (40 pairs at most)                  ``CNT_CORRECTED``; PERF worst pair
 ``ecc_sweep``            every single symbol of both codewords and       OKAY with the written line on every
                          every pair of symbols of each codeword (two     read, ``CNT_CORRECTED`` equal to the
                          pairs per line, codeword 1's shuffled), a       reads of those lines, nothing
@@ -527,8 +538,8 @@ Test                     Stimulus                                       Checked
                          its ID on other columns
 ``dead_pin_stream``      a pin stuck on the link (random pin and level)  the hardware marks that pin and level,
                          under streaming reads of written random lines   ``PC_INT_STATUS.DEAD_PIN``; after the
-                                                                         mark no link retry and PERF
-                                                                         utilization, target 90 %
+                                                                         mark no link retry and utilization
+                                                                         at least 90 % (large build)
 ``dead_pin_mixed``       the same under 2:1 random full-line traffic     the hardware mark; after it no link
                                                                          retry and no write-parity resend
 ``dead_pin_inside``      the same with the pin stuck inside the stack   the hardware mark and no link retry; up
@@ -552,6 +563,18 @@ Test                     Stimulus                                       Checked
                          stuck inside the stack
 ``random_errors_link``   as above with the pin stuck on the link         as above
 ======================== ============================================== ========================================
+
+``ecc_latency`` compares each corrected read with a clean read of another
+column in the same bank and row. Each read comes after at least 200 idle
+cycles, when ``IDLE_CLOSE`` has closed the bank, so both reads open the row
+and differ only in the decoder path. A read is left out when a maintenance
+command on the PHY could have held it between its AR handshake and its first
+R beat: a REFPB of its own bank or a REFAB still running (``t_rfc_pb``,
+``t_rfc_ab``), a REFPB of another bank of its stack ID within ``t_rrefd``, or
+a MRW within ``t_mrd``. A pair counts only when neither read is left out, and
+the test prints the pairs it left out with the command each met. Every pair
+that counts must stay within 6 cycles, and the test fails unless eight pairs
+count within 40.
 
 ``ecc_sweep`` holds the code's guarantee at the ports: every one- and
 two-symbol error in a codeword is corrected. Its 702 patterns are the 72
@@ -731,9 +754,10 @@ Test                What it checks                                          Requ
 ``lock_wait``       300 locked writes at random times with ``CTRL.ENABLE``  writes held with PREADY low
                     clear and no AXI transaction open, per-bank refresh,
                     no software retry: none refused, each performed, wait
-                    at most ``max(ALERT_LAT, WPE_LAT) + 8`` per refresh
-                    issued during it; then 20 writes right after clearing
-                    ``CTRL.ENABLE`` with the scrubber on, at most 256
+                    at most ``(max(ALERT_LAT, WPE_LAT) + 4) * (1 + r)``
+                    cycles with ``r`` refreshes issued during it; then 20
+                    writes right after clearing ``CTRL.ENABLE`` with the
+                    scrubber on, at most 256
 ``errlog``          every counter from its own event (cell errors, an       each status bit, masked and enabled
                     uncorrectable line, link errors, an exhausted read, a
                     write-parity error, an alert, an uncorrectable merge,
