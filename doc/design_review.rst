@@ -353,8 +353,11 @@ unit testbench.
    * - The synthesized small build stops taking W beats at about cycle 4,250
        of ``random_recovery`` while the RTL passes the same run.
      - high, hang
-     - None yet. The macro RAM wrapper and its models are ruled out.
-     - ``make netlist-check`` (fails), ``make test-ram-macro``
+     - The netlist was right. Verilator simulated the PDK's UDP flop models
+       with blocking updates, so a flop fed through an inverter from another
+       flop (``merge_done_o.entry`` of ``ilo_wr_data``) moved a cycle early.
+       Verilator now runs the flops from nonblocking models of our own.
+     - ``make netlist-check`` (passes), ``make test-ram-macro``
    * - The refresh manager can repeat a per-bank refresh request for the
        bank it was just granted, for one cycle.
      - low, refresh

@@ -410,8 +410,9 @@ entries, 32 reorder slots, ``ADDR_W=29``) is also checked as a gate netlist.
 runs two checks on ``results/asap7/ilo_hbmc/small/1_2_yosys.v``. Mapping
 takes about 7 minutes, so ``NETLIST=<path>`` checks an existing netlist
 instead and skips it. The cells are simulated with the ASAP7 models of the
-flow (``*RVT*.v`` and ``empty.v`` in ``platforms/asap7/verilog/stdcell``) and
-the register-file macros with our models in ``syn/models``. Like
+flow (``*RVT*.v`` and ``empty.v`` in ``platforms/asap7/verilog/stdcell``),
+except the flops under Verilator (below), and the register-file macros with
+our models in ``syn/models``. Like
 ``make synth``, the target is run by hand and not in CI.
 
 The first check is a top-level test on the netlist. ``ILO_NETLIST`` in
@@ -487,40 +488,43 @@ separate from those of ``make test`` and without coverage.
 Results of make netlist-check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist checked here was mapped by the same flow step that
-``make netlist-synth`` runs (6:43 and 1.4 GB peak). It has 220,671 cells,
-with 10,420 flops that have an asynchronous reset, 16,175 without one, and
+The netlist checked here was mapped by the flow step that
+``make netlist-synth`` runs, from the RTL of this release, in the
+``build/small`` of a ``make pnr`` run. It has 10,420 flops with an
+asynchronous reset (``DFFASRHQNx1``), 16,175 without one (``DFFHQx4``) and
 49 register-file macros. ``make netlist-check`` was run with ``NETLIST=``
-pointing at it and with its testbench already built. It took 25:02 and
-failed.
+pointing at a copy of it and passed.
 
 ================================== ========= =====================================================
 Step                               Result    Figures
 ================================== ========= =====================================================
+``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,528 cycles as on the
+                                             RTL, 14 alerts with 14 replays, 36 link retries,
+                                             8 s of simulation after a 27:04 build at 4.5 GB peak
 ``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
-                                             246 s of simulation, 2.6 GB peak (compile)
-``make netlist-sim`` (Verilator)   fail      hang at about cycle 4,250, stopped by the watchdog
-                                             at cycle 24,254, after 20:24 of simulation
+                                             232 s of simulation
 ================================== ========= =====================================================
 
-The netlist run of ``random_recovery`` stops making progress long before
-the end of its traffic. Four writes wait for B, and the oldest has 9 of its
-13 W beats taken, so ``axi_w_ready_o`` stays low. Up to then 39 reads and 48
-writes completed with correct data and the stack model found no violation.
-The same test, seed and link rate pass on the RTL (below). The cause has not
-been found yet. ``ilo_ram_tiled`` with the register-file models does not
-cause it on its own, because ``make test-ram-macro`` passes the same run on
-the RTL. The ASAP7 flop models under Verilator are still to be ruled out. Until the run passes,
-the netlist has not been shown to pass a top-level test, so this check is
-not met for a release.
+Verilator runs the two flop types from ``syn/models/asap7_dff.v``, not from
+the PDK's UDP tables, and the Icarus check keeps the PDK models. Verilator
+turns the UDP table into a blocking update at the clock edge and folds an
+inverter or buffer on D into the upstream flop's state. A flop whose D is a
+buffered copy of another flop can then take that flop's new value in the
+same edge. With the PDK models the netlist run hung at about cycle 4,250:
+``merge_done_o.entry`` of ``ilo_wr_data``, a flop fed through an inverter
+from the QN of ``read_q.entry``, moved a cycle early, so the merge named the
+wrong write entry, the partial write that waited for it was never issued,
+and its B never came. We found it by swapping one unit at a time from the
+netlist into the RTL testbench with tracers on every unit port. Fed the same
+inputs, the ``ilo_wr_data`` netlist matched the RTL over the whole run in
+Icarus with the PDK models and differed from cycle 1,778 in Verilator. The
+synthesis itself was right. Our models update with nonblocking
+assignments, with set winning over reset as in the PDK table. A netlist with
+any other flop type has no model in the Verilator build, so it fails to
+build rather than run on the PDK tables.
 
-The Verilator build of this netlist gives about 800 MB of C++. Verilating
-it took about 30 minutes at a peak of 6.0 GB, and compiling the files one
-by one at ``-O0`` with two jobs took 10:48 at 0.7 GB. That compile was run
-by hand on the files of the verilation, with the settings that
-``syn/netlist.mk`` now passes to Verilator. The simulation runs
-at about 20 cycles per second. An earlier build was stopped by the
-out-of-memory killer at 6.1 GB while other builds filled the machine.
+The Verilator build of this netlist gives about 800 MB of C++, compiled one
+file at a time at ``-O0`` with two jobs.
 
 The run that the first check uses passes on the RTL of the small build with
 ``make tb-run TB_B=small TB_T=random_recovery TB_S=<seed>

@@ -174,10 +174,14 @@ many for one layout on this machine. `make pnr` as a whole has not passed:
 | `ilo_axi_wr` | not run |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks): started from unknown values in Icarus, the
-netlist leaves reset with every checked control output known for 2,000
-cycles (pass). Under the top-level testbench, `random_recovery` on the
-netlist hangs at about cycle 4,250 (fail, see Known issues).
+document, Netlist checks): `random_recovery` seed 1 with link errors added
+runs on the synthesized netlist under the top-level testbench in Verilator
+and passes with the same 17,528 cycles, 14 alerts and 36 link retries as the
+RTL. Started from unknown values in Icarus, the netlist leaves reset with
+every checked control output known for 2,000 cycles (pass). Verilator runs
+the flops of the netlist from our nonblocking models
+(`syn/models/asap7_dff.v`), because with the PDK's UDP tables it let a value
+pass two flops in one edge, which made the earlier netlist run hang.
 
 ## Release
 
@@ -218,13 +222,6 @@ Failing tests:
 
 Targets and features:
 
-- The synthesized small build hangs under the top-level testbench
-  (`make netlist-check`): `random_recovery` seed 1 stops making progress at
-  about cycle 4,250 with `axi_w_ready_o` low and four writes waiting for B,
-  while the same run passes on the RTL and with the macro RAM models
-  (`make test-ram-macro`). The cause is not found. Until it is, a mismatch
-  between the RTL and its synthesized netlist cannot be ruled out, so no
-  release is made. The reset check from unknown state passes.
 - `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Seven
   units pass. The retry engine, the scheduler, the read return path, the
   AXI read path and the bank state machines did not finish detailed routing
