@@ -48,18 +48,20 @@ TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_orde
                $(foreach s,2 3 4,large:random_errors_link:$(s)) $(foreach s,4 5 6,small:random_errors_link:$(s))
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
                  reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align,large:$(t):1 small:$(t):1) \
-               large:lock_wait:1 small_x:reset_scrub:14
+               large:lock_wait:1 small:lock_wait:1 small_x:reset_scrub:14
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(foreach s,1 2,large:timing_program:$(s) small:timing_program:$(s)) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \
               large:random:1 large:random:2 large:random:3 \
               small:random:1 small:random:2 small:random:3 small:random:4 \
               $(foreach s,4 5 6,large:random_hash:$(s)) $(foreach s,5 6 7,small:random_hash:$(s)) \
-              large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 \
+              large:perf_stream:1 large:perf_mixed:1 large:perf_latency:1 small:perf_latency:1 \
               small_x:random:11 small_x:random:15 small_x:random:16 small_x:first_access:12 small_x:reset_traffic:13
 # Address map, 256-beat bursts, scheduler order, and link errors beside alerts
 TB_TESTS   += $(foreach t,addr_map burst256 sched_order,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               $(foreach s,1 2,large:random_link:$(s)) $(foreach s,1 2 3,small:random_link:$(s))
+# Register state across a reset, and recovery with the queues held full
+TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it

@@ -409,6 +409,7 @@ module ilo_tb_top
   `include "ilo_tests_maint.sv"
   `include "ilo_tests_cover.sv"
   `include "ilo_tests_feature.sv"
+  `include "ilo_tests_release.sv"
 
   // Caught link errors on top of any test (+LINK_RATE=<rate per read>), and
   // the error-log counts of alerts and link retries once the test body ends
