@@ -16,7 +16,7 @@ File                        Contents
 ``dv/tb/ilo_apb_master.sv`` APB4 master
 ``dv/tb/ilo_ref_model.sv``  reference model of the AXI-visible memory
 ``dv/tb/ilo_scoreboard.sv`` per-port transaction checks against the model
-``dv/tb/ilo_tests.sv``      the test bodies, included into the top
+``dv/tb/ilo_tests*.sv``     the test bodies by group, included into the top
 ``dv/tests.mk``             builds and the regression list
 =========================== ======================================================
 
@@ -99,6 +99,13 @@ Test                 What it checks                                        Requi
                      running on, then an access in the first cycle after   cycle after reset complete
 ``first_access``     AXI requests and an APB read presented from the first completion, ID read
                      cycle after power-on reset
+``reset_regs``       two resets under traffic with a dead-pin mark set by  every register of the header at its
+                     software on a pin stuck on the link, the scrubber on, reset value from the first cycles
+                     interrupts enabled and pending, and a locked write to after reset, ``irq_o`` low, the held
+                     ``TIMING0`` held with ``pready`` low when the reset   write not performed (PSLVERR when
+                     comes; the master drops the held access at the first  carried), accesses of the first
+                     reset and keeps it on the bus across the second       cycle complete, both resets met the
+                                                                           held write
 ``reg_lock``         reset values, PSLVERR on unmapped addresses, refused  every listed PSLVERR and value
                      RWL, ``CTRL.REF_MODE`` and ``CMD`` writes under
                      traffic, then drain, quiesce, write, resume
@@ -194,6 +201,21 @@ refresh limit. The stack also counts command pairs that meet a rule at
 exactly its spacing (``tight_count``), and the test requires such a pair for
 tRCD, tRP, tCCD_S, tCCD_L, tRRD_S, tFAW, tRTW and tWTR_S, so those rules were
 reached at the new values and not at larger ones.
+
+``reset_regs`` checks what a reset does to the register side. Before each
+reset the test leaves state in every kind of register: software marks a pin
+that the stack model sticks on the link (so that write parity stays good), the
+scrubber runs at its shortest interval, every interrupt is enabled and
+``irq_o`` is high. It then clears ``CTRL.ENABLE`` with traffic still in the
+queues and drives a locked write to ``TIMING0`` by hand, and the reset comes
+after 2 to 24 cycles of ``pready`` low. In the first round the APB master
+drops the access at the reset, as a master in the same reset would. In the
+second it keeps the access phase on the bus, so the register block sees an
+access phase with no setup phase after the reset. ``CTRL`` resets with
+``ENABLE`` set, so PSLVERR is the only answer that leaves the write
+unperformed, and the test requires it. The pin is released at the reset, and
+the reads of the header table start in the first cycle after it, as in
+``reg_header`` after power-on.
 
 A refresh sits in the command window for a few cycles, and ``STATUS.QUIESCED``
 is clear while it does. The tests therefore retry a locked-register write that
@@ -319,6 +341,12 @@ Test                         Stimulus                                           
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
+``recovery_full``            ``random_recovery``'s faults for 12,000 cycles with the    AXI held back for a quarter of the
+                             AXI queues kept full (64 bursts queued, 128 open per       window, first replay within 64
+                             direction, no valid gaps or stalls), the scrubber at an    cycles of every alert, nothing
+                             interval of 64 and a cell error on a line ahead of it      owed, ``CNT_WPE_REPLAY``, at least
+                                                                                        half the idle scrub rate, the line
+                                                                                        written back corrected, no PC fatal
 ``random_link``              ``random_recovery``'s faults for 10,000 cycles, caught     ``CNT_LINK_RETRY`` and
                              link errors at 3 % per read, and every 300 to 700 cycles   ``CNT_LINK_EXHAUSTED`` equal to the
                              a caught link error on the next RD with a command-parity   retried and exhausted copies and
@@ -433,6 +461,15 @@ equal the retried plus exhausted copies, and ``CNT_LINK_RETRY`` and
 exhausted read is rare. ``CNT_ALERT`` must equal the alerts the stack raised,
 as in every recovery test.
 
+``recovery_full`` runs the faults of ``random_recovery`` with the AXI masters
+far ahead of the controller, so the read and write queues stay full while
+alerts, resends and scrubs go on. Scrubs and replays use entries that AXI
+traffic cannot take, so the test holds them to the bounds they have on a
+quiet channel: the first replay within 64 cycles of every alert and at least
+half the idle scrub rate, as in ``scrub_traffic``. It counts the cycles in
+which AR or AW waited for ready, and requires them for at least a quarter of
+the window, so a run whose queues were not full fails.
+
 ``alert_window`` prints the time from the alert to the last replayed command
 of a full window as ``PERF replay_window`` without a target, because the
 requirements give none.
@@ -444,8 +481,9 @@ zero, as the register description gives them.
 Performance
 -----------
 
-The performance tests run on the large build with the test timing set,
-refresh on and scrubbing off. They drive without valid gaps or ready stalls,
+The performance tests run with the test timing set, refresh on and scrubbing
+off, ``perf_stream`` and ``perf_mixed`` on the large build and
+``perf_latency`` on both builds. They drive without valid gaps or ready stalls,
 because a stalled master would measure itself. Utilization is the number of
 cycles with a RD or WR command in slot 2 over all cycles of the window, per
 PC. Each figure is printed on one line as ``PERF`` with its target and OK or
@@ -657,8 +695,9 @@ background traffic, line addresses, waits between faults or the masters'
 gaps, so none of them is independent of it, and each runs on seeds 1 and 2
 on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
 or error values from the seed and run on two seeds as well, and so do
-``addr_map``, ``burst256`` and ``sched_order``, which take their lines, IDs
-and watermarks from it. The other directed tests run on one seed.
+``addr_map``, ``burst256``, ``sched_order``, ``reset_regs`` and
+``recovery_full``, which take their lines, IDs, watermarks, pins or hold times
+from it. The other directed tests run on one seed.
 
 Every check of ``addr_map``, ``burst256``, ``sched_order`` and
 ``random_link`` was also run once against a copy of the test with that
@@ -689,8 +728,7 @@ Maintenance
 
 These tests cover the registers and their header, the locked writes, the
 patrol scrubber, the error log with its interrupts and the PHY training. Each
-runs on both builds except ``lock_wait``, which the specification ties to the
-large build with per-bank refresh.
+runs on both builds.
 
 The register check starts from the C header. ``dv/tb/ilo_regs_dump.c``
 includes ``include/ilo_hbmc_regs.h`` and prints one line per register of the
@@ -780,10 +818,10 @@ Test                What it checks                                          Requ
                     line reads back as its last AXI write
 ``scrub_traffic``   the scrubber keeps at least half its idle rate with     scrubs taken under traffic
                     the queues full of mixed traffic, and corrects a line
-``scrub_dead_pin``  a pin dead inside the stack plus a cell error on every  write-backs of the lines with both
-                    fourth line and another between its scrub read and      faults
-                    write-back; every line is written back corrected and
-                    reads back right
+``scrub_dead_pin``  a pin dead on the link and marked by software, a cell   write-backs of the lines with both
+                    error on every fourth line and another between its      faults
+                    scrub read and write-back; every line is written back
+                    corrected and reads back right
 ``reset_scrub``     a reset with the scrubber and traffic running, accesses accesses from the first cycle
                     from the first cycle after it, ``SCRUB_CTRL`` and
                     ``SCRUB_POS`` cleared, no scrub until enabled, the walk
@@ -852,6 +890,7 @@ Cover point                      Test                         Counts when
 ``cov_drain_r1wr2``              ``drain_r1wr2``              R1, W and R2 completed
 ``cov_reset_first_access``       ``reset_traffic``            every access of the first cycle after reset completed
 ``cov_first_access``             ``first_access``             ID read right after reset, accesses done, MRW seen
+``cov_reset_regs``               ``reset_regs``               both resets met the held write, no error
 ``cov_reg_lock``                 ``reg_lock``                 every listed PSLVERR and value, no error
 ``cov_disable_traffic``          ``disable_traffic``          bursts done, nothing taken, ``QUIESCED`` set
 ``cov_poison_ahead``             ``poison``                   SLVERR on the read ahead of the full write
@@ -894,6 +933,8 @@ Cover point                      Test                         Counts when
 ``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
                                                               writes dropped, no error
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
+``cov_recovery_full``            ``recovery_full``            both kinds injected, resends counted, scrub rate
+                                                              kept
 ``cov_random_link``              ``random_link``              link errors counted exactly, an alert beside one
 ``cov_reg_header``               ``reg_header``               all seven access types checked, no error
 ``cov_lock_wait``                ``lock_wait``                at least ten writes held behind a refresh
@@ -912,6 +953,8 @@ Cover point                      Test                         Counts when
 ``cov_train_refresh``            ``train_refresh``            four retrainings in both refresh modes, no error
 ================================ ============================ ==================================================
 
-``cov_alert_refresh_owed`` belongs to a run of ``TB_KNOWN_FAIL``, so it is
+``cov_alert_refresh_owed`` is reached by the large-build runs of
+``alert_refresh_owed``, which pass, and not by the small-build runs, which are
+listed in ``TB_KNOWN_FAIL``. A point that only a known failure reaches would be
 marked known in the exclusion list and reported without failing the target.
 The ``ILO_COVER`` points of the RTL count the same way.
