@@ -707,6 +707,13 @@ each watermark bound moved past its limit, each counter expected one off),
 on the small build with seed 1 and for a few of them on the large build. Each
 copy failed, and the test as committed passes.
 
+The main checks of ``reset_regs`` and ``recovery_full`` went through the same
+run on the small build with seed 1: the held write expected performed, the
+dead-pin mark expected kept, the carried access expected without PSLVERR, one
+register expected off its reset value, and ``CNT_WPE_REPLAY``, the scrub rate
+and the count of held requests each expected past what the run gives. Every
+broken check failed, in both rounds where the test has two.
+
 Every build carries Verilator's line and cover-point counters, and every run
 leaves its counts beside its log, so ``make test coverage`` measures coverage
 from the same runs (coverage document).
