@@ -3,7 +3,7 @@ Layout of the small build
 
 The small build (one pseudo-channel, 16 banks, 32 read and 16 write
 entries) is taken through the stock OpenROAD flow for ASAP7 at 400 MHz by
-``make pnr``. The flow's synthesis maps it to 220,671 cells, which is well
+``make pnr``. The flow's synthesis maps it to 220,952 cells, which is well
 past what the flow can place and route on our 24 GB machine in one piece,
 so we lay it out unit by unit. Each unit is synthesized alone by the flow
 from the same RTL, with the parameters it has in the small build, and goes
@@ -29,24 +29,24 @@ window has a fixed depth of 48 rows that the longest alert horizon needs
 Unit                Cells     Laid out with
 =================== ========= ============================================
 ``ilo_sched``       62,289    ``NUM_SID=1``, 16 read and 8 write entries
-``ilo_retry``       54,113    ``NUM_SID=1``, full size
-``ilo_rd_return``   35,085    full size (RS decoder 24,559 cells)
+``ilo_retry``       54,267    ``NUM_SID=1``, full size
+``ilo_rd_return``   35,189    full size (RS decoder 24,663 cells)
 ``ilo_axi_rd``      17,058    ``ADDR_W=29``, 32 reorder slots
 ``ilo_wr_data``     14,276    full size (RS encoder 6,609 cells)
 ``ilo_bank_state``  10,450    ``NUM_SID=1``
 ``ilo_axi_wr``      9,008     ``ADDR_W=29``
-``ilo_regs``        6,288     one pseudo-channel, with its error log
-``ilo_timing``      3,456     ``NUM_SID=1``
+``ilo_regs``        6,289     one pseudo-channel, with its error log
+``ilo_timing``      3,448     ``NUM_SID=1``
 ``ilo_cmd_issue``   3,205     ``NUM_SID=1``
 ``ilo_refresh``     2,451     ``NUM_SID=1``
-``ilo_phy_seq``     1,229     one pseudo-channel
+``ilo_phy_seq``     1,261     one pseudo-channel
 ``ilo_enq``         786       ``NUM_SID=1``
-``ilo_scrub``       668       ``ADDR_W=29``
+``ilo_scrub``       669       ``ADDR_W=29``
 ``ilo_dead_pin``    256       full size
 =================== ========= ============================================
 
 The glue of ``ilo_channel`` and ``ilo_hbmc`` outside these units (44 and 4
-cells) and the reset synchronizer (5 cells) are not laid out on their own.
+cells) and the reset synchronizer (6 cells) are not laid out on their own.
 Paths that cross units are timed only in pieces, one per unit, against the
 port budgets below, so the layout says nothing directly about the wires
 between units.
