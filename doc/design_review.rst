@@ -341,7 +341,7 @@ unit testbench.
    * - The replay grant reaches the window's owed marks and the sequencer
        grant its status outputs late in the cycle, so the large build has
        +129.7 ps before placement, and the small build's units lose a median
-       of 374 to 875 ps on their worst flop-to-flop paths after global
+       of 354 to 770 ps on their worst flop-to-flop paths after global
        routing.
      - high, clock
      - The window updates a replayed row in the next cycle through a bypass,

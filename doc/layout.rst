@@ -165,80 +165,85 @@ run by hand and not in CI.
 Results
 -------
 
-The units were run one at a time with ``make pnr-<unit>``, up to five side
-by side with two to six threads each, on the shared 8-core machine with
-24 GB. ``make pnr`` as a whole has not been run, so it has not passed.
+The units were run from one clone of the repository with ``make pnr-<unit>``,
+up to six side by side with two to eight threads each, on the 8-core machine
+with 24 GB. A unit's detailed routing was started only when the memory that
+it had taken in earlier runs was free, because the router of the retry
+engine alone needs about 13.5 GB and the out-of-memory killer had stopped
+earlier runs. ``make pnr`` as a whole has not been run, so it has not
+passed.
 
-Seven units finished and pass every check of ``check_pnr.py``. Slack is in
-ps, the flop-to-flop columns give the worst flop-to-flop slack at the slow
+Ten units finished and pass every check of ``check_pnr.py``. Slack is
+in ps, the flop-to-flop columns give the worst flop-to-flop slack at the slow
 corner before placement and after routing, and the loss is that of the 50
 worst flop-to-flop endpoints before placement, read again on the same
-endpoints after routing (median and worst). Instances include the fill
-and tap cells.
+endpoints after routing (median and worst). Instances include the fill and
+tap cells.
 
-================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
-Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss   DRC
-                                                              before   after    median worst
-================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
-``ilo_dead_pin``  803       +516.9   +818.2   +59.0   +48.0   +1,804.8 +1,770.4 31.0   52.7   0
-``ilo_enq``       1,790     +300.7   +354.2   +27.6   +21.0   +2,122.6 +2,103.7 18.9   18.9   0
-``ilo_scrub``     1,950     +801.7   +932.9   +85.0   +38.4   +1,742.7 +1,668.3 72.8   132.9  0
-``ilo_phy_seq``   3,785     +275.3   +427.9   +74.5   +24.7   +1,858.3 +1,699.0 89.2   165.9  0
-``ilo_refresh``   6,018     +344.9   +442.6   +64.7   +9.4    +1,655.5 +1,476.2 146.0  222.4  0
-``ilo_cmd_issue`` 9,212     +90.3    +279.1   +76.4   +8.9    none     none     none   none   0
-``ilo_regs``      18,067    +14.0    +214.0   +55.5   +13.8   +1,743.9 +1,448.4 214.5  274.4  0
-================= ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
-
-``ilo_timing`` was also routed and meets timing (setup +48.5 ps at WC,
-hold +46.9 ps at BC, loss 65.5 and 80.5 ps), but the router left two
-``Metal Spacing`` violations, so it fails the check.
+================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss   DRC
+                                                               before   after    median worst
+================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+``ilo_bank_state`` 27,811    +341.0   +683.3   +85.1   +39.9   +1,765.0 +1,703.3 53.7   75.9   0
+``ilo_axi_wr``     24,017    +627.0   +881.3   +83.7   +22.8   +1,653.9 +1,181.3 243.6  462.3  0
+``ilo_regs``       17,994    +21.5    +218.0   +59.4   +12.3   +1,743.9 +1,400.4 112.2  252.2  0
+``ilo_timing``     9,748     +365.4   +435.8   +65.2   +47.2   +1,832.5 +1,752.6 64.9   81.0   0
+``ilo_cmd_issue``  9,274     +201.8   +445.1   +77.2   +10.0   none     none     none   none   0
+``ilo_refresh``    6,049     +363.9   +451.8   +65.2   +31.1   +1,655.5 +1,483.4 114.0  215.2  0
+``ilo_phy_seq``    3,879     +383.5   +549.9   +71.1   +30.2   +1,853.2 +1,630.2 157.3  241.1  0
+``ilo_scrub``      1,969     +799.5   +931.8   +84.8   +38.4   +1,742.7 +1,670.4 67.5   127.9  0
+``ilo_enq``        1,765     +686.5   +831.4   +27.6   +21.0   +2,122.6 +2,105.9 16.7   16.7   0
+``ilo_dead_pin``   779       +521.7   +819.1   +62.7   +47.9   +1,804.8 +1,777.0 24.9   52.3   0
+================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
 
 Every net of these units is routed and the router left no DRC violation.
-The first five ran before untimed port bits became false paths, with the
-block budgets on those bits, which is the stricter constraint.
 The worst setup path of ``ilo_regs`` runs from ``apb_i`` to ``apb_o``
-through the register block (+14.0 ps), the APB port path that is also the
+through the register block (+21.5 ps), the APB port path that is also the
 worst path of ``make synth``. ``ilo_cmd_issue`` has no path from one of its
-flops to another (its slot
-registers feed only its ports), so it has no wire-loss figure. Its worst
-setup path runs from ``rty_cmd_i`` to ``rty_gnt_o`` (+90.3 ps). Its four
-unconstrained endpoints are ``block_o`` bits of bank groups that the
-small build's one stack ID does not load, which the check allows because
-the budgets name them.
+flops to another (its slot registers feed only its ports), so it has no
+wire-loss figure. Its worst setup path runs from ``rty_cmd_i`` into a slot
+register (+201.8 ps). Its four unconstrained endpoints are ``block_o`` bits
+of bank groups that the small build's one stack ID does not load, which the
+check allows because the budgets name them. ``ilo_timing`` routed clean only
+after the clock pin was placed on its own (Flow settings).
 
-The other units did not finish. The retry engine, the scheduler, the read
-return path, the AXI read path and the bank state machines reached global
-routing, and their detailed routing was stopped, either by the
-out-of-memory killer (``ilo_rd_return`` at 10.5 GB) or by hand to keep
-memory for the other runs, after 20 to 45 minutes in its first
-iteration. ``make pnr-grt-<unit>`` times such a unit after global routing,
-with parasitics estimated from the routing guides. That is not a pass, but
-it gives the wire loss on the same endpoints.
+The other five units did not finish. ``ilo_retry``, ``ilo_rd_return``,
+``ilo_sched`` and ``ilo_axi_rd`` reached global routing. The retry engine's
+router needs about 13.5 GB, which never came free beside the read return
+path's 11 GB, so its detailed routing was not started. The read
+return path's was stopped by hand after 88 minutes, in its second iteration
+with 5,068 violations left at 30 %, and the scheduler's after 17 minutes in
+its first, to free the machine for a CI run. ``ilo_axi_rd`` reached global
+routing last and was not routed. ``ilo_wr_data`` was stopped at the end of
+global placement at 25 % utilization. These are not the first attempts: in
+earlier runs of older RTL the out-of-memory killer stopped the retry
+engine's detailed routing twice at 13.4 GB and the read return path's once
+at 10.5 GB, a third routing of the retry engine was cut off in its second
+iteration with 7,273 violations left at 60 %, and ``ilo_wr_data`` failed
+its clock-tree step at 40 % utilization (``DPL-0036``, no legal site for
+the clock buffers between its 21 macros).
+
+``make pnr-grt-<unit>`` times such a unit after global routing, with
+parasitics estimated from the routing guides. That is not a pass, but it
+gives the wire loss on the same endpoints.
 
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
-``ilo_retry``      55,865    -39.3    +266.2   +69.4   +12.6   +1,177.5 +166.8   875.3  1,020.0
-``ilo_sched``      31,862    -10.3    +563.9   +65.1   +34.5   +1,490.7 +875.6   374.2  622.7
-``ilo_rd_return``  37,545    +587.5   +679.9   +45.6   +13.9   +965.7   +731.8   -278.1 392.0
-``ilo_axi_rd``     20,906    +506.8   +747.8   +60.3   +21.2   +1,342.9 +677.4   424.2  762.6
-``ilo_bank_state`` 12,520    +90.0    +369.7   +87.9   +44.6   +1,765.0 +1,671.3 81.4   106.0
-``ilo_refresh``    2,738     +335.6   +436.3   +67.5   +13.7   +1,655.5 +1,429.6 184.0  269.0
+``ilo_retry``      56,277    +209.5   +541.7   +66.0   +16.9   +1,075.8 +246.7   769.7  841.4
+``ilo_rd_return``  37,535    +585.8   +680.8   +49.1   +9.3    +965.7   +819.9   -314.2 289.9
+``ilo_sched``      32,691    -52.5    +438.9   +79.3   +36.0   +1,490.7 +919.4   354.2  585.7
+``ilo_axi_rd``     20,830    +597.0   +751.9   +70.9   +23.8   +1,342.9 +785.2   355.7  548.5
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 
-``ilo_refresh`` is in both tables to show how the estimate after global
-routing compares with the extracted result: it overstates the loss by 38
-to 47 ps there. The two negative setup figures are paths to the units'
-output ports (``rty_cmd_o`` of the retry engine, TNS -593.5 ps, and a
-column pick of the scheduler), whose repair the flow leaves to the
-detailed-routing steps that did not run. A negative loss means that the
-flow's repair made those endpoints faster than they were before placement.
-
-``ilo_wr_data`` failed its clock-tree step at 40 % utilization (``DPL-0036``,
-no legal site for the clock buffers between its 21 macros), and a second
-run at 25 % was stopped in placement for memory. ``ilo_axi_wr`` was not
-run.
+The retry engine, the read return path and the AXI read path meet setup
+and hold at both corners after global routing. The scheduler misses setup
+by 52.5 ps (TNS -1,952.5 ps) on a path through the unit from ``block_i``
+to ``col_pick_o``, whose repair the flow leaves to the steps after
+detailed routing that did not run, so it would fail the check unless those
+steps close it. A negative loss means that the flow's repair made those
+endpoints faster than they were before placement.
 
 Wire loss
 ---------
@@ -248,18 +253,20 @@ from the units of the small build. The figures above are for each unit's own
 worst flop-to-flop paths, which are not the cross-unit paths that limit the
 large build. For the path kinds that do (the retry engine's replay request
 and look-ahead, the scheduler's stage two and the issue stage), the retry
-engine lost a median of 875 ps and the scheduler 374 ps after global
-routing, against 19 to 215 ps in the units that were routed. The
-issue stage has no flop-to-flop path of its own to measure.
+engine lost a median of 770 ps and the scheduler 354 ps after global
+routing, against 17 to 244 ps in the units that were routed (Results). The
+AXI read path lost 356 ps. The issue stage has no flop-to-flop path of its
+own to measure.
 
-We have not found out why the two large units lose so much more. At the
-flop that the port delays count from, the clock arrives after 334 ps in the
-retry engine and 217 ps in the scheduler, against 29 ps in
-``ilo_dead_pin``, so skew between launching and capturing flops over such
-deep trees is one candidate, and the long broadcast nets of the 48-row
-window and of the entry arrays are another. Neither was measured. Either way, the worst flop-to-flop paths of the large
-build before placement (+271.0 ps on the sequencer grant, +307.1 ps on the
-stage-two pick and +330.6 ps into the retry engine's look-ahead, from
-``make synth``) are below both losses, so the large build cannot be shown to
+We have not found out why the large units lose so much more. In an earlier
+run of these units, the clock reached the flop that the port delays count
+from after 334 ps in the retry engine and 217 ps in the scheduler, against
+29 ps in ``ilo_dead_pin``, so skew between launching and capturing flops
+over such deep trees is one candidate, and the long broadcast nets of the
+48-row window and of the entry arrays are another. Neither was measured.
+Either way, the worst flop-to-flop paths of the large build before
+placement (+271.0 ps on the sequencer grant, +307.1 ps on the stage-two
+pick and +330.6 ps into the retry engine's look-ahead, from ``make synth``)
+are below both losses, so the large build cannot be shown to
 keep 400 MHz after layout.
 

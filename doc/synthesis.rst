@@ -620,8 +620,8 @@ aim at before placement.
 The layout of the small build (the layout document, Wire loss) has since
 measured what wires and the clock tree take from such paths. After global
 routing the retry engine's worst flop-to-flop endpoints lost a median of
-875.3 ps and the scheduler's 374.2 ps (``make pnr-grt-ilo_retry`` and
-``make pnr-grt-ilo_sched``), while the small units that were routed lost
-18.9 to 146.0 ps (``make pnr-<unit>``). Every path above, from +271.0 ps
+769.7 ps and the scheduler's 354.2 ps (``make pnr-grt-ilo_retry`` and
+``make pnr-grt-ilo_sched``), while the units that were routed lost
+16.7 to 243.6 ps (``make pnr-<unit>``). Every path above, from +271.0 ps
 up, is below the loss of both large units, so the margin before placement
 is not enough, and a second round of pipelining was not made.
