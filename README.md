@@ -162,16 +162,15 @@ setup uncertainty, before placement; `doc/synthesis.rst`):
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, port budgets from the timing of the whole small
 build before placement; the scheduler at 16 read and 8 write entries, every
-other unit at full size; `doc/layout.rst`). The build has 220,671 cells, too
+other unit at full size; `doc/layout.rst`). The build has 220,952 cells, too
 many for one layout on this machine. `make pnr` as a whole has not passed:
 
 | unit (`make pnr-<unit>`) | result |
 |---|---|
-| `ilo_dead_pin`, `ilo_enq`, `ilo_scrub`, `ilo_phy_seq`, `ilo_refresh`, `ilo_cmd_issue`, `ilo_regs` | pass: routed, no DRC violation, worst setup slack +14.0 ps (`ilo_regs`, APB port path, WC), worst hold slack +8.9 ps (`ilo_cmd_issue`, BC) |
-| `ilo_timing` | routed and timing met (+48.5 ps setup, +46.9 ps hold), 2 router DRC violations (metal spacing) |
-| `ilo_retry`, `ilo_sched`, `ilo_rd_return`, `ilo_axi_rd`, `ilo_bank_state` | global routing only; detailed routing stopped for memory. After global routing (`make pnr-grt-<unit>`): setup -39.3 ps (retry engine output port) and -10.3 ps (scheduler output port), the rest met, hold met |
-| `ilo_wr_data` | clock-tree placement failed at 40 % utilization; a second run at 25 % did not finish |
-| `ilo_axi_wr` | not run |
+| `ilo_bank_state`, `ilo_axi_wr`, `ilo_regs`, `ilo_timing`, `ilo_cmd_issue`, `ilo_refresh`, `ilo_phy_seq`, `ilo_scrub`, `ilo_enq`, `ilo_dead_pin` | pass: routed, no DRC violation, worst setup slack +21.5 ps (`ilo_regs`, APB port path, WC), worst hold slack +10.0 ps (`ilo_cmd_issue`, BC) |
+| `ilo_retry`, `ilo_rd_return`, `ilo_axi_rd` | global routing only, detailed routing not finished (memory and time). After global routing (`make pnr-grt-<unit>`) setup and hold are met at both corners, worst setup +209.5 ps (`ilo_retry`) |
+| `ilo_sched` | global routing only. After it (`make pnr-grt-ilo_sched`) setup misses by 52.5 ps at WC on a path from `block_i` to `col_pick_o` |
+| `ilo_wr_data` | stopped after global placement at 25 % utilization; clock-tree placement failed at 40 % in an earlier run |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks): `random_recovery` seed 1 with link errors added
@@ -185,10 +184,10 @@ pass two flops in one edge, which made the earlier netlist run hang.
 
 ## Release
 
-No release is made. Release 1.0 needs `make pnr` to pass on every unit and
-the netlist to pass its top-level test, and neither does (Known issues).
-The version register and the header already read 1.0 (`ILO_VERSION`), which
-is the version the first release will carry.
+No release is made. Release 1.0 needs `make pnr` to pass on every unit,
+and five units have not finished their layout (Known issues). The netlist
+checks pass. The version register and the header already read 1.0
+(`ILO_VERSION`), which is the version the first release will carry.
 
 ## Known issues
 
@@ -222,23 +221,26 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Seven
-  units pass. The retry engine, the scheduler, the read return path, the
-  AXI read path and the bank state machines did not finish detailed routing
-  within the memory of the machine beside the other runs, the write data
-  path failed its clock-tree placement at 40 % utilization, `ilo_timing`
-  was left with 2 router DRC violations, and `ilo_axi_wr` was not run. The
-  register block's APB port path has +14.0 ps after routing.
+- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Ten
+  units pass. The retry engine, the read return path, the scheduler and the
+  AXI read path reached global routing, but their detailed routing did not
+  finish in the memory and time of the machine: the retry engine's router
+  needs about 13.5 GB and was stopped by the out-of-memory killer twice,
+  and the read return path's ran 88 minutes without finishing. After global
+  routing the scheduler misses setup by 52.5 ps on a path from `block_i` to
+  `col_pick_o`. The write data path failed its clock-tree placement at 40 %
+  utilization and was stopped after global placement at 25 %. The register
+  block's APB port path has +21.5 ps after routing.
 - The large build's margin before placement does not cover the wire loss.
   Its worst register-to-register slack is +271.0 ps (sequencer grant into
   its step register), the stage-two pick +307.1 ps and the retry engine's
   look-ahead +330.6 ps (`make synth`), while after global routing in the
   small build the retry engine's worst flop-to-flop endpoints lost a median
-  of 875.3 ps and the scheduler's 374.2 ps (`make pnr-grt-ilo_retry`,
+  of 769.7 ps and the scheduler's 354.2 ps (`make pnr-grt-ilo_retry`,
   `make pnr-grt-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
   of changes (the replay grant off the window's owed marks, the sequencer
   grant off its status) raised the worst path from +129.7 ps. A second
-  round was not made, and why the two large units lose so much was not
+  round was not made, and why the large units lose so much was not
   found.
 - The logic of the large build is still large: 506,391 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
