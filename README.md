@@ -93,11 +93,12 @@ and `make mutants`).
 | `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build, and a check of every unit's reports (outside CI, `doc/layout.rst`) |
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
-On the 8-core machine `.ci/run` on a clean clone with an empty `HOME` took
-39.6 minutes while layout runs shared the machine: the test builds with
-coverage counters, the 215 top-level runs, lint, elab, formal, the coverage
-unit builds and `make test-ram-macro` in one parallel make run, then 8.4
-minutes of `make mutants`. The longest proof, `refresh-debt`, took 402 s.
+On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`,
+held to six cores (`taskset`) while layout runs shared the machine, took
+57.2 minutes: the test builds with coverage counters, the 254 top-level
+runs, lint, elab, formal, the coverage unit builds and `make test-ram-macro`
+in one parallel make run, then 10.7 minutes of `make mutants`. The longest
+proof, `refresh-debt`, took 511 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -137,9 +138,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 98.9 % (546 of 552) | at least 90 % |
-| branches (Verilator branch points) | 98.9 % (737 of 745) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 94 of 94 hit | all |
+| lines (Verilator line points) | 99.1 % (547 of 552) | at least 90 % |
+| branches (Verilator branch points) | 99.1 % (738 of 745) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 105 of 105 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
