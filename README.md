@@ -286,6 +286,11 @@ Targets and features:
   The enqueue same-cycle retire case has no directed test that forces that
   exact cycle (`hazard_retire_same_cycle` sweeps the write over 24 cycles
   around it).
+- `timing_program` requires a command pair at exactly its programmed
+  spacing for eight timing rules only (test plan, `timing_program`). For
+  the others the stack model catches a spacing shorter than programmed, but
+  a controller that kept a wider spacing than programmed would pass, which
+  costs bandwidth and not data.
 - The directed tests of the data-error and maintenance groups run on one
   seed each, except `ecc_sweep`, which runs on two like `timing_program`.
   The random tests run on three seeds per build and the directed recovery
