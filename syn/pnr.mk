@@ -21,6 +21,7 @@ PNR_PARAMS_ilo_wr_data    :=
 PNR_PARAMS_ilo_dead_pin   :=
 PNR_UTIL_ilo_enq          := 20
 PNR_UTIL_ilo_wr_data      := 25
+PNR_HALO_ilo_wr_data      := 8 8
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
 # Instance of each unit in the small build
@@ -58,18 +59,42 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 syn/check_pnr.py $(PNR_DIR) $(PNR_UNITS)
+# Result records (syn/pnr_records), each with a hash over everything its
+# unit's run read. make pnr lays out every unit whose record is missing,
+# failing or stale, and then passes only if every record is current and
+# passing.
+comma := ,
+empty :=
+space := $(empty) $(empty)
+pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default))
+pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))" --budgets $(PNR_DIR)/budgets
+pnr_record_spec = $(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1)))):$(subst $(space),$(comma),$(call pnr_settings,$(1)))
+
+pnr: $(PNR_BUDGETS)
+	$(foreach u,$(PNR_UNITS),python3 syn/pnr_record.py current $(u) $(call pnr_record_args,$(u)) || \
+	  $(MAKE) --no-print-directory pnr-$(u) || true;)
+	python3 syn/pnr_record.py check --budgets $(PNR_DIR)/budgets $(foreach u,$(PNR_UNITS),$(call pnr_record_spec,$(u)))
 
 # Each unit from RTL to the final report, without the GDS, then its timing
-# before placement and after routing
+# before placement and after routing, then its record. A unit starts from
+# nothing unless PNR_RESUME=1 and its inputs are those of the run before.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
+	@mkdir -p $(PNR_DIR)/records
+	python3 syn/pnr_record.py hash $* $(call pnr_record_args,$*) > $(PNR_DIR)/records/$*.now
+	if [ "$(PNR_RESUME)" != 1 ] || ! cmp -s $(PNR_DIR)/records/$*.now $(PNR_DIR)/records/$*.start; then \
+	  rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$*); \
+	fi
+	mv $(PNR_DIR)/records/$*.now $(PNR_DIR)/records/$*.start
+	status=0; \
 	$(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_UTILIZATION=$(PNR_UTIL_$*) \
-	  $(PNR_DIR)/logs/asap7/$*/small/6_report.log
+	  PNR_HALO="$(PNR_HALO_$*)" $(PNR_DIR)/logs/asap7/$*/small/6_report.log || status=$$?; \
 	for stage in synth final; do \
+	  test $$status -eq 0 || break; \
 	  $(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_STAGE=$$stage \
-	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=ilo_sta_$$stage > /dev/null || exit 1; \
-	done
+	    run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=ilo_sta_$$stage > /dev/null || status=$$?; \
+	done; \
+	python3 syn/pnr_record.py write $* $(call pnr_record_args,$*) --work $(PNR_DIR) \
+	  --start-hash $(PNR_DIR)/records/$*.start --flow-status $$status
 
 # Timing after global routing alone, for a unit whose detailed routing has
 # not finished (make pnr-grt-<unit>); it reports and never passes a unit
