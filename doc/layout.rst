@@ -115,11 +115,13 @@ synthesis                as ``make synth``: slang front end, ``-noabc``,
                          ABC area script, unit flattened
 RAMs                     ``ILO_RAM_MACRO``, so every ``ilo_ram_1r1w`` is
                          built from ``fakeregfile`` macros, placed by the
-                         flow's macro placer with a 2 um halo
+                         flow's macro placer
 utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
                          bits need a longer edge than its cells give, and
-                         25 % for ``ilo_wr_data``, whose 21 macros left
-                         no legal site for clock buffers at 40 %)
+                         25 % for ``ilo_wr_data``)
+macro halo               2 um (8 um for ``ilo_wr_data``, whose 21 macros
+                         left no legal site for clock buffers between
+                         them with 2 um)
 pin spacing              one track
 clock pin                ``clk_i`` alone in the middle of the left edge,
                          no other pin within 1 um (``syn/pnr_pins.tcl``)
@@ -153,11 +155,32 @@ negative setup or hold slack at either corner.
 Running it
 ----------
 
-``make pnr`` runs every unit in turn, largest first, and then the check.
-``make pnr-<unit>`` runs one unit, and ``make -j`` runs several side by
-side. ``make pnr-grt-<unit>`` times a unit that has reached global routing,
-with parasitics estimated from the routing guides, and reports without
-checking. ``PNR_CORES`` sets the threads of each flow run. The work folder is
+``make pnr-<unit>`` lays out one unit from nothing, times it and ends by
+writing the unit's result record, ``syn/pnr_records/<unit>.txt``, which is
+committed with the layout figures. ``syn/pnr_record.py`` writes it from
+``check_pnr.py``'s row and faults, and heads it with a line that names the
+generator. The record also holds a SHA-256 hash over everything the run
+read: the RTL and include files that slang resolves for the unit with its
+parameters (``--depfile-trim``), the unit's parameters, utilization and
+macro halo, ``pnr_config.mk``, ``pnr.sdc``, ``pnr_pins.tcl``,
+``pnr_sta.tcl`` and the unit's two budget files. The hash is taken when the
+run starts and again at the end, and a run whose inputs changed in between
+writes a failing record. A flow step that stops writes a failing record
+too, with its exit status.
+
+``make pnr`` first makes the whole small build and the budgets, then lays
+out, largest first, every unit whose record is missing, failing or stale
+(its hash differs from the present inputs), and finally checks every record
+against the present inputs. A missing, stale or failing record fails
+``make pnr``, and a stale record is never counted as a pass. Because the
+budgets come from the whole build, an RTL change in one unit can change the
+budgets of its neighbours and so make their records stale as well.
+
+``make pnr-grt-<unit>`` times a unit that has reached global routing, with
+parasitics estimated from the routing guides, and reports without checking
+or writing a record. ``PNR_CORES`` sets the threads of each flow run, and
+``PNR_RESUME=1`` lets a unit's run continue from the flow steps that an
+earlier run with the same inputs finished. The work folder is
 ``build/pnr`` (``PNR_DIR``), with the whole small build in ``build/small``
 (``SMALL_DIR``) and the budget files in ``build/pnr/budgets``. The target is
 run by hand and not in CI.
