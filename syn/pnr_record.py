@@ -17,15 +17,18 @@ HEADER = "# Written by syn/pnr_record.py at the end of make pnr-{unit}. Do not e
 
 def rtl_files(unit, params):
     """Source and include files that the unit reads, as slang resolves them
-    with the flow's defines and the unit's parameters."""
+    with the flow's defines and the unit's parameters. The register-file
+    macros are the platform's and have no source here."""
     depfile = Path("/tmp") / f"ilo_pnr_deps.{unit}.{Path.cwd().stat().st_ino}.txt"
     words = params.split()
     overrides = [f"-G{name}={value}" for name, value in zip(words[0::2], words[1::2])]
     command = ["slang", "--top", unit, "-f", "rtl/ilo_hbmc.f", "rtl/prim/ilo_ram_tiled.sv",
-               "-Irtl/prim", "-DILO_RAM_MACRO", "-DSYNTHESIS", "--depfile-trim",
+               "-Irtl/prim", "-DILO_RAM_MACRO", "-DSYNTHESIS", "--ignore-unknown-modules", "--depfile-trim",
                "--Mall", str(depfile), "--quiet"] + overrides
-    subprocess.run(command, cwd=ROOT, check=True)
-    files = depfile.read_text().split()
+    run = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, check=False)
+    if run.returncode != 0:
+        raise RuntimeError(f"slang cannot resolve {unit}: {run.stderr.strip()}")
+    files = [name for name in depfile.read_text().split() if name.startswith("rtl/")]
     depfile.unlink()
     if not files:
         raise RuntimeError(f"slang lists no source file for {unit}")
