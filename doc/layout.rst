@@ -118,16 +118,23 @@ RAMs                     ``ILO_RAM_MACRO``, so every ``ilo_ram_1r1w`` is
                          flow's macro placer
 utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
                          bits need a longer edge than its cells give, and
-                         25 % for ``ilo_wr_data``)
-macro halo               2 um (8 um for ``ilo_wr_data``, whose 21 macros
-                         left no legal site for clock buffers between
-                         them with 2 um)
+                         15 % for ``ilo_wr_data``, see below)
+macro halo               2 um (8 um for ``ilo_wr_data``)
 pin spacing              one track
 clock pin                ``clk_i`` alone in the middle of the left edge,
                          no other pin within 1 um (``syn/pnr_pins.tcl``)
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
 ======================== =================================================
+
+The write data path holds 21 macros (9 ``fakeregfile_64x64`` of the write
+buffer and 12 ``fakeregfile_32x46`` of the merge RAM) and only 2,234 um2 of
+standard cells. With 2 um halos the macro placer packed the macros 4 um
+apart, and at 40 % utilization the clock-tree step found no legal site for
+its buffers in those channels (``DPL-0036``). With 8 um halos at 25 % the
+macro placer found no placement at all (``MPL-0040``), because the macros
+with their halos took 84 % of the core. At 15 % they take about half of it,
+and every channel between two macros is at least 16 um wide.
 
 The clock pin is placed before the others because the router widens the
 clock net at its pin. With ``clk_i`` between two data pins one track apart,

@@ -20,7 +20,7 @@ PNR_PARAMS_ilo_rd_return  :=
 PNR_PARAMS_ilo_wr_data    :=
 PNR_PARAMS_ilo_dead_pin   :=
 PNR_UTIL_ilo_enq          := 20
-PNR_UTIL_ilo_wr_data      := 25
+PNR_UTIL_ilo_wr_data      := 15
 PNR_HALO_ilo_wr_data      := 8 8
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
