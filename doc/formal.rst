@@ -28,7 +28,7 @@ unbounded. Where the engine does not converge in a few minutes we
 run ``abc bmc3`` to a stated depth instead, and say below why that depth
 covers the case. Any result other than PASS (a failure, a time-out after
 20 minutes, a tool error) fails the target, except for the proofs listed in
-``FORMAL_KNOWN`` of ``dv/formal/formal.mk``. These run with a 2-minute limit
+``FORMAL_KNOWN`` of ``dv/formal/formal.mk``. These run with a 5-minute limit
 and report ``KNOWN`` while they are not proved and ``FIXED`` once they pass,
 and neither result fails the target. The three retry proofs start from one
 netlist that the target reads and prepares once, because reading the retry
@@ -63,9 +63,9 @@ Proof                Properties                Engine   Depth     Result    Time
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      302 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      271 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      326 s
-``retry-replay``     ``ret_replay``            bmc3     18        PASS      30 s
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      356 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      354 s
+``retry-replay``     ``ret_replay``            bmc3     30        FAIL      126 s
 ==================== ========================= ======== ========= ========= ======
 
 The ``refresh-debt`` time is from a run of that proof on its own (see
@@ -73,12 +73,15 @@ Refresh manager below). The whole-target time that follows is from the run
 before it was proved, which took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
-simulation run passed its 20,000 cycles.
+simulation run passed its 20,000 cycles, apart from the known failures of
+``ret_replay`` (see Simulation).
 
 The times of the ``rob`` rows are from a later ``make -j2 formal`` run,
 which took 5 minutes 24 seconds in all, most of it in the two unbounded
-retry proofs. The ``retry-once`` and ``retry-order`` times are from their
-run on the present window, two proofs at a time beside layout runs.
+retry proofs. The three retry times are from runs of their own rules on the
+present harness, with three proofs at a time on the shared machine.
+``retry-replay`` fails at step 11 and is listed in ``FORMAL_KNOWN`` (see
+Retry engine, Replay limit).
 
 Harnesses
 ---------
@@ -372,18 +375,22 @@ Retry engine
 ~~~~~~~~~~~~
 
 ``retry`` runs ``ilo_retry`` with ``NUM_SID`` at 1 and ``WIN_DEPTH`` at 48,
-its smallest legal value. The harness has a picker, which sends
-precharges, activates and column commands to two banks and two rows while
-the engine is not busy and not requesting, a bank state built from the slot
-registers, and a stack. The stack drops a command that the solver fails and
-every later command, later slots of the same cycle too, until a clearing
-write that does not fail, and raises the alert with the failing slot one
-cycle later. The engine's requests are granted whenever the bank state allows
-them, because it goes first at the issue stage. A replayed column command
-carries no row, so like the issue stage the harness grants it when its bank
-is open, and the engine compares the row itself. The solver marks two column
-commands of the picker, the first older than the second, through the
-reorder-slot field of their tags, which every replay keeps.
+its smallest legal value. The harness has a picker, which sends precharges,
+activates and column commands to two banks and two rows while the engine is
+not busy and not requesting, a bank state built from the slot registers, and
+a stack. The stack drops a command that the solver fails and every later
+command, later slots of the same cycle too, until a clearing write that does
+not fail, and raises the alert with the failing slot one cycle later. The
+engine's requests are granted whenever the bank state allows them, because
+it goes first at the issue stage. Like the issue stage, the harness checks a
+grant against the bank state after the commands now in the slot registers,
+and it gives the engine the same view as its activate and column legality.
+The bank state that the engine reads does not have those commands yet, as in
+the channel. A replayed column command carries no row, so like the issue
+stage the harness grants it when its bank is open, and the engine compares
+the row itself. The solver marks two column commands of the picker, the
+first older than the second, through the reorder-slot field of their tags,
+which every replay keeps.
 
 =============== ==============================================================
 Property        Statement
@@ -392,24 +399,22 @@ Property        Statement
                 that ran is never replayed and a replay never runs twice
 ``ret_order``   the younger marked command never runs while the older one is
                 owed (dropped and not yet run)
-``ret_replay``  an owed command runs within 12 cycles of the last failure
+``ret_replay``  the older marked command, while owed, runs by the replay
+                limit after the last failure (see Replay limit below)
 =============== ==============================================================
 
 Every spacing is set to one cycle and the alert and write-parity latencies
-to one cycle, so that a whole recovery is short. The 12 cycles of
-``ret_replay`` are the 3 cycles from the alert to the clearing write on the
-PHY that the retry engine document gives, the precharge-all, an activate and
-the column command, and four cycles for the engine's registers. Write parity,
-refreshes and the fatal limit are off.
+to one cycle, so that a whole recovery is short. Write parity, refreshes and
+the fatal limit are off.
 
-``ret_once`` and ``ret_order`` are proved unbounded, by k-induction at
-depth 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
+``ret_once`` and ``ret_order`` are proved unbounded, by k-induction at depth
+3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
 ``ret_order`` within 10 minutes, and yices did not finish the induction step
-within 8 minutes, while bitwuzla takes about 3 minutes for each proof. The
-harness states these invariants over the state of ``ilo_retry`` and proves
-them with both properties. They name the two marked commands as followed
-commands, and the harness keeps, for each of them, the cycles since it was
-last on the PHY.
+within 8 minutes, while bitwuzla takes about 6 minutes for each proof with
+three proofs running at once. The harness states these invariants over the
+state of ``ilo_retry`` and proves them with both properties. They name the
+two marked commands as followed commands, and the harness keeps, for each of
+them, the cycles since it was last on the PHY.
 
 ==================== ========================================================
 Invariant            Statement
@@ -462,36 +467,89 @@ The invariants read these registers of ``ilo_retry``: ``state_q``,
 ``dropping_q``, and the window's own views ``col_owed`` and ``col_old``, and
 the state encodings are those of ``rty_state_e``. The window restamps a
 replayed row and clears its owed mark in the cycle after the replay, and
-reads the row through a bypass until then, so the invariants use those
-views and take the age of the row on the PHY as zero, as the window does. A change of those names, of the encodings or of the
-pick pipeline needs the harness changed with it. With the age test of the
-window changed to leave a failing column slot unmarked, ``ret_inv_owed``
-fails at step 8 of the base case and the 18-cycle run of ``ret_order`` fails
-at step 11.
+reads the row through a bypass until then, so the invariants use those views
+and take the age of the row on the PHY as zero, as the window does. A change
+of those names, of the encodings or of the pick pipeline needs the harness
+changed with it. On the harness before its grant check followed the issue
+stage, with the age test of the window changed to leave a failing column
+slot unmarked, ``ret_inv_owed`` fails at step 8 of the base case and the
+18-cycle run of ``ret_order`` fails at step 11.
 
-``ret_replay`` stays bounded at 18 cycles. It is a bound on time, which
-needs a ranking of the replays still ahead of the owed command, and none has
-been written. The first column command can reach the PHY in cycle 3 at the
-earliest (an activate first), its alert comes in cycle 4, and ``ret_replay``
-can fail from cycle 16 on, so 18 cycles hold one failure of the first
-command and its whole recovery, with two cycles to spare for a failure of the
-recovery's own commands. With the limit of ``ret_replay`` cut to 4 cycles the
-proof fails within this depth, which shows that owed commands are reached.
-Longer chains of restarts and replays of many owed commands are beyond that
-depth and are left to the unit tests of the issue stage.
+Replay limit
+^^^^^^^^^^^^
 
-Run to 30 cycles, ``ret_replay`` fails in cycle 22, so the limit does not
-hold beyond the proved depth. In that trace the watched command is the third
-of three column commands dropped by one failure (a read of bank 1, a read of
-bank 0, then the watched write to bank 1), and the first clearing write fails
-too. After the second precharge-all the engine replays the three commands in
-order, each behind its own activate, and the watched write runs 12 cycles
-after the last failure. The limit counts one activate and one column command
-only. Each activate is also sent twice, because the harness builds its bank
-state from the slot registers, one cycle after the grant, and grants an
-activate to a bank whose activate is on the PHY in that cycle, which the
-issue stage with real timing would refuse. This is a limit of the property
-and the harness, not a fault found in the engine.
+The limit of ``ret_replay`` comes from the replay rule of the interface
+specification (section Error recovery, Alert recovery) with the timing of
+the harness. Take the last failure in cycle F. The alert is on the pins in
+F + 1, the clearing write is on the PHY in F + 4 (three cycles after the
+alert, as the retry engine document gives in its section Tests) and the
+precharge-all in F + 5, one tMRD later. Then the owed column commands go out
+oldest first, with one request of the engine per cycle at the issue stage,
+and each precharge, activate and column command in its first legal cycle.
+Each owed command costs:
+
+=============================================== ======= ====================
+Owed command                                    Cycles  Commands
+=============================================== ======= ====================
+its row opened by an older owed command         1       column
+its bank closed, first owed command to it       2       activate, column
+its bank left on another row by an older one    3       precharge, activate,
+                                                        column
+=============================================== ======= ====================
+
+The marked command is due in F + 5 plus the cost of every owed command up
+to and including it, and ``ret_replay`` fails in the cycle after that. The
+cycles are counted from the failure even when the marked command was
+dropped one or two cycles after it. For
+example, with a read of bank 1, a read of bank 0 and then the marked write
+to bank 1 on another row owed, the write is due 5 + 2 + 2 + 3 = 12 cycles
+after the last failure. A failed clearing write or replay is a new last
+failure, and the count starts again with the owed set it leaves.
+
+The harness takes the owed set from the stack, not from the engine. It keeps
+the bank, the row and the owed state of the last eight column commands of
+the picker, by sequence number, which every replay keeps in its tag. One
+failure drops at most the three picks that reach the PHY before the engine
+holds the picker, and the picker stays held until nothing is owed, so eight
+picks hold every owed command. Nothing runs while the stack is in its error
+state, so the owed set is final when the good clearing write reaches it, and
+the limit is taken then.
+
+``retry-replay`` runs ``abc bmc3`` to depth 30 and fails at step 11, on a
+short case (2 minutes 6 seconds on the shared machine, most of it in
+preparing the netlist and writing the trace). An activate of bank 0 fails
+command parity in cycle 2, and the marked read of bank 0 in cycle 3 and a
+second read of bank 0 in cycle 4 are dropped behind it. The clearing write
+is on the PHY in cycle 6 and the precharge-all in cycle 7, as the rule says.
+The marked read is due in cycle 9, behind an activate in cycle 8, but the
+engine sends the activate in cycle 9 and the read in cycle 11. In cycle 7
+the engine still sees bank 0 open, because its bank state comes from the
+slot registers and does not have the precharge-all yet, so it requests the
+read, which the issue stage refuses. In cycle 9 it does not see its own
+activate yet and requests it again. So the engine loses a cycle after the
+precharge-all and after each of its precharges and activates whenever tRP or
+tRCD is one cycle, which the timing registers allow. With two cycles or more
+the lost cycle hides behind the timer, as in the test timing set. The limit
+follows the rule, so the proof stays failing and is listed in
+``FORMAL_KNOWN``. The RTL has not been changed.
+
+Three more runs, which are not part of ``make formal``, show what the limit
+catches. They use copies of the harness and of the RTL in the build folder.
+With the costs raised by the lost cycles (6 to the precharge-all, then 1, 3
+and 5 per owed command), the unchanged engine passes ``abc bmc3`` to depth
+23 and was stopped at the 20-minute limit in step 24, so within that depth
+the lost cycles are the only lateness. A copy of ``ilo_retry`` that holds
+its replay request back for one cycle after every replay grant fails that
+raised limit at step 14, where the second of two owed reads of one row comes
+a cycle late, and fails the limit of the rule at step 11, like the unchanged
+engine.
+
+The proof is bounded. Where the engine does not fail, each step of
+``abc bmc3`` past step 18 takes about 1.5 times as long as the one before,
+so a passing run to depth 30 would not fit in the 20-minute limit. Once the
+engine meets the rule, ``retry-replay`` needs a smaller depth or an
+unbounded proof, and an unbounded proof needs a ranking of the replays still
+ahead of the owed command as an invariant, which has not been written.
 
 Simulation
 ----------
@@ -501,14 +559,21 @@ random stimulus inside the environment of each proof and resets in mid-run,
 so every property and every assumption is also checked as a concurrent
 assertion in simulation. The reorder buffer there runs visits of up to four
 beats and a rare fatal error, the retry engine a command failure about every
-60 cycles.
+60 cycles. There the older marked command also fails on its first time on
+the PHY in half the cases, a clearing write fails now and then while it is
+owed, and the retry harness alone is reset every 400 cycles or so, so that
+``ret_replay`` checks 24 replays of the marked command with seed 1.
+``ret_replay`` fails there as in the proof, in 37 cycles of the run. It is
+listed in ``FV_SIM_KNOWN`` of ``dv/formal/formal.mk``, so the run goes on
+past its failures and reports their count, and any other failing assertion
+still fails the target.
 
 What is not proved
 ------------------
 
 The scheduler queues and pickers, the issue stage, the data paths and the
 channel as a whole are not proved. The retry engine is proved only for
-command-parity alerts and with timing taken as met, and its replay bound
-only within 18 cycles of reset. Their ordering and loss rules are checked by
+command-parity alerts and with every spacing at one cycle, and its replay
+limit does not hold (see Replay limit). Their ordering and loss rules are checked by
 the scoreboard of the top-level tests and, for the recovery protocol, by the
 Murphi models (recovery model document).

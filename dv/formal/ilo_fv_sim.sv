@@ -169,7 +169,8 @@ module ilo_fv_sim
       .back_i          (ref_back)
   );
 
-  // Retry engine
+  // Retry engine, with a reset of its own as well
+  logic       rty_rst_n;
   logic       rty_pick_valid;
   logic [1:0] rty_pick_kind;
   logic       rty_pick_bank;
@@ -182,7 +183,7 @@ module ilo_fv_sim
 
   ilo_retry_fv u_retry (
       .clk_i         (clk),
-      .rst_ni        (rst_n),
+      .rst_ni        (rst_n && rty_rst_n),
       .pick_valid_i  (rty_pick_valid),
       .pick_kind_i   (rty_pick_kind),
       .pick_bank_i   (rty_pick_bank),
@@ -323,7 +324,11 @@ module ilo_fv_sim
     ref_other_act = act_ok && ($urandom % (u_refresh.replay_q ? 2 : 4) == 0);
   end
 
-  // Retry engine: picker traffic and rare command failures
+  // Retry engine: picker traffic and rare command failures. The first
+  // followed command fails now and then on its first time on the PHY, and a
+  // clearing write sometimes fails while it is owed, so that its replay is
+  // checked often. The harness alone is reset every 400 cycles or so, because
+  // it follows only two commands after each reset.
   task automatic drive_retry();
     rty_pick_valid   = ($urandom % 4 != 0);
     rty_pick_kind    = 2'($urandom % 3);
@@ -332,9 +337,27 @@ module ilo_fv_sim
     rty_pick_write   = 1'($urandom);
     rty_fail_slot    = 2'($urandom);
     rty_fail         = ($urandom % 60 == 0) && u_retry.slots_q[rty_fail_slot].valid;
+    if (u_retry.col_first && !u_retry.seen_q[0] && ($urandom % 2 == 0)) begin
+      rty_fail_slot = 2'(SLOT_COL);
+      rty_fail      = 1'b1;
+    end
+    if (u_retry.first_owed_q && u_retry.slots_q[SLOT_MNT].valid
+        && ilo_retry_pkg::is_clear(u_retry.slots_q[SLOT_MNT]) && ($urandom % 4 == 0)) begin
+      rty_fail_slot = 2'(SLOT_MNT);
+      rty_fail      = 1'b1;
+    end
     rty_watch_first  = ($urandom % 8 == 0);
     rty_watch_second = ($urandom % 4 == 0);
+    rty_rst_n        = ($urandom % 400 != 0);
   endtask
+
+  // Replays of the first followed command, for the summary line, counted
+  // once the inputs of the cycle have settled
+  int unsigned rty_replays = 0;
+
+  always @(negedge clk) begin
+    if (u_retry.first_owed_q && u_retry.col_first && u_retry.executed[SLOT_COL]) rty_replays++;
+  end
 
   initial begin
     int unsigned seed;
@@ -363,6 +386,7 @@ module ilo_fv_sim
         rst_n = 1'b1;
       end
     end
+    $display("retry: %0d replays of a followed command checked", rty_replays);
     $display("PASS ilo_fv_sim %0d cycles", Cycles);
     $finish;
   end

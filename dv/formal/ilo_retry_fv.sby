@@ -9,7 +9,7 @@ once: depth 3
 order: mode prove
 order: depth 3
 replay: mode bmc
-replay: depth 18
+replay: depth 30
 
 [engines]
 once: smtbmc bitwuzla

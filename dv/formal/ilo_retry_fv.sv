@@ -26,12 +26,9 @@ module ilo_retry_fv
 
   localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
   localparam int unsigned SeqW = 5;
-  localparam int unsigned WaitW = 5;
-  // The clearing write is on the PHY three cycles after the alert, and with
-  // one-cycle spacings the precharge-all, an activate and the column command
-  // follow in the next three. Four cycles are left for the engine's own
-  // registers.
-  localparam int unsigned ReplayLimit = 12;
+  localparam int unsigned ListW = 3;
+  localparam int unsigned ListDepth = 2 ** ListW;
+  localparam int unsigned WaitW = 7;
 
   // Formal runs start in reset
 `ifdef FORMAL
@@ -77,20 +74,42 @@ module ilo_retry_fv
     timing.wpe_lat   = 5'd1;
   end
 
-  // Controller's bank state, from the slot registers
+  // Controller's bank state, from the slot registers, and the state after
+  // the commands now in them, against which the issue stage checks a grant
   phy_cmd_slots_t      slots_q;
   col_issue_t          col_issue_q;
   logic [1:0]          open_q;
   logic [1:0]          row_q;
+  logic [1:0]          open_next;
+  logic [1:0]          row_next;
   logic [NumBanks-1:0] bank_open;
   row_t [NumBanks-1:0] bank_row;
+  logic [NumBanks-1:0] act_legal;
+  logic [NumBanks-1:0] col_legal;
+
+  always_comb begin
+    open_next = open_q;
+    row_next  = row_q;
+    if (slots_q[SLOT_PRE].valid) begin
+      if (slots_q[SLOT_PRE].cmd == CMD_PREA) open_next = '0;
+      else open_next[slots_q[SLOT_PRE].bank[0]] = 1'b0;
+    end
+    if (slots_q[SLOT_ACT].valid) begin
+      open_next[slots_q[SLOT_ACT].bank[0]] = 1'b1;
+      row_next[slots_q[SLOT_ACT].bank[0]]  = slots_q[SLOT_ACT].row[0];
+    end
+  end
 
   always_comb begin
     bank_open = '0;
     bank_row  = '0;
+    act_legal = '1;
+    col_legal = '0;
     for (int unsigned b = 0; b < 2; b++) begin
       bank_open[b] = open_q[b];
       bank_row[b]  = row_t'(row_q[b]);
+      act_legal[b] = !open_next[b];
+      col_legal[b] = open_next[b];
     end
   end
 
@@ -136,9 +155,9 @@ module ilo_retry_fv
       .wpe_line_i      ('0),
       .owed_query_i    ('0),
       .owed_hit_o      (owed_hit),
-      .act_legal_i     ('1),
-      .rd_legal_i      ('1),
-      .wr_legal_i      ('1),
+      .act_legal_i     (act_legal),
+      .rd_legal_i      (col_legal),
+      .wr_legal_i      (col_legal),
       .rty_valid_o     (rty_valid),
       .rty_cmd_o       (rty_cmd),
       .rty_col_o       (rty_col),
@@ -150,7 +169,10 @@ module ilo_retry_fv
   );
 
   // The retry engine goes first at the issue stage, so its request is
-  // granted whenever the bank state allows it. Timing is taken as met.
+  // granted whenever the bank state allows it, and with every spacing at one
+  // cycle the timers allow it too. Like the issue stage, we check the bank
+  // state after the commands in the slot registers, which the bank state
+  // that the engine reads does not have yet.
   logic rty_bank;
   logic rty_legal;
 
@@ -159,11 +181,11 @@ module ilo_retry_fv
   always_comb begin
     rty_legal = rty_cmd.bank[BANK_W-1:1] == '0 || rty_cmd.cmd inside {CMD_PREA, CMD_MRW};
     case (rty_cmd.cmd)
-      CMD_PRE:  rty_legal = rty_legal && open_q[rty_bank];
-      CMD_ACT:  rty_legal = rty_legal && !open_q[rty_bank];
+      CMD_PRE:  rty_legal = rty_legal && open_next[rty_bank];
+      CMD_ACT:  rty_legal = rty_legal && !open_next[rty_bank];
       // A replayed column command carries no row. The issue stage checks
       // only that its bank is open, and the engine compares the row itself.
-      CMD_RD, CMD_WR: rty_legal = rty_legal && open_q[rty_bank];
+      CMD_RD, CMD_WR: rty_legal = rty_legal && open_next[rty_bank];
       CMD_PREA, CMD_MRW: ;
       default:  rty_legal = 1'b0;
     endcase
@@ -189,14 +211,14 @@ module ilo_retry_fv
       end
       default: begin
         pick_cmd.cmd = pick_write_i ? CMD_WR : CMD_RD;
-        pick_cmd.row = row_t'(row_q[pick_bank_i]);
+        pick_cmd.row = row_t'(row_next[pick_bank_i]);
       end
     endcase
     pick_cmd.par = cmd_parity(pick_cmd);
     case (pick_e'(pick_kind_i))
-      PICK_PRE: pick_ok = open_q[pick_bank_i];
-      PICK_ACT: pick_ok = !open_q[pick_bank_i];
-      PICK_COL: pick_ok = open_q[pick_bank_i] && win_room;
+      PICK_PRE: pick_ok = open_next[pick_bank_i];
+      PICK_ACT: pick_ok = !open_next[pick_bank_i];
+      PICK_COL: pick_ok = open_next[pick_bank_i] && win_room;
       default:  pick_ok = 1'b0;
     endcase
   end
@@ -262,14 +284,8 @@ module ilo_retry_fv
       open_q <= '0;
       row_q  <= '0;
     end else begin
-      if (slots_q[SLOT_PRE].valid) begin
-        if (slots_q[SLOT_PRE].cmd == CMD_PREA) open_q <= '0;
-        else open_q[slots_q[SLOT_PRE].bank[0]] <= 1'b0;
-      end
-      if (slots_q[SLOT_ACT].valid) begin
-        open_q[slots_q[SLOT_ACT].bank[0]] <= 1'b1;
-        row_q[slots_q[SLOT_ACT].bank[0]]  <= slots_q[SLOT_ACT].row[0];
-      end
+      open_q <= open_next;
+      row_q  <= row_next;
     end
   end
 
@@ -365,17 +381,102 @@ module ilo_retry_fv
     end
   end
 
-  // Cycles since the last failure while the first command is owed
-  logic [WaitW-1:0] owed_wait_q;
+  // Cycles since the last failure. A command dropped in the cycles after
+  // the failure is counted from the failure too.
+  logic [WaitW-1:0] fail_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_wait_q <= '0;
-    end else if (!first_owed_q || failing) begin
-      owed_wait_q <= '0;
-    end else if (owed_wait_q != '1) begin
-      owed_wait_q <= owed_wait_q + 1'b1;
+      fail_wait_q <= '0;
+    end else if (failing) begin
+      fail_wait_q <= '0;
+    end else if (fail_wait_q != '1) begin
+      fail_wait_q <= fail_wait_q + 1'b1;
     end
+  end
+
+  // The last eight picker column commands by sequence number: their bank,
+  // the row they need, and whether the stack owes them. A replay keeps its
+  // sequence number in the tag. One failure drops at most the three picks on
+  // the PHY before the engine holds the picker, which stays held until
+  // nothing is owed, so eight picks hold every owed command.
+  logic [ListDepth-1:0] list_owed_q;
+  logic [ListDepth-1:0] list_owed;
+  logic [ListDepth-1:0] list_bank_q;
+  logic [ListDepth-1:0] list_row_q;
+  logic [ListW-1:0] first_seq_q;
+  logic [ListW-1:0] col_seq;
+  logic [ListW-1:0] pick_seq;
+
+  assign col_seq  = col_issue_q.rd.entry[ListW-1:0];
+  assign pick_seq = seq_q[ListW-1:0];
+
+  always_comb begin
+    list_owed = list_owed_q;
+    if (slots_q[SLOT_COL].valid && dropped[SLOT_COL]) list_owed[col_seq] = 1'b1;
+    if (slots_q[SLOT_COL].valid && executed[SLOT_COL]) list_owed[col_seq] = 1'b0;
+    if (col_pick) list_owed[pick_seq] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_owed_q <= '0;
+      list_bank_q <= '0;
+      list_row_q  <= '0;
+      first_seq_q <= '0;
+    end else begin
+      list_owed_q <= list_owed;
+      if (col_pick) begin
+        list_bank_q[pick_seq] <= pick_bank_i;
+        list_row_q[pick_seq]  <= row_next[pick_bank_i];
+        if (mark == 2'd1) first_seq_q <= pick_seq;
+      end
+    end
+  end
+
+  // Replay limit of the first command, from the replay rule of the interface
+  // specification (Error recovery, Alert recovery) with every spacing at one
+  // cycle. After the last failure in cycle F the alert is on the pins in
+  // F + 1, the clearing write on the PHY in F + 4 (three cycles after the
+  // alert, retry engine document, Tests) and the precharge-all in F + 5. The
+  // owed column commands then go out oldest first with one request per
+  // cycle: one cycle for a command whose row an older replay has opened, two
+  // for an activate and the command, three for a precharge, an activate and
+  // the command where an older replay left its bank on another row. So the
+  // first command is due in F + 5 plus the cost of every owed command up to
+  // and including it, and it is late once the wait reaches 5 plus that cost.
+  localparam int unsigned ReplayBase = 5;
+
+  logic [WaitW-1:0] replay_cost;
+  logic [WaitW-1:0] replay_limit_q;
+
+  always_comb begin
+    logic [1:0]  seen;
+    logic [1:0]  last_row;
+    logic [ListW-1:0] younger;
+    logic [ListW-1:0] seq;
+    replay_cost = '0;
+    seen        = '0;
+    last_row    = '0;
+    // Picks after the first command are younger and never ahead of it
+    younger     = pick_seq - first_seq_q - 1'b1;
+    for (int k = ListDepth - 1; k >= 0; k--) begin
+      seq = first_seq_q - ListW'(k);
+      if (32'(k) + 32'(younger) < ListDepth && list_owed[seq]) begin
+        if (!seen[list_bank_q[seq]]) replay_cost = replay_cost + WaitW'(2);
+        else if (last_row[list_bank_q[seq]] == list_row_q[seq]) replay_cost = replay_cost + WaitW'(1);
+        else replay_cost = replay_cost + WaitW'(3);
+        seen[list_bank_q[seq]]     = 1'b1;
+        last_row[list_bank_q[seq]] = list_row_q[seq];
+      end
+    end
+  end
+
+  // The owed set is complete once the stack has seen the clearing write,
+  // and nothing runs while it is in its error state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) replay_limit_q <= '0;
+    else if (failing || error_q) replay_limit_q <= WaitW'(ReplayBase) + replay_cost;
   end
 
   // The stack runs each column command at most once, so an executed command
@@ -387,9 +488,9 @@ module ilo_retry_fv
   ret_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
                               (!(col_second && executed[SLOT_COL] && first_owed_q)));
 
-  // An owed command is replayed within the bound once the failures stop
+  // An owed command is replayed within the limit once the failures stop
   ret_replay: assert property (@(posedge clk_i) disable iff (!rst_ni)
-                               (owed_wait_q < WaitW'(ReplayLimit)));
+                               (!first_owed_q || fail_wait_q < replay_limit_q));
 
   // Invariants over the state of the retry engine, proved with the
   // properties so that they are inductive: the window is a ring of valid
