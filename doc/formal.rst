@@ -61,7 +61,7 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      302 s
+``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      309 s
                      strengthening
 ``retry-once``       ``ret_once``              smtbmc   unbounded PASS      271 s
 ``retry-order``      ``ret_order``             smtbmc   unbounded PASS      326 s
@@ -262,8 +262,8 @@ engine's precharge-all, and a replay follows. The environment is as follows.
 
 - Every grant is for a valid request that is legal on the harness's bank
   state (PRE to an open bank, REFPB to a closed bank, REFAB with every bank
-  closed), and no refresh of the watched bank follows another within three
-  cycles (tRFCpb).
+  closed). The harness models no tRFCpb or tRFCab, so a refresh that the
+  manager requests again is granted again.
 - ``pre_legal`` is high only for open banks, ``bank_ready``, ``refpb_legal``
   and ``refab_legal`` only for closed ones.
 - Outside a recovery and a replay, a bank that is claimed (``ref_claim``)
@@ -317,9 +317,31 @@ Assertion          Statement
                    at most 31 cycles past that refresh
 ``ref_stage``      a bank that the scheduler last saw without ``ref_block``
                    owes no more than a tick and hand-backs since then add
-``ref_request``    a refresh request of the watched bank, once its last
-                   refresh has settled, still has a refresh owed
+``ref_request``    a refresh request of the watched bank always has a refresh
+                   owed in the manager's count
+``ref_repeat``     no refresh of the watched bank (or REFAB) is requested in
+                   the three cycles after its grant
 ================== ===========================================================
+
+The last two are what the manager needs in order to be right on its own.
+A refresh granted in cycle g is on the PHY in g+1 and paid in the owed count
+from g+2, while the candidate registers take the count of the cycle before.
+The grant masks only the candidates registered in g+1, so before the
+manager held a bank with a refresh on the PHY out of its candidates, a bank
+that owed one refresh could be requested again in g+3 with nothing left to
+pay (here from the free ``refpb_legal`` of the environment). In the channel
+the bank state keeps ``refpb_legal`` and ``bank_ready`` low in g+1, and the
+issue stage would refuse the repeat by its tRFCpb check. The environment
+used to stand in for that check by refusing any grant of the watched bank's
+refresh in the three cycles after the last one. It no longer does, and on
+the manager as it was ``formal-sim`` fails ``ref_request``.
+
+The tRFCpb and tRFCab spacing of the manager's own requests is asserted in
+``ilo_refresh`` itself (``ref_refpb_spacing``, ``ref_refab_spacing``). The
+proof reads the design without its assertion macros, and the harness sets
+every spacing to zero, so those two check nothing here or in
+``formal-sim``. The issue-stage unit tests and the top-level tests run them
+with real timing.
 
 With these, ``ref_debt`` follows in one step from ``ref_count`` and
 ``ref_lead``. ``ref_episode`` bounds the urgent path, so k-induction needs
@@ -329,7 +351,10 @@ at depth 34. The base case (a bounded check from reset to the same depth)
 and the induction step run side by side. On the shared machine, with other
 jobs running, the proof took 209 and 302 seconds of wall time in two runs
 of its ``make formal`` rule on its own, and the induction step about 150
-seconds of each. It is unbounded and no longer in ``FORMAL_KNOWN``.
+seconds of each. With ``ref_repeat`` added and the tRFCpb rule taken out of
+the environment, one run of the same rule on a more heavily loaded machine
+took 309 seconds (the induction step 306 and the base case 281, side by
+side). It is unbounded and no longer in ``FORMAL_KNOWN``.
 
 The proof took three attempts, and the first two gave no result:
 

@@ -228,7 +228,7 @@ module ilo_refresh_fv
   logic               back;
   logic [Horizon-1:0] issued_q;
   logic [2:0]         pend;
-  logic [2:0]         recent_q;
+  logic [1:0]         recent_q;
 
   assign paid = slots_q[SLOT_MNT].valid &&
                 ((slots_q[SLOT_MNT].cmd == CMD_REFAB) ||
@@ -265,7 +265,7 @@ module ilo_refresh_fv
         end
       end
       issued_q <= next;
-      recent_q <= {recent_q[1:0], paid};
+      recent_q <= {recent_q[0], paid};
     end
   end
 
@@ -315,10 +315,8 @@ module ilo_refresh_fv
 
   assign pre_legal_now = (ref_pre.cmd == CMD_PREA) ? (open_q != '0) :
                          open_q[ref_pre.bank[BankIdxW-1:0]];
-  assign ref_legal_now = (recent_q == '0 || !(ref_cmd.cmd == CMD_REFAB ||
-                          ref_cmd.bank[BankIdxW-1:0] == watch_q)) &&
-                         ((ref_cmd.cmd == CMD_REFAB) ? (open_q == '0) :
-                          !open_q[ref_cmd.bank[BankIdxW-1:0]]);
+  assign ref_legal_now = (ref_cmd.cmd == CMD_REFAB) ? (open_q == '0) :
+                         !open_q[ref_cmd.bank[BankIdxW-1:0]];
   assign act_clash = (ref_gnt_i && (ref_cmd.cmd == CMD_REFAB ||
                                     ref_cmd.bank == other_act_bank_i)) ||
                      (ref_pre_gnt_i && (ref_pre.cmd == CMD_PREA ||
@@ -546,10 +544,16 @@ module ilo_refresh_fv
     end
   end
 
-  // A refresh request of the watched bank, once the last one has settled,
-  // still owes a refresh
-  assign request_ok = !u_dut.ref_valid_q || recent_q != '0 || owed != '0 ||
+  // A refresh request of the watched bank always owes a refresh, and none is
+  // made in the three cycles after the last grant, while that refresh is on
+  // its way to the manager's count. Nothing in the environment refuses such
+  // a repeat.
+  logic repeat_ok;
+
+  assign request_ok = !u_dut.ref_valid_q || owed != '0 ||
                       (!all_bank_q && u_dut.ref_cmd_q.bank[BankIdxW-1:0] != watch_q);
+  assign repeat_ok = !(ref_valid && (paid || recent_q != '0) &&
+                       (ref_cmd.cmd == CMD_REFAB || ref_cmd.bank[BankIdxW-1:0] == watch_q));
 
   // The scheduler's view of ref_block lags by two cycles only. A bank that
   // was not due two cycles ago has since been ticked or handed back at most.
@@ -586,6 +590,7 @@ module ilo_refresh_fv
   ref_count: assert property (@(posedge clk_i) disable iff (!rst_ni) (count_ok));
   ref_episode: assert property (@(posedge clk_i) disable iff (!rst_ni) (episode_ok));
   ref_request: assert property (@(posedge clk_i) disable iff (!rst_ni) (request_ok));
+  ref_repeat: assert property (@(posedge clk_i) disable iff (!rst_ni) (repeat_ok));
 
   // The cases that make the limit hard are reachable: a replay activate
   // opens the claimed watched bank and its urgent precharge follows, and a

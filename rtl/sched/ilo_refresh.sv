@@ -184,18 +184,43 @@ module ilo_refresh
   logic                refab_cand;
   logic                prea_cand;
 
+  // A bank with a refresh or precharge on the PHY now sits out this cycle's
+  // candidates. The owed count pays that refresh only at the end of the
+  // cycle, and the grant mask below covers only the candidates of the grant
+  // cycle itself, so a bank that owed one refresh would otherwise be
+  // requested again three cycles after its grant with nothing left to pay.
+  // Precharges are kept out the same way, so neither relies on the legal
+  // inputs having seen the slot.
+  logic [NumBanks-1:0] ref_on_phy;
+  logic [NumBanks-1:0] pre_on_phy;
+  logic                prea_ev;
+
+  assign ref_on_phy = owed_pay;
+  assign prea_ev    = slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PREA);
+
+  always_comb begin
+    pre_on_phy = {NumBanks{prea_ev}};
+    if (slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE)) begin
+      pre_on_phy[slots_i[SLOT_PRE].bank[BankIdxW-1:0]] = 1'b1;
+    end
+  end
+
   assign allow_urgent = enabled && !recovery_block_i;
   assign allow_normal = allow_urgent && !hold_i;
-  assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & bank_ready_i;
-  assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal_i;
-  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & pre_legal_i;
+  assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & bank_ready_i &
+                           ~ref_on_phy;
+  assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal_i &
+                           ~ref_on_phy;
+  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & pre_legal_i &
+                           ~pre_on_phy;
   assign pre_normal_cand = {NumBanks{allow_normal && per_bank}} & due & pre_legal_i &
-                           ~bank_pending_i;
+                           ~bank_pending_i & ~pre_on_phy;
 
   // All-bank mode: precharge-all only when urgent and some bank is open
-  assign refab_cand = !per_bank && due_all && refab_legal_i &&
+  assign refab_cand = !per_bank && due_all && refab_legal_i && !refab_ev &&
                       (urgent_all ? allow_urgent : allow_normal);
-  assign prea_cand = !per_bank && urgent_all && allow_urgent && prea_legal_i && (pre_legal_i != '0);
+  assign prea_cand = !per_bank && urgent_all && allow_urgent && prea_legal_i && !prea_ev &&
+                     (pre_legal_i != '0);
 
   // Candidates are registered before the arbiters, and requests after them.
   // Neither stage shows a granted command yet, so the cycle after a grant
@@ -343,5 +368,71 @@ module ilo_refresh
   `ILO_ASSERT(ref_hold_urgent_only, ref_hold_i && ref_valid_o |-> ref_urgent_o)
   `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
   `ILO_ASSERT_KNOWN(ref_pre_valid_known, pre_valid_q)
+
+  // A refresh request always has a refresh owed
+  `ILO_ASSERT(ref_request_owed,
+              ref_valid_o && (ref_cmd_o.cmd == CMD_REFPB) |->
+              (owed_q[ref_cmd_o.bank[BankIdxW-1:0]] != '0))
+  `ILO_ASSERT(ref_all_request_owed,
+              ref_valid_o && (ref_cmd_o.cmd == CMD_REFAB) |-> (owed_all_q != '0))
+
+`ifndef SYNTHESIS
+  // Our requests keep t_rfc_pb after our REFPB of the same bank and t_rfc_ab
+  // after our REFAB (interface specification, Stack rules), whatever the
+  // issue stage would grant. Both count from the grant, because a request
+  // reaches the PHY one cycle after its own grant at the earliest. A refresh
+  // handed back never ran in the stack, so it leaves no spacing behind.
+  timer_t [NumBanks-1:0] refpb_left_q;
+  logic   [         9:0] refab_left_q;
+  logic   [NumBanks-1:0] pre_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refpb_left_q <= '0;
+      refab_left_q <= '0;
+      pre_closed_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (ref_gnt_i && (ref_cmd_o.cmd == CMD_REFPB) &&
+            (ref_cmd_o.bank[BankIdxW-1:0] == bank_idx_t'(b))) begin
+          refpb_left_q[b] <= (timing_i.t_rfc_pb != '0) ? timing_i.t_rfc_pb - 1'b1 : '0;
+        end else if (back_ab || (back_pb && (back_bank == bank_idx_t'(b)))) begin
+          refpb_left_q[b] <= '0;
+        end else if (refpb_left_q[b] != '0) begin
+          refpb_left_q[b] <= refpb_left_q[b] - 1'b1;
+        end
+      end
+      if (ref_gnt_i && (ref_cmd_o.cmd == CMD_REFAB)) begin
+        refab_left_q <= (timing_i.t_rfc_ab != '0) ? timing_i.t_rfc_ab - 1'b1 : '0;
+      end else if (back_ab) begin
+        refab_left_q <= '0;
+      end else if (refab_left_q != '0) begin
+        refab_left_q <= refab_left_q - 1'b1;
+      end
+
+      // Banks that our precharge closed and that no activate has opened since
+      if (slots_i[SLOT_ACT].valid && (slots_i[SLOT_ACT].cmd == CMD_ACT)) begin
+        pre_closed_q[slots_i[SLOT_ACT].bank[BankIdxW-1:0]] <= 1'b0;
+      end
+      if (ref_pre_gnt_i && (ref_pre_o.cmd == CMD_PREA)) pre_closed_q <= '1;
+      if (ref_pre_gnt_i && (ref_pre_o.cmd == CMD_PRE)) begin
+        pre_closed_q[ref_pre_o.bank[BankIdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  `ILO_ASSERT(ref_refpb_spacing,
+              ref_valid_o && (ref_cmd_o.cmd == CMD_REFPB) |->
+              (refpb_left_q[ref_cmd_o.bank[BankIdxW-1:0]] == '0))
+  `ILO_ASSERT(ref_refab_spacing,
+              ref_valid_o && (ref_cmd_o.cmd == CMD_REFAB) |-> (refab_left_q == '0))
+
+  // Nor do we precharge a bank again before it has been opened again
+  `ILO_ASSERT(ref_pre_once,
+              ref_pre_valid_o && (ref_pre_o.cmd == CMD_PRE) |->
+              !pre_closed_q[ref_pre_o.bank[BankIdxW-1:0]])
+  `ILO_ASSERT(ref_prea_once,
+              ref_pre_valid_o && (ref_pre_o.cmd == CMD_PREA) |-> (pre_closed_q != '1))
+`endif
 
 endmodule
