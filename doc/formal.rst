@@ -61,7 +61,7 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      309 s
+``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      316 s
                      strengthening
 ``retry-once``       ``ret_once``              smtbmc   unbounded PASS      271 s
 ``retry-order``      ``ret_order``             smtbmc   unbounded PASS      326 s
@@ -353,7 +353,7 @@ jobs running, the proof took 209 and 302 seconds of wall time in two runs
 of its ``make formal`` rule on its own, and the induction step about 150
 seconds of each. With ``ref_repeat`` added and the tRFCpb rule taken out of
 the environment, one run of the same rule on a more heavily loaded machine
-took 309 seconds (the induction step 306 and the base case 281, side by
+took 316 seconds (the induction step 313 and the base case 271, side by
 side). It is unbounded and no longer in ``FORMAL_KNOWN``.
 
 The proof took three attempts, and the first two gave no result:
