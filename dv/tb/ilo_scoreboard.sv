@@ -359,6 +359,7 @@ class ilo_scoreboard;
     ilo_line_copy_t         copy;
     line_data_t             diff_data = data ^ written_data;
     check_t                 diff_check = check ^ written_check;
+    check_t                 fixed_check = check;
     logic [NUM_CW*RS_N-1:0] mask = '0;
     int                     pin = -1;
     bit                     level_valid = 0;
@@ -375,7 +376,9 @@ class ilo_scoreboard;
         int unsigned w = ilo_rs_ref::weight(diff_data, diff_check, cw);
         if (w > copy.injected) copy.injected = w;
       end
-      copy.status = ilo_rs_ref::decode(copy.data, check, mask);
+      // The decoder corrects its copy in place, and the level of a check
+      // pin must come from the check symbols as received
+      copy.status = ilo_rs_ref::decode(copy.data, fixed_check, mask);
       if (copy.status == RS_CORRECTED) pin = single_pin(mask);
       if (pin >= 0) begin
         symbol_t s0 = ilo_rs_ref::get(data, check, 0, pin);
