@@ -586,10 +586,22 @@ Test                     Stimulus                                       Checked
                                                                         each resent once, their ``phy_wpe_i``
                                                                         within that many cycles; after it no
                                                                         stack parity error and no resend
+``dead_pin_inside_wpe``  as ``dead_pin_inside`` up to the settled       the parity choice of every odd word on
+                         choice, then write-parity errors on other pins  the PHY as the watch expects, every
+                         (``write_parity_error`` of the stack model):    ``phy_wpe_i`` on an injected fault or a
+                         two odd and two even single writes on a quiet   word sent with the pin left out;
+                         channel, three errors under 1:1 traffic of      exactly one more resend per fault on
+                         even words only and four under traffic of       an odd single write, 1 to
+                         random words                                    ``WPE_LAT - WL + 2`` per fault on an
+                                                                         odd word under traffic, none for an
+                                                                         even word; ``CNT_WPE_REPLAY`` equal
+                                                                         to the errors, none exhausted, no
+                                                                         link retry; every line read back and
+                                                                         held by the stack as last written
 ``dead_pin_cells``       a software mark, the pin error alone, with one  one RD where parity holds or only the
                          more cell error and with two more (a galois     pin was corrected, else three retries
-                         uncorrectable pattern completed by the pin)     and ECC; OKAY, or SLVERR for the
-                                                                         uncorrectable pattern; counters exact
+                         uncorrectable pattern completed by the pin,     and ECC; OKAY, or SLVERR for the
+                         pattern and pin drawn from the seed)            uncorrectable pattern; counters exact
 ``dead_pin_sw``          ``DEAD_PIN`` reset value, software set, a       one WR and one RD with the mark, four
                          threshold-only write with lane 2 low, clear;    of each without it; the mark kept by
                          a write and a read that break parity on the     the lane-2-low write; no interrupt
@@ -639,6 +651,31 @@ symbol error and whether parity breaks. The cases of the interface
 specification (Data layout, Dead pin) where ``DEAD_PIN`` with ``VALID`` set
 names a pin of 36 or more are not tested, because the interface
 specification and the register description disagree on them.
+
+``dead_pin_inside_wpe`` follows the parity choice for the marked pin (the
+interface specification, Data layout, Dead pin) on the PHY of each PC. For
+every write data word the watch computes the parity with the pin kept in and
+left out. Where the two differ (an odd word) the parity sent tells which
+choice was used, and it must be the watch's own choice, which starts as
+"kept in" once the choice has settled. A ``phy_wpe_i`` blames the word
+``WPE_LAT - WL`` cycles earlier and switches the watch's choice when that
+word was odd and sent under it. The new choice is required from the second
+cycle after ``phy_wpe_i``, and in the first cycle either is accepted. A
+``phy_wpe_i`` on a word with the pin kept in is an injected fault, and every
+word sent with the pin left out is one more error. The injected faults flip
+one bit of another pin, and each is injected only once the one before has met
+its write and its resends are over.
+
+The specification gives the cost of a wrong switch as one more resend. That
+holds for a single write, whose resend is the next odd word. Under traffic
+every odd word on the PHY from the wrong switch until the switch back applies
+fails too. The first of them switches the choice back, and the new choice
+applies two cycles after its ``phy_wpe_i``, so at most ``WPE_LAT - WL + 2``
+words (5 with the test timing set) fail per wrong switch. The test requires
+exactly one for the odd single writes and one to five under traffic, and
+prints the worst of each as a ``PERF`` line. The watch was run once broken on
+the small build with seed 1, started from "left out", with the lag one cycle
+longer and with the bound one lower, and each copy failed.
 
 In the random runs the stack model logs every read it sends, with the line
 that the controller last wrote to that address, and the testbench decodes
@@ -697,7 +734,32 @@ on both builds. ``timing_program`` and ``ecc_sweep`` take their timing set
 or error values from the seed and run on two seeds as well, and so do
 ``addr_map``, ``burst256``, ``sched_order``, ``reset_regs`` and
 ``recovery_full``, which take their lines, IDs, watermarks, pins or hold times
-from it. The other directed tests run on one seed.
+from it. Every directed test of the data-error and maintenance groups runs on
+seeds 1 and 2 on both builds too. Most of them took lines, error symbols and
+values, pins, traffic or waits from the seed already. Where a test had fixed
+choices they are drawn from it within what the test checks:
+
+===================== ==========================================================
+Test                  Drawn from the seed
+===================== ==========================================================
+``scrub_walk``        the second and third interval (17 to 63 and 64 to 127
+                      cycles), a pause of up to 400 cycles before each window,
+                      the time before ``CTRL.ENABLE`` is cleared
+``scrub_correct``     the five lines (kept in their order and at least three
+                      lines apart) and the symbols of every cell error
+``scrub_traffic``     the line ahead of the scrubber, its codeword, symbol and
+                      error value
+``errlog``            the symbol and value of the second corrected line
+``train_timeout``     the PHY read delays of the timed-out and the following
+                      retraining
+``dead_pin_cells``    the weight-3 pattern and its data symbol for the pin, the
+                      pin errors within their nibble-parity classes
+``train_align``       the order of the delays (``shuffle``, which follows
+                      ``+verilator+seed``)
+``init_align``        the same
+===================== ==========================================================
+
+The other directed tests run on one seed.
 
 Every check of ``addr_map``, ``burst256``, ``sched_order`` and
 ``random_link`` was also run once against a copy of the test with that
@@ -811,7 +873,8 @@ Test                What it checks                                          Requ
                     bit masked, enabled and cleared against ``irq_o`` and
                     ``INT_STATUS.PC``, and the log cleared by reset
 ``scrub_walk``      scrub reads of consecutive lines from line 0, each      reads at each interval
-                    once, at three intervals, one per interval, the first
+                    once, at the smallest interval and two from the seed,
+                    one per interval, the first
                     one interval after the start, ``SCRUB_POS`` (line and
                     valid bit), no write on clean lines, stop with
                     ``CTRL.ENABLE`` and resume with the next line
@@ -939,6 +1002,7 @@ Cover point                      Test                         Counts when
                                                               error
 ``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
                                                               writes dropped, no error
+``cov_dead_pin_inside_wpe``      ``dead_pin_inside_wpe``      a wrong switch under traffic within the bound
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
 ``cov_recovery_full``            ``recovery_full``            both kinds injected, resends counted, scrub rate
                                                               kept

@@ -32,8 +32,9 @@ TB_FUNC    := bursts narrow_wrap partial hazard refresh_pb refresh_ab drain_hiwa
               poison poison_log
 TB_ERR     := link_retry link_retry_order merge_link_fail
 # Runs of the recovery, data-error and maintenance groups, build:test:seed.
-# Every directed recovery test draws its traffic, addresses or waits from the
-# seed, so each runs on two seeds. Random tests run on three per build.
+# Every directed test of these groups draws its traffic, addresses, error
+# positions or waits from the seed, so each runs on two seeds. Random tests
+# run on three per build.
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
@@ -41,14 +42,15 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
                  large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
                $(foreach s,1 2 3,large:random_recovery:$(s) small:random_recovery:$(s))
 TB_RECOVERY += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
-TB_DATA_ERR := $(foreach t,cell_errors ecc_latency link_errors poison_write_order cell_retry_order \
-                 dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside,large:$(t):1 small:$(t):1) \
-               $(foreach s,1 2,large:ecc_sweep:$(s) small:ecc_sweep:$(s)) \
+TB_DATA_ERR := $(foreach t,cell_errors ecc_latency ecc_sweep link_errors poison_write_order cell_retry_order \
+                 dead_pin_stream dead_pin_mixed dead_pin_cells dead_pin_sw dead_pin_nomark dead_pin_inside \
+                 dead_pin_inside_wpe,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
                $(foreach s,1 2 3,large:random_errors:$(s) small:random_errors:$(s)) \
                $(foreach s,2 3 4,large:random_errors_link:$(s)) $(foreach s,4 5 6,small:random_errors_link:$(s))
 TB_MAINT    := $(foreach t,reg_header errlog scrub_walk scrub_correct scrub_race scrub_traffic scrub_dead_pin \
-                 reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align,large:$(t):1 small:$(t):1) \
-               large:lock_wait:1 small:lock_wait:1 small_x:reset_scrub:14
+                 reset_scrub train_align train_traffic train_reset train_timeout train_refresh init_align lock_wait, \
+                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
+               small_x:reset_scrub:14
 TB_TESTS   := $(foreach t,$(TB_FUNC) $(TB_ERR),large:$(t):1 small:$(t):1) \
               $(foreach s,1 2,large:timing_program:$(s) small:timing_program:$(s)) \
               $(TB_RECOVERY) $(TB_DATA_ERR) $(TB_MAINT) \

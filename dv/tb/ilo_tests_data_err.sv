@@ -988,31 +988,45 @@ task automatic test_dead_pin_cells();
   int                bad = -1;
   int unsigned       pin = 0;
   bit                level;
+  int unsigned       choice_pattern[$];
+  int unsigned       choice_pin[$];
   load_cell_patterns(pats);
-  // An uncorrectable weight-3 pattern of codeword 0 with a data symbol for the pin
+  // An uncorrectable weight-3 pattern of codeword 0 and one of its data
+  // symbols for the pin, drawn from every such pair
   foreach (pats[i]) begin
-    if (bad >= 0 || pats[i].weight[0] != 3 || pats[i].weight[1] != 0 || pats[i].status[0] != 2) continue;
+    if (pats[i].weight[0] != 3 || pats[i].weight[1] != 0 || pats[i].status[0] != 2) continue;
     for (int k = 0; k < RS_K; k++) begin
       if (pats[i].err_data[8*k+:8] != 8'h00) begin
-        bad = i;
-        pin = k;
-        break;
+        choice_pattern.push_back(i);
+        choice_pin.push_back(k);
       end
     end
   end
-  require(bad >= 0, "a weight-3 pattern with a data symbol");
+  require(choice_pattern.size() > 0, "a weight-3 pattern with a data symbol");
+  if (choice_pattern.size() > 0) begin
+    int unsigned pick = rng.range(0, choice_pattern.size() - 1);
+    bad = choice_pattern[pick];
+    pin = choice_pin[pick];
+  end
   level = rng.chance(50);
+  $display("pin %0d stuck at %0d, pattern %0d of %0d choices", pin, level, bad, choice_pattern.size());
   wait_init();
   col_log_on = 1;
   for (int p = 0; p < NUM_PC; p++) begin
-    // Error on the pin, extra cell errors in codeword 0
-    symbol_t         pin_error[5] = '{8'h01, 8'h03, 8'h01, 8'h10, 8'h00};
+    // Error on the pin, extra cell errors in codeword 0. The pin errors are
+    // drawn by nibble parity: odd low nibble, both even, odd in either, odd
+    // high nibble only.
+    symbol_t         pin_error[5];
     int unsigned     extra[5] = '{0, 1, 1, 0, 2};
     longint unsigned base = 64'h0F00_0000 + 64'h4000 * rng.range(0, 255);
     longint unsigned addr[5];
     int unsigned     written = commands(p, CMD_WR) + 5;
     ilo_errlog_t     log;
 
+    do pin_error[0] = symbol_t'(rng.range(1, 255)); while (!(^pin_error[0][3:0]));
+    do pin_error[1] = symbol_t'(rng.range(1, 255)); while ((^pin_error[1][3:0]) || (^pin_error[1][7:4]));
+    do pin_error[2] = symbol_t'(rng.range(1, 255)); while (!((^pin_error[2][3:0]) || (^pin_error[2][7:4])));
+    do pin_error[3] = symbol_t'(rng.range(1, 255)); while ((^pin_error[3][3:0]) || !(^pin_error[3][7:4]));
     pin_error[4] = pats[bad].err_data[8*pin+:8];
     dead_pin_write(p, 1'b0, 0, 1'b0, 0);
     for (int i = 0; i < 5; i++) begin
@@ -1434,3 +1448,334 @@ task automatic test_dead_pin_inside();
 endtask
 
 `ILO_TEST("dead_pin_inside", test_dead_pin_inside())
+
+// Parity choice of a marked pin stuck inside the stack, followed on the PHY
+// data of each PC while choice_watch_on is set. The rules are those of the
+// interface specification (Data layout, Dead pin). For every odd word the
+// choice the controller used is read from its parity and checked against our
+// own copy of the choice, which a phy_wpe_i switches when the word
+// WPE_LAT - WL cycles earlier was odd and sent under it. In the cycle right
+// after a phy_wpe_i either choice is accepted.
+typedef struct {
+  bit odd;
+  bit kept;
+  bit stack_fails;
+} ilo_wdata_seen_t;
+
+bit              choice_watch_on = 0;
+longint unsigned choice_lag = 3;
+int unsigned     choice_pin[NUM_PC];
+bit              choice_kept[NUM_PC];
+bit              choice_before[NUM_PC];
+longint unsigned choice_wpe[NUM_PC];
+ilo_wdata_seen_t wdata_seen[NUM_PC][longint unsigned];
+int unsigned     choice_odd_words[NUM_PC];
+int unsigned     choice_wpe_seen[NUM_PC];
+int unsigned     choice_fails[NUM_PC];
+int unsigned     choice_fault_odd[NUM_PC];
+int unsigned     choice_fault_even[NUM_PC];
+int unsigned     choice_extra[NUM_PC][$];
+
+function automatic beat_par_t parity_without_pin(line_data_t data, check_t check, int unsigned pin);
+  line_data_t masked_data = data;
+  check_t     masked_check = check;
+  for (int cw = 0; cw < NUM_CW; cw++) ilo_rs_ref::put(masked_data, masked_check, cw, int'(pin), 8'h00);
+  return layout_parity(masked_data, masked_check);
+endfunction
+
+function automatic void choice_watch_start(int unsigned pc, int unsigned pin);
+  choice_pin[pc]        = pin;
+  choice_kept[pc]       = 1'b1;
+  choice_before[pc]     = 1'b1;
+  choice_wpe[pc]        = 0;
+  choice_odd_words[pc]  = 0;
+  choice_wpe_seen[pc]   = 0;
+  choice_fails[pc]      = 0;
+  choice_fault_odd[pc]  = 0;
+  choice_fault_even[pc] = 0;
+  choice_extra[pc].delete();
+  wdata_seen[pc].delete();
+endfunction
+
+always @(posedge clk) begin : parity_choice_watch
+  if (choice_watch_on) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      ilo_wdata_seen_t seen;
+      beat_par_t       kept_par;
+      beat_par_t       left_par;
+      bit              expected;
+
+      // The word on the PHY in this cycle
+      if (phy_wdata[p].valid) begin
+        kept_par         = layout_parity(phy_wdata[p].data, phy_wdata[p].check);
+        left_par         = parity_without_pin(phy_wdata[p].data, phy_wdata[p].check, choice_pin[p]);
+        seen.odd         = kept_par != left_par;
+        seen.kept        = phy_wdata[p].par == kept_par;
+        seen.stack_fails = phy_wdata[p].par != kept_par;
+        expected         = (cycle >= choice_wpe[p] + 2) ? choice_kept[p] : choice_before[p];
+        if (phy_wdata[p].par != kept_par && phy_wdata[p].par != left_par)
+          tb_error($sformatf("PC%0d: write data parity %b is neither choice for pin %0d (%b kept in, %b left out)", p,
+                             phy_wdata[p].par, choice_pin[p], kept_par, left_par));
+        else if (seen.odd) begin
+          choice_odd_words[p]++;
+          if (cycle != choice_wpe[p] + 1 && seen.kept != expected)
+            tb_error($sformatf("PC%0d: odd word with pin %0d %s, the choice is %s since phy_wpe_i @%0d", p,
+                               choice_pin[p], seen.kept ? "kept in" : "left out",
+                               expected ? "kept in" : "left out", choice_wpe[p]));
+        end
+        if (seen.stack_fails) begin
+          choice_fails[p]++;
+          if (choice_extra[p].size() > 0) choice_extra[p][$]++;
+        end
+        wdata_seen[p][cycle] = seen;
+      end
+
+      // A write-parity error blames the word WPE_LAT - WL cycles earlier
+      if (phy_wpe[p]) begin
+        choice_wpe_seen[p]++;
+        if (!wdata_seen[p].exists(cycle - choice_lag)) begin
+          tb_error($sformatf("PC%0d: phy_wpe_i with no write data %0d cycles earlier", p, choice_lag));
+        end else begin
+          seen = wdata_seen[p][cycle-choice_lag];
+          if (!seen.stack_fails) begin
+            if (seen.odd) choice_fault_odd[p]++;
+            else choice_fault_even[p]++;
+          end
+          if (seen.odd && seen.kept == choice_kept[p]) begin
+            // A fault on a word with the right choice switches it the wrong way
+            if (!seen.stack_fails) choice_extra[p].push_back(0);
+            choice_before[p] = choice_kept[p];
+            choice_kept[p]   = !choice_kept[p];
+            choice_wpe[p]    = cycle;
+          end
+        end
+      end
+      if (wdata_seen[p].exists(cycle - 64)) wdata_seen[p].delete(cycle - 64);
+    end
+  end
+end
+
+// A full-line write whose word is odd (want 1) or even (want 2) for the
+// watched pin of the PC, or random (want 0)
+function automatic ilo_axi_txn pin_choice_write(int unsigned pc, axi_id_t id, longint unsigned addr, int want);
+  ilo_axi_txn txn = line_write(id, addr);
+  for (int tries = 0; want != 0 && tries < 1000; tries++) begin
+    line_data_t data = txn.data[0];
+    check_t     check = '0;
+    ilo_rs_ref::encode(data, check);
+    if ((layout_parity(data, check) != parity_without_pin(data, check, choice_pin[pc])) == (want == 1)) break;
+    txn.data[0] = rng.line();
+  end
+  return txn;
+endfunction
+
+// 1:1 full-line reads and writes over the lines of each PC's set, the
+// write words chosen by pin_choice_want
+bit              pin_choice_on = 0;
+int              pin_choice_want = 0;
+longint unsigned pin_choice_base[NUM_PC];
+
+task automatic pin_choice_traffic(int unsigned lines);
+  for (int p = 0; p < NUM_PC; p++) axi[p].set_shape(0, 0);
+  pin_choice_on = 1;
+  fork
+    while (pin_choice_on) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PC; p++) begin
+        while (axi[p].ar_queue.size() + axi[p].aw_queue.size() < 16) begin
+          longint unsigned addr = pin_choice_base[p] + 64 * rng.range(0, lines - 1);
+          if (rng.chance(50)) axi[p].push(pin_choice_write(p, axi_id_t'(rng.range(0, 31)), addr, pin_choice_want));
+          else axi[p].push(line_read(axi_id_t'(rng.range(32, 63)), addr));
+        end
+      end
+    end
+  join_none
+endtask
+
+function automatic void other_pin_parity_error(int unsigned pc, int unsigned pin);
+  int symbol = int'((pin + rng.range(1, RS_N - 1)) % RS_N);
+  if (pc == 0) u_stack0.write_parity_error(-1, symbol, -1);
+  else u_stack1.write_parity_error(-1, symbol, -1);
+endfunction
+
+// One write-parity error on another pin per PC, under the traffic that runs,
+// each once the one before has been taken and resolved
+task automatic pin_choice_faults(int unsigned count);
+  for (int f = 0; f < count; f++) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned taken = stack_injected(p, "write_parity");
+      int unsigned waited = 0;
+      other_pin_parity_error(p, choice_pin[p]);
+      while (stack_injected(p, "write_parity") == taken && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      require(stack_injected(p, "write_parity") > taken, "the write-parity fault met a write");
+    end
+    wait_cycles(rng.range(150, 400));
+  end
+endtask
+
+// A pin stuck inside the stack is marked and its parity choice settles.
+// Then write-parity errors on other pins come on single writes and under
+// traffic, on odd words (where they switch the choice the wrong way) and on
+// even ones (where they do not).
+task automatic test_dead_pin_inside_wpe();
+  localparam int unsigned LINES = 192;
+  timing_cfg_t       timing = test_timing();
+  int unsigned       window = timing.wpe_lat - timing.wl + 2;
+  int unsigned       pin[NUM_PC];
+  bit                level[NUM_PC];
+  int unsigned       stack_errors[NUM_PC];
+  int unsigned       faults_before[NUM_PC];
+  int unsigned       single_switches[NUM_PC];
+  int                single_kind[4] = '{1, 2, 1, 2};
+  ilo_errlog_t       log;
+  ilo_dead_pin_reg_t mark;
+  int unsigned       replay;
+  int unsigned       exhausted;
+
+  // Mark and settle as in dead_pin_inside
+  start_pin_traffic(pin, level);
+  for (int p = 0; p < NUM_PC; p++) begin
+    if (p == 0) u_stack0.stuck_pin(int'(pin[p]), level[p], -1, 1'b0);
+    else u_stack1.stuck_pin(int'(pin[p]), level[p], -1, 1'b0);
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    wait_dead_mark(p, 8000, mark);
+    $display("PC%0d: pin %0d stuck at %0d inside the stack, DEAD_PIN valid %0d pin %0d level %0d", p, pin[p],
+             level[p], mark.valid, mark.pin, mark.level);
+    require(mark.valid && mark.pin == pin[p] && mark.level == level[p], "the hardware marks the stuck pin");
+  end
+  wait_cycles(300);
+  for (int p = 0; p < NUM_PC; p++) feed_on[p] = 0;
+  wait_idle();
+  wait_cycles(50);
+
+  // Watch the choice from here, with the counters cleared
+  choice_lag = timing.wpe_lat - timing.wl;
+  for (int p = 0; p < NUM_PC; p++) begin
+    errlog_clear(p);
+    apb.write_ok(errlog_reg(p, DERR_CNT_WPE_REPLAY), 32'h0);
+    apb.write_ok(errlog_reg(p, REG_CNT_WPE_EXHAUSTED), 32'h0);
+    stack_errors[p]    = stack_wpe_errors(p);
+    faults_before[p]   = stack_injected(p, "write_parity");
+    pin_choice_base[p] = 64'h1200_0000 + 64'h10_0000 * rng.range(0, 15);
+    choice_watch_start(p, pin[p]);
+  end
+  choice_watch_on = 1;
+
+  // Every line of the set once, with the choice settled
+  for (int p = 0; p < NUM_PC; p++)
+    for (int l = 0; l < LINES; l++) axi[p].push(pin_choice_write(p, axi_id_t'(l % 16), pin_choice_base[p] + 64 * l, 0));
+  wait_idle();
+  wait_cycles(50);
+  for (int p = 0; p < NUM_PC; p++) begin
+    $display("PC%0d: %0d lines written, %0d odd words, %0d write-parity errors", p, LINES, choice_odd_words[p],
+             choice_wpe_seen[p]);
+    require(choice_wpe_seen[p] == 0, "no write-parity error once the choice has settled");
+  end
+
+  // Single writes on a quiet channel, two odd words and two even ones in an
+  // order from the seed
+  for (int k = 0; k < 4; k++) begin
+    int i = rng.range(k, 3);
+    int t = single_kind[k];
+    single_kind[k] = single_kind[i];
+    single_kind[i] = t;
+  end
+  foreach (single_kind[k]) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      other_pin_parity_error(p, pin[p]);
+      axi[p].push(pin_choice_write(p, axi_id_t'(k), pin_choice_base[p] + 64 * rng.range(0, LINES - 1),
+                                   single_kind[k]));
+    end
+    // B may come before the write is on the PHY, so the resends get time of their own
+    wait_idle();
+    wait_cycles(200);
+  end
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned worst = 0;
+    $display("PC%0d: single writes, faults on %0d odd and %0d even words, %0d wrong switches, %0d more errors", p,
+             choice_fault_odd[p], choice_fault_even[p], choice_extra[p].size(), choice_fails[p]);
+    require(choice_fault_odd[p] == 2 && choice_fault_even[p] == 2, "faults on two odd and two even single writes");
+    require(choice_extra[p].size() == 2, "each fault on an odd word switches the choice, one on an even word not");
+    foreach (choice_extra[p][k]) begin
+      require(choice_extra[p][k] == 1, $sformatf("a wrong switch costs one more resend, %0d seen", choice_extra[p][k]));
+      if (choice_extra[p][k] > worst) worst = choice_extra[p][k];
+    end
+    require(choice_fails[p] == choice_extra[p].size(), "no other write fails");
+    single_switches[p] = choice_extra[p].size();
+    perf("extra resends per wrong parity-choice switch, single writes (worst)", p, real'(worst), "resends", "<=",
+         1.0);
+  end
+
+  // Under traffic: even words only, then random ones (odd in 15 of 16)
+  pin_choice_want = 2;
+  pin_choice_traffic(LINES);
+  wait_cycles(300);
+  pin_choice_faults(3);
+  for (int p = 0; p < NUM_PC; p++)
+    require(choice_extra[p].size() == single_switches[p], "faults on even words under traffic switch nothing");
+  pin_choice_want = 0;
+  wait_cycles(300);
+  pin_choice_faults(4);
+  pin_choice_on = 0;
+  wait_idle();
+  wait_cycles(100);
+  choice_watch_on = 0;
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned faults = stack_injected(p, "write_parity") - faults_before[p];
+    int unsigned worst = 0;
+    int unsigned traffic_fails = 0;
+    for (int k = single_switches[p]; k < choice_extra[p].size(); k++) begin
+      traffic_fails += choice_extra[p][k];
+      if (choice_extra[p][k] > worst) worst = choice_extra[p][k];
+      require(choice_extra[p][k] >= 1 && choice_extra[p][k] <= window,
+              $sformatf("a wrong switch under traffic costs 1 to %0d more resends, %0d seen", window,
+                        choice_extra[p][k]));
+    end
+    errlog_read(p, log);
+    wpe_counts(p, replay, exhausted);
+    $display("PC%0d: %0d faults injected (%0d on odd words, %0d on even), %0d wrong switches, %0d write-parity errors, %0d for the choice, %0d odd words",
+             p, faults, choice_fault_odd[p], choice_fault_even[p], choice_extra[p].size(), choice_wpe_seen[p],
+             choice_fails[p], choice_odd_words[p]);
+    $display("PC%0d: CNT_WPE_REPLAY %0d, CNT_WPE_EXHAUSTED %0d, stack errors %0d", p, replay, exhausted,
+             stack_wpe_errors(p) - stack_errors[p]);
+    require(faults == 11, "eleven write-parity faults injected");
+    require(choice_fault_odd[p] + choice_fault_even[p] == faults, "every injected fault blamed on its word");
+    require(choice_fault_odd[p] >= 3, "faults on odd words under traffic");
+    require(choice_wpe_seen[p] == faults + choice_fails[p], "the stack flags the faults and the wrong choices only");
+    require(stack_wpe_errors(p) - stack_errors[p] == choice_wpe_seen[p], "phy_wpe_i as the stack raised it");
+    require(replay == choice_wpe_seen[p] && exhausted == 0, "CNT_WPE_REPLAY counts every error, none exhausted");
+    require(log.link_retry == 0 && log.link_exhausted == 0, "no link retry for a pin stuck inside");
+    require(log.uncorrectable == 0 && log.merge_uncorrectable == 0, "nothing uncorrectable");
+    cov_dead_pin_inside_wpe: cover (choice_extra[p].size() > single_switches[p] && worst <= window);
+    perf("extra resends per wrong parity-choice switch under traffic (worst)", p, real'(worst), "resends", "<=",
+         real'(window));
+  end
+
+  // Every line reads back, and the stack holds it with the pin at its level
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned wrong = 0;
+    for (int l = 0; l < LINES; l++) begin
+      longint unsigned addr = pin_choice_base[p] + 64 * l;
+      line_data_t      data;
+      check_t          check;
+      line_data_t      expect_data = model_data(p, addr);
+      check_t          expect_check = '0;
+      bit              found;
+      ilo_rs_ref::encode(expect_data, expect_check);
+      for (int cw = 0; cw < NUM_CW; cw++) ilo_rs_ref::put(expect_data, expect_check, cw, int'(pin[p]), {8{level[p]}});
+      found = p == 0 ? u_stack0.peek(stack_addr(p, addr), data, check) : u_stack1.peek(stack_addr(p, addr), data, check);
+      if (!found || data != expect_data || check != expect_check) wrong++;
+      axi[p].push(line_read(axi_id_t'(l % 16), addr));
+    end
+    require(wrong == 0, $sformatf("every line stored as last written, %0d differ", wrong));
+  end
+  wait_idle();
+  copy_log(1'b0);
+endtask
+
+`ILO_TEST("dead_pin_inside_wpe", test_dead_pin_inside_wpe())

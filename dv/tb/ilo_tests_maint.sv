@@ -437,7 +437,8 @@ task automatic test_errlog();
     interrupt_check(p, 12'h1 << CNT_CORRECTED, 12'h0, "a corrected read");
 
     // A second corrected line leaves the capture alone until it is cleared
-    stack_cell_error(p, line[1], 1, 7, 8'h5A);
+    ce_symbol = rng.range(0, RS_K - 1);
+    stack_cell_error(p, line[1], 1, ce_symbol, symbol_t'(rng.range(1, 255)));
     axi[p].push(line_read(1, addr[1]));
     wait_idle();
     expect_count[CNT_CORRECTED]++;
@@ -456,7 +457,7 @@ task automatic test_errlog();
     apb.read_ok(errlog_reg(p, REG_FIRST_CE_ADDR), value);
     require(value[31] && value[24:0] == 25'(line[1]), "FIRST_CE_ADDR armed again captures the next line");
     apb.read_ok(errlog_reg(p, REG_FIRST_CE_SYM1), value);
-    require(value == 32'h1 << 7, "FIRST_CE_SYM1 names the data symbol of codeword 1");
+    require(value == 32'h1 << ce_symbol, "FIRST_CE_SYM1 names the data symbol of codeword 1");
     counters_check(p, expect_count, "two more corrected reads");
     apb.write_ok(errlog_reg(p, REG_PC_INT_STATUS), 32'hFFF);
 
@@ -838,7 +839,7 @@ task automatic test_train_timeout();
   check_traffic(40);
 
   train_ack_on   = 0;
-  train_rd_delay = 5;
+  train_rd_delay = rng.range(1, 7);
   train_cmds     = 0;
   apb.write_ok(REG_INT_STATUS, 32'h1F);
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
@@ -871,7 +872,7 @@ task automatic test_train_timeout();
 
   // The next retraining clears the time-out status
   train_ack_on   = 1;
-  train_rd_delay = 2;
+  train_rd_delay = rng.range(1, 7);
   apb.write_ok(REG_INT_STATUS, 32'h1F);
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, POSTPONE));
   write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
@@ -886,7 +887,7 @@ task automatic test_train_timeout();
       apb.read_ok(REG_CMD, cmd_value);
     end while (cmd_value[CMD_BIT_RETRAIN] && cycle - train_rise < 4000);
   end
-  train_result(2, "after the time-out and a good retraining");
+  train_result(train_rd_delay, "after the time-out and a good retraining");
   apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, POSTPONE));
   check_traffic(40);
 
@@ -911,7 +912,7 @@ task automatic test_train_timeout();
     apb.read_ok(REG_STATUS, value);
     require(value[STATUS_TRAIN_TIMEOUT], "STATUS.TRAIN_TIMEOUT set without a request");
     apb.read_ok(REG_PHY_RD_DELAY, value);
-    require(value == 2, "PHY_RD_DELAY kept");
+    require(value == 32'(train_rd_delay), "PHY_RD_DELAY kept");
     train_ack_stuck = 0;
     apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, POSTPONE));
     check_traffic(40);
@@ -1040,7 +1041,8 @@ endtask
 // Rate and walk: every line in turn, one request per INTERVAL on an idle
 // channel, the position kept while stopped
 task automatic test_scrub_walk();
-  int unsigned intervals[3] = '{SCRUB_MIN_INTERVAL, 37, 90};
+  int unsigned intervals[3] = '{SCRUB_MIN_INTERVAL, rng.range(SCRUB_MIN_INTERVAL + 1, 63), rng.range(64, 127)};
+  int unsigned before_stop = rng.range(40, 60) * SCRUB_MIN_INTERVAL;
   longint unsigned next_line[NUM_PC];
   wait_init();
   line_log_on = 1;
@@ -1049,6 +1051,8 @@ task automatic test_scrub_walk();
     int unsigned     interval = intervals[k];
     int unsigned     window = 150 * interval;
     longint unsigned start;
+    // A pause from the seed, so that each window meets the refresh rotation elsewhere
+    wait_cycles(rng.range(0, 400));
     for (int p = 0; p < NUM_PC; p++) line_log[p].delete();
     apb.write_ok(REG_SCRUB_RATE, 32'(interval));
     start = cycle;
@@ -1097,7 +1101,7 @@ task automatic test_scrub_walk();
   for (int p = 0; p < NUM_PC; p++) line_log[p].delete();
   apb.write_ok(REG_SCRUB_RATE, 32'(SCRUB_MIN_INTERVAL));
   apb.write_ok(REG_SCRUB_CTRL, 32'h1);
-  wait_cycles(40 * SCRUB_MIN_INTERVAL);
+  wait_cycles(before_stop);
   ctrl_enable(1'b0);
   wait_cycles(300);
   for (int p = 0; p < NUM_PC; p++) begin
@@ -1145,24 +1149,36 @@ task automatic test_scrub_correct();
   end
 
   begin
-    longint unsigned one_error = 12;
-    longint unsigned two_errors = 21;
-    longint unsigned check_error = 30;
-    longint unsigned unwritten = 60;
-    longint unsigned uncorrectable = 26;
+    // Lines and symbols from the seed. The lines keep their order and at
+    // least three lines apart, so that the first correction is one_error
+    // even when a refresh holds one scrub read behind the next.
+    longint unsigned one_error = rng.range(8, 14);
+    longint unsigned two_errors = rng.range(18, 24);
+    longint unsigned uncorrectable = rng.range(27, 30);
+    longint unsigned check_error = rng.range(33, 47);
+    longint unsigned unwritten = rng.range(50, 76);
     line_data_t      good_data[NUM_PC][longint unsigned];
     check_t          good_check[NUM_PC][longint unsigned];
     longint unsigned fixed[4] = '{one_error, two_errors, check_error, unwritten};
     int unsigned     ce_symbol = rng.range(0, RS_K - 1);
+    int unsigned     pair_first = rng.range(0, RS_N - 1);
+    int unsigned     pair_second = (pair_first + rng.range(1, RS_N - 1)) % RS_N;
+    int unsigned     two_other = rng.range(0, RS_N - 1);
+    int unsigned     check_cw = rng.range(0, 1);
+    int unsigned     check_symbol = RS_K + rng.range(0, RS_CHECK - 1);
+    int unsigned     unwritten_cw = rng.range(0, 1);
+    int unsigned     unwritten_symbol = rng.range(0, RS_N - 1);
 
+    $display("one error on line %0d, two per codeword on %0d, check symbol on %0d, unwritten %0d, uncorrectable %0d",
+             one_error, two_errors, check_error, unwritten, uncorrectable);
     for (int p = 0; p < NUM_PC; p++) begin
       foreach (fixed[i]) void'(stack_peek(p, fixed[i], good_data[p][fixed[i]], good_check[p][fixed[i]]));
       stack_cell_error(p, one_error, 0, ce_symbol, symbol_t'(rng.range(1, 255)));
-      stack_cell_error(p, two_errors, 1, 3, symbol_t'(rng.range(1, 255)));
-      stack_cell_error(p, two_errors, 1, 17, symbol_t'(rng.range(1, 255)));
-      stack_cell_error(p, two_errors, 0, 29, symbol_t'(rng.range(1, 255)));
-      stack_cell_error(p, check_error, 1, RS_K + 2, symbol_t'(rng.range(1, 255)));
-      stack_cell_error(p, unwritten, 0, 9, symbol_t'(rng.range(1, 255)));
+      stack_cell_error(p, two_errors, 1, pair_first, symbol_t'(rng.range(1, 255)));
+      stack_cell_error(p, two_errors, 1, pair_second, symbol_t'(rng.range(1, 255)));
+      stack_cell_error(p, two_errors, 0, two_other, symbol_t'(rng.range(1, 255)));
+      stack_cell_error(p, check_error, check_cw, check_symbol, symbol_t'(rng.range(1, 255)));
+      stack_cell_error(p, unwritten, unwritten_cw, unwritten_symbol, symbol_t'(rng.range(1, 255)));
       stack_poke(p, line_addr_t'(uncorrectable), bad[p].data, bad[p].check);
       sb[p].poison_line(uncorrectable);
     end
@@ -1306,10 +1322,10 @@ task automatic test_scrub_traffic();
   wait_init();
 
   // A cell error on a line the traffic never touches, ahead of the scrubber
-  fixed = WINDOW / INTERVAL / 2;
+  fixed = rng.range(WINDOW / INTERVAL / 4, WINDOW / INTERVAL / 2);
   for (int p = 0; p < NUM_PC; p++) begin
     void'(stack_peek(p, fixed, good_data[p], good_check[p]));
-    stack_cell_error(p, fixed, 0, 5, 8'h3C);
+    stack_cell_error(p, fixed, rng.range(0, 1), rng.range(0, RS_N - 1), symbol_t'(rng.range(1, 255)));
     counters_clear(p);
   end
 
