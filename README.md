@@ -251,11 +251,21 @@ Targets and features:
   per-bank summaries over every entry were not reworked, and the hazard
   table, bank state and reorder buffer keep about 42,000 cells each.
 - A pin stuck inside the stack is marked like a link pin. Write parity then
-  keeps a per-PC choice for the marked pin (left out or kept in), switched
-  by a write-parity error on a word whose two choices differ, so such a pin
-  costs a few resends once (5 writes per PC in `dead_pin_inside`) rather
-  than one per write. A wrong switch after an unrelated write-parity error
-  costs one more resend, and that mix is not tested at the top level.
+  keeps a per-PC choice for the marked pin (left out or kept in), switched by
+  a write-parity error on a word whose two choices differ, so such a pin
+  costs a few resends once (5 writes per PC in `dead_pin_inside`) rather than
+  one per write. A write-parity error on another pin that hits such a word
+  switches the choice the wrong way. For a single write that costs one more
+  resend, as the specification says. Under back-to-back writes every such
+  word on the PHY until the switch back applies fails too, which the
+  specification's timing rule bounds at `WPE_LAT - WL + 2` (5) per wrong
+  switch. `dead_pin_inside_wpe` measures 1 and 5 on both builds, seeds 1
+  and 2 (`make test`).
+- In `dead_pin_inside_wpe` the phase with random write data follows right
+  after the phase with even words only, and in one run (large, seed 1, PC 0)
+  two of its four write-parity faults landed on even words still queued from
+  the phase before. The test needs at least one fault on an odd word under
+  traffic, which held in every run, but with little margin.
 - The read path holds a late read's data in a RAM of 32 x 580 bits per
   pseudo-channel while ALERT_LAT is at least RL plus the PHY read delay, and
   the merge path parks decoded lines in a RAM of 32 x 512 bits. Neither is in
@@ -265,20 +275,21 @@ Targets and features:
   commands in 62 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- `retry-replay` of `make formal` is bounded at 18 cycles from reset. Run to
-  30 cycles, its 12-cycle replay limit fails in cycle 22 on a failure that
-  drops three column commands (the watched write last) and whose first
-  clearing write fails too: the engine replays them oldest first, each
-  behind its own activate, so the watched write goes out 12 cycles after
-  the last failure, which the limit (written for one activate and one
-  column command) does not allow for. No RTL fault was found, and the limit
-  was not reworked. The retry proofs run with every spacing at one cycle,
-  for command-parity alerts only, and the refresh proof with tREFI scaled to
-  1,024 cycles and its environment's bounds scaled with it (`doc/formal.rst`).
-- The refresh manager can repeat a per-bank refresh request for the bank it
-  was just granted, for one cycle after the grant. The issue stage refuses it
-  by its tRFCpb check, so nothing reaches the PHY, and the refresh proof
-  models that rule. Nothing in the manager itself stops it.
+- `retry-replay` of `make formal` fails and is listed in `FORMAL_KNOWN`, and
+  its assertion `ret_replay` in `FV_SIM_KNOWN` of `formal-sim`. Its limit
+  follows the replay rule of the specification: with every spacing at one
+  cycle, the clearing write comes three cycles after the alert and the
+  precharge-all one cycle later, and each owed command up to the watched one
+  then adds one, two or three cycles. The retry engine builds its requests
+  from the bank state of the slot registers, which does not yet hold its own
+  last command. So with tRP or tRCD of one cycle it loses a cycle after the
+  precharge-all and after each of its precharges and activates, and the
+  watched read comes two cycles late at step 11 of the bounded run (bmc3,
+  depth 30). Spacings of two cycles or more, as in the test timing set, hide
+  it, and the RTL was not changed. The retry proofs run with every spacing at
+  one cycle, for command-parity alerts only, and the refresh proof with
+  tREFI scaled to 1,024 cycles and its environment's bounds scaled with it
+  (`doc/formal.rst`).
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
@@ -291,7 +302,3 @@ Targets and features:
   the others the stack model catches a spacing shorter than programmed, but
   a controller that kept a wider spacing than programmed would pass, which
   costs bandwidth and not data.
-- The directed tests of the data-error and maintenance groups run on one
-  seed each, except `ecc_sweep`, which runs on two like `timing_program`.
-  The random tests run on three seeds per build and the directed recovery
-  tests on two.
