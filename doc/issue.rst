@@ -169,37 +169,68 @@ construction, because stage one and stage two have already applied ``ok`` and
 commands are in the slot registers in the next cycle.
 
 Picks are granted as they come, without a clash check. Instead the issue
-stage tells stage two what the sources ahead of the pickers could take this
-cycle (``block``), and stage two leaves those banks out before the
-oldest-first pick, or clears the picker's output for a block of a whole
-kind. That keeps the picked bank and row, which come out of the widest
-multiplexer of the channel, off the path of the grants. The blocks are made
-from the requests alone, granted or not:
+stage tells stage two what the sources ahead of the pickers may take
+(``block``), and stage two clears the picker's output for a blocked kind or
+leaves out the entries of a blocked stack ID. That keeps the picked bank and
+row, which come out of the widest multiplexer of the channel, off the path of
+the grants. The blocks are made from the requests alone, granted or not, and
+registered, so the blocks of cycle T come from the requests of cycle T - 1:
 
 =================================== ===========================================
-Request ahead of the pickers        Blocks (fields of ``block``)
+Request in cycle T - 1              Blocks in cycle T (fields of ``block``)
 =================================== ===========================================
 retry engine, any command           every pick (``col``, ``act``, ``pre``)
 PHY sequencer, any command          every pick
 urgent PREA or REFAB                every pick
-urgent PRE                          precharge picks, and every pick to its bank
-                                    (``pre_bank``)
-urgent REFPB                        every pick to its bank (``ref_bank``), and
-                                    activates in its stack ID
-                                    (``ref_sid_valid``)
-no room in the command window       column picks
+urgent PRE                          precharge picks
+urgent REFPB                        activates in its stack ID (``act_sid``)
 =================================== ===========================================
 
-The banks are those of the refresh manager's request registers, so stage two
-compares them with each entry's bank like the slots.
+Column picks are also blocked while the command window has no room
+(``win_room``), which the retry engine registers from the row count of the
+next cycle. Every field of ``block`` therefore comes straight from a register
+or through one gate.
+
+Because the pickers only see the requests of the cycle before, a request is
+granted only in a cycle whose blocks cover it:
+
+=================================== ===========================================
+Request in cycle T                  Granted in cycle T only if
+=================================== ===========================================
+retry engine or PHY sequencer       any retry, sequencer or urgent all-bank
+                                    request was made in T - 1
+urgent PREA or REFAB                the same
+urgent PRE                          an urgent precharge was requested in T - 1
+                                    and ``ref_claim`` held its bank in T - 1
+urgent REFPB                        ``ref_claim`` held its bank in T - 1, and
+                                    its stack ID is in ``act_sid``
+=================================== ===========================================
+
+The banks need no block of their own. Stage one in cycle T - 1 dropped every
+candidate of a bank in ``ref_claim`` (scheduler document, Stage one), so no
+pick of cycle T targets such a bank. A new request therefore waits one cycle
+before it can be granted, and a block outlives its request by one cycle. For
+example, the clearing write and the precharge-all of a recovery each start
+one cycle later than they would with blocks from the requests of the same
+cycle, and the first pick after a write-parity resend comes one cycle later.
+
+The stack ID block of urgent REFPB requests is kept as long as urgent REFPB
+requests follow each other, and every stack ID requested in that time is
+added. The refresh manager may alternate between two urgent banks in
+different stack IDs, and without that each request would find only the
+other's stack ID blocked and never be granted. The block also keeps a steady
+stream of activates from restarting tRREFD every cycle, so that the refresh
+cannot wait forever. We found that case with the unit testbench on the small
+build.
 
 Blocking on a request that is not yet legal costs a pick now and then, but
 only while recovery, a write-parity resend, the sequencer or an urgent
 refresh is active. The retry engine and the sequencer block every pick,
 because what their next command is depends on bank state late in the cycle.
-Assertions check that every pick keeps out of the blocks and that no granted
-pick clashes with a granted request ahead of it. Non-urgent refresh requests
-come after the picks and are still checked against them.
+Assertions check that every pick keeps out of the blocks and the claimed
+banks, that every granted source ahead of the pickers was covered, and that
+no granted pick clashes with a granted request ahead of it. Non-urgent
+refresh requests come after the picks and are still checked against them.
 
 The three picks never clash with each other. Stage one offers a bank to one
 picker at a time: activates go to closed banks, precharges to open banks
@@ -221,11 +252,6 @@ the sequencer has no tag, so the data paths ignore it.
 
 Column and maintenance commands are granted only while the command window
 has room (``win_room``), because each of them needs a row there.
-
-While an urgent per-bank refresh is requested, activates in its stack ID are
-blocked. Otherwise a steady stream of activates restarts tRREFD every cycle
-and the refresh can wait forever. We found this case with the unit testbench
-on the small build.
 
 Refresh
 -------
@@ -304,7 +330,8 @@ Signal                        From                 To
 ``*_ok``, ``slot_hold``       ``ilo_timing``       scheduler
 ``*_legal``                   ``ilo_timing``       ``ilo_cmd_issue``,
                                                    ``ilo_refresh``
-``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler
+``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler, ``ilo_cmd_issue``
+                                                   (``ref_claim``)
 ``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
 ``block``                     ``ilo_cmd_issue``    scheduler (stage two)
 ``busy``                      ``ilo_retry``        ``hold`` of the pickers
@@ -343,10 +370,11 @@ hold it, and that the refresh manager's own count stays within
 ``REF_POSTPONE``.
 
 A second issue stage in the same testbench takes random requests from every
-source, with random legality and window room, and a model of the grant rules
-of this document predicts every grant and every slot, parity included. Its
-random picks, like the picks of the scheduler model, keep out of the blocks
-and out of each other's banks.
+source, with random legality, window room and refresh claims, and a model of
+the grant rules of this document, registered blocks included, predicts every
+grant and every slot, parity included. Its random picks, like the picks of
+the scheduler model, keep out of the blocks, out of the banks claimed in the
+cycle before and out of each other's banks.
 
 ============ ====================================================================
 Test         Stimulus

@@ -172,34 +172,35 @@ Stage two in cycle T + 1 keeps a candidate that is still pending when
 nothing in the slot registers, and nothing that the issue stage takes ahead
 of the pickers, holds its bank back. It covers the commands picked in cycle
 T, which stage one could not see, and the commands of other sources. Every
-field it needs is a register (the slots, and the urgent refresh requests
-behind the blocks), so each entry compares its own bank with them instead of
+field it needs is a register (the slots, and the registered blocks of the
+issue stage), so each entry compares its own bank with them instead of
 selecting a per-bank vector, and the path from the slots to the age matrix
-is a few gates deep:
+is a few gates deep. Urgent refreshes and their precharges need no bank
+compare here. The issue stage grants them only to banks that were in
+``ref_claim`` in cycle T, and stage one dropped those banks' candidates:
 
 ================= =============================================================
 Candidate         Dropped when
 ================= =============================================================
 any kind          the slots hold a PRE, ACT or REFPB to the entry's bank, or a
-                  PREA, REFAB or MRW, or the issue stage blocks the bank for
-                  an urgent refresh precharge or refresh (``block``)
+                  PREA, REFAB or MRW
 column            ``rd_group`` (reads) or ``wr_group`` (writes) of
                   ``slot_hold`` is set and the bank is in the bank group of the
                   column slot
 activate          ``act_group`` and the bank group of the ACT slot,
                   ``act_sid`` and the stack ID of the ACT slot, ``ref_sid`` and
-                  the stack ID of the REFPB slot, or an urgent REFPB request in
-                  its stack ID
+                  the stack ID of the REFPB slot, or ``act_sid`` of ``block``
+                  for its stack ID
 precharge         ``pre_col_bank`` and the bank of the column slot
 ================= =============================================================
 
 The rules of the whole channel (``rd_all``, ``wr_all``, ``act_all`` and
 ``pre_all`` of ``slot_hold``), the kind blocks of the issue stage and
-``hold`` do not enter the entries. They clear the picker's output, which
-keeps the requests of the retry engine and the sequencer, which arrive
-late, out of the age matrix. ``ilo_timing`` computes ``slot_hold`` (issue
-document, Channel rules), and together with the busy banks it is exactly the
-per-bank check ``ok_now`` of every bank. The blocks keep the picks clear of
+``hold`` do not enter the entries. They clear the picker's output, so
+that a signal shared by every entry meets the pick only in its last gates.
+``ilo_timing`` computes ``slot_hold`` (issue document, Channel rules), and
+together with the busy banks it is exactly the per-bank check ``ok_now`` of
+every bank. The blocks keep the picks clear of
 requests that the issue stage takes ahead of them in the same cycle, so that
 every pick is granted as it comes (issue document, Issue stage). The oldest
 candidate of each kind wins, by an age matrix per queue that is written at
@@ -308,7 +309,7 @@ Port                    Dir   Type                   Meaning
 ``ref_block_i``         in    [NUM_BANKS]            refresh due, no new activate
 ``ref_claim_i``         in    [NUM_BANKS]            refresh takes the bank, drop candidates
 ``bank_pending_o``      out   [NUM_BANKS]            some queued entry targets the bank
-``block_i``             in    ``pick_block_t``       kinds, banks and stack ID left to the
+``block_i``             in    ``pick_block_t``       kinds and stack IDs left to the
                                                      sources ahead of the pickers
 ``col_pick_o``          out   ``col_pick_t``         column pick with its tag
 ``act_pick_o``          out   ``act_pick_t``         activate pick
@@ -334,7 +335,7 @@ The hazard compare, the free-entry search and the occupancy counts end in
 registers, and the enqueue only selects between two free-entry searches made
 without it. Stage one is a slot compare, a per-bank OR over the entries for
 the pending-hit term, a one-hot select of the per-bank terms and a few gates.
-Stage two is a compare of the entry's bank with the slot and block banks,
+Stage two is a compare of the entry's bank with the slot banks,
 the age-matrix pick (an AND-OR over the queue) and the one-hot select of the
 winner's fields. Every wide OR is written as a reduction or a prefix so that
 it maps to a tree. The age counters are 10-bit down-counters.

@@ -345,22 +345,20 @@ package ilo_pkg;
     logic pre_col_bank;
   } slot_hold_t;
 
-  // What the issue stage keeps from the pickers this cycle, from ilo_cmd_issue
+  // What the issue stage keeps from the pickers this cycle, from ilo_cmd_issue.
+  // Every field is a register, set by the requests of the cycle before.
+  localparam int unsigned MAX_SID = 1 << SID_W;
+
   typedef struct packed {
-    logic       col;
-    logic       act;
-    logic       pre;
-    logic       pre_bank_valid;
-    bank_addr_t pre_bank;
-    logic       ref_bank_valid;
-    bank_addr_t ref_bank;
-    logic       ref_sid_valid;
+    logic               col;
+    logic               act;
+    logic               pre;
+    logic [MAX_SID-1:0] act_sid;
   } pick_block_t;
 
   // Stage-two check of one queue, compared with each entry's own bank. A busy
   // bank takes no pick at all, and the other fields hold back one kind.
-  localparam int unsigned NUM_BUSY = 5;
-  localparam int unsigned NUM_SID_HOLD = 2;
+  localparam int unsigned NUM_BUSY = 3;
 
   typedef struct packed {
     logic                      busy_all;
@@ -372,8 +370,9 @@ package ilo_pkg;
     logic                      act_group;
     logic                      act_sid;
     bank_addr_t                act_bank;
-    logic [NUM_SID_HOLD-1:0]   sid_valid;
-    sid_t [NUM_SID_HOLD-1:0]   sid;
+    logic                      ref_sid;
+    sid_t                      ref_bank_sid;
+    logic [MAX_SID-1:0]        sid_block;
   } stage2_t;
 
   // Kinds of a stage-two check
@@ -391,10 +390,8 @@ package ilo_pkg;
     for (int unsigned k = 0; k < NUM_BUSY; k++) begin
       busy = busy | (check.busy_valid[k] && (check.busy_bank[k] == bank));
     end
-    sid_held = check.act_sid && (check.act_bank.sid == bank.sid);
-    for (int unsigned k = 0; k < NUM_SID_HOLD; k++) begin
-      sid_held = sid_held | (check.sid_valid[k] && (check.sid[k] == bank.sid));
-    end
+    sid_held = (check.act_sid && (check.act_bank.sid == bank.sid)) ||
+               (check.ref_sid && (check.ref_bank_sid == bank.sid)) || check.sid_block[bank.sid];
     ok.col = !busy && !(check.col_group && ({check.col_bank.sid, check.col_bank.bg} ==
                                              {bank.sid, bank.bg}));
     ok.act = !busy && !sid_held && !(check.act_group && ({check.act_bank.sid, check.act_bank.bg} ==

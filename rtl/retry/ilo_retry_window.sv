@@ -290,6 +290,22 @@ module ilo_retry_window
     end
   end
 
+  // Room is registered from the count of the next cycle, because it blocks
+  // the column picker and must reach it straight from a register
+  logic room_q;
+  logic room_next;
+
+  always_comb begin
+    room_next = (count_q < count_t'(WIN_DEPTH - Reserve));
+    if (insert && !retire) room_next = (count_q < count_t'(WIN_DEPTH - Reserve - 1));
+    else if (retire && !insert) room_next = (count_q <= count_t'(WIN_DEPTH - Reserve));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) room_q <= 1'b1;
+    else room_q <= room_next;
+  end
+
   // Row payload is read only while its valid bits are set
   always_ff @(posedge clk_i) begin
     if (insert) begin
@@ -367,7 +383,7 @@ module ilo_retry_window
   assign ref_back_o = ref_back;
   assign wpe_mark_o = (wpe_mark != '0);
   assign wpe_spent_o = (wpe_spent != '0);
-  assign room_o = (count_q < count_t'(WIN_DEPTH - Reserve));
+  assign room_o = room_q;
   assign empty_o = (count_q == '0);
   assign wr_confirm_o = confirm_q;
   assign owed_hit_o = owed_hit_q;
@@ -378,6 +394,7 @@ module ilo_retry_window
   // Window bookkeeping
   `ILO_ASSERT(win_no_overflow, insert |-> (count_q < count_t'(WIN_DEPTH)) || retire)
   `ILO_ASSERT(win_count_matches, count_q == count_t'($countones(row_valid_q)))
+  `ILO_ASSERT(win_room_matches, room_q == (count_q < count_t'(WIN_DEPTH - Reserve)))
   `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> $past(head_done))
   `ILO_ASSERT(win_col_tag_aligned, col_issue_i.valid |-> col_cmd_i.valid)
   `ILO_ASSERT(win_col_fields_unused, col_cmd_i.valid |-> (col_cmd_i == col_command(col_part(

@@ -4,8 +4,9 @@
 // (retry, urgent refresh, sequencer, pickers, non-urgent refresh), each one
 // only if its slot is free and it clashes with nothing granted before it in
 // the same cycle. Picks arrive legal and clear of the sources ahead of them,
-// because the pick block outputs already kept them out of stage two, and
-// every other source is granted only when its command is legal next cycle.
+// because the registered pick blocks and the refresh claims already kept them
+// out of the pickers, and every other source is granted only when its command
+// is legal next cycle and those blocks covered it.
 `include "ilo_assert.svh"
 
 module ilo_cmd_issue
@@ -60,7 +61,9 @@ module ilo_cmd_issue
     input  logic                          refab_legal_i,
     input  logic                          mrw_legal_i,
     input  logic                          clear_legal_i,
-    // Banks, stack IDs and slots the pickers must leave to the sources ahead
+    // Banks that stage one keeps from the pickers for urgent refreshes
+    input  logic           [NumBanks-1:0] ref_claim_i,
+    // Kinds and stack IDs the pickers must leave to the sources ahead
     output pick_block_t                   block_o,
     // Slot registers and the column command tags
     output phy_cmd_slots_t                slots_o,
@@ -202,14 +205,6 @@ module ilo_cmd_issue
     req_valid[ReqRef]          = ref_valid_i && !ref_urgent_i;
   end
 
-  // An urgent per-bank refresh keeps picked activates out of its stack ID,
-  // because a steady stream of them would hold it off through tRREFD forever
-  logic urgent_refpb;
-  logic act_held;
-
-  assign urgent_refpb = ref_valid_i && ref_urgent_i && (ref_cmd_i.cmd == CMD_REFPB);
-  assign act_held = urgent_refpb && (act_pick_i.bank.sid == ref_cmd_i.bank.sid);
-
   // Legal next cycle against every command up to now
   logic      [NumReq-1:0] req_legal;
   slot_idx_t [NumReq-1:0] req_slot;
@@ -240,6 +235,85 @@ module ilo_cmd_issue
     end
   end
 
+  // Pick blocks. A source ahead of the pickers that requests anything blocks
+  // what it could clash with, whether or not it is granted. The retry engine
+  // and the sequencer block every pick, because their next command depends on
+  // late bank state. The blocks are registered, so the pickers see the
+  // requests of the cycle before, and a source is granted only while the
+  // blocks of this cycle cover its request. A new request therefore waits one
+  // cycle, and a block outlives its request by one cycle. Urgent refreshes and
+  // their precharges are covered on their bank by the refresh claim of the
+  // cycle before, from which stage one dropped the bank's candidates.
+  logic                urgent_pre;
+  logic                urgent_ref;
+  logic                urgent_all;
+  logic                urgent_refpb;
+  logic                all_block_q;
+  logic                pre_block_q;
+  logic [ NUM_SID-1:0] sid_block_q;
+  logic [ NUM_SID-1:0] sid_block_d;
+  logic [NumBanks-1:0] claim_q;
+
+  assign urgent_pre = ref_pre_valid_i && ref_pre_urgent_i;
+  assign urgent_ref = ref_valid_i && ref_urgent_i;
+  assign urgent_refpb = urgent_ref && (ref_cmd_i.cmd == CMD_REFPB);
+  assign urgent_all = (urgent_pre && (ref_pre_i.cmd == CMD_PREA)) ||
+                      (urgent_ref && (ref_cmd_i.cmd == CMD_REFAB));
+
+  // The activate block of an urgent per-bank refresh keeps its stack ID while
+  // urgent per-bank refreshes are requested, because the refresh manager may
+  // alternate between two urgent banks of different stack IDs and each must
+  // find its own ID blocked. It also keeps a steady stream of activates from
+  // holding the refresh off through tRREFD.
+  always_comb begin
+    sid_block_d = '0;
+    if (urgent_refpb) begin
+      sid_block_d = sid_block_q;
+      sid_block_d[ref_cmd_i.bank.sid[SidIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_block_q <= 1'b0;
+      pre_block_q <= 1'b0;
+      sid_block_q <= '0;
+      claim_q     <= '0;
+    end else begin
+      all_block_q <= rty_valid_i || seq_valid_i || urgent_all;
+      pre_block_q <= urgent_pre;
+      sid_block_q <= sid_block_d;
+      claim_q     <= ref_claim_i;
+    end
+  end
+
+  always_comb begin
+    block_o         = '0;
+    block_o.col     = all_block_q || !win_room_i;
+    block_o.act     = all_block_q;
+    block_o.pre     = all_block_q || pre_block_q;
+    block_o.act_sid[NUM_SID-1:0] = sid_block_q;
+  end
+
+  // Requests the blocks of this cycle cover. The bits of the picks are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumReq-1:0] covered;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    bank_idx_t pre_bank;
+    bank_idx_t ref_bank;
+    pre_bank = ref_pre_i.bank[BankIdxW-1:0];
+    ref_bank = ref_cmd_i.bank[BankIdxW-1:0];
+    covered = '1;
+    covered[ReqRetry] = all_block_q;
+    covered[ReqSeq] = all_block_q;
+    if (ref_pre_i.cmd == CMD_PREA) covered[ReqRefPreUrgent] = all_block_q;
+    else covered[ReqRefPreUrgent] = pre_block_q && claim_q[pre_bank];
+    if (ref_cmd_i.cmd == CMD_REFAB) covered[ReqRefUrgent] = all_block_q;
+    else covered[ReqRefUrgent] = claim_q[ref_bank] && sid_block_q[ref_cmd_i.bank.sid[SidIdxW-1:0]];
+  end
+
   // Picks are legal by construction, every other source is checked here.
   // Column and maintenance commands need room in the command window, except
   // those of the retry engine, whose replays keep their own rows and whose
@@ -251,44 +325,10 @@ module ilo_cmd_issue
       logic room;
 
       assign room = win_room_i || (req_slot[r] < slot_idx_t'(SLOT_COL)) || (r == ReqRetry);
-      assign req_ready[r] = req_valid[r] && is_command(req_cmd[r].cmd) && req_legal[r] && room;
+      assign req_ready[r] = req_valid[r] && is_command(req_cmd[r].cmd) && req_legal[r] && room &&
+          covered[r];
     end
   end
-
-  // Pick blocks. A source ahead of the pickers that requests anything blocks
-  // what it could clash with, whether or not it is granted. The retry engine
-  // and the sequencer block every pick, because their next command depends on
-  // late bank state. That keeps the payload of the picks out of their own
-  // grants, which are on the longest path of the channel.
-  logic                all_block;
-  logic                urgent_pre;
-  logic                urgent_ref;
-  logic                urgent_all;
-  logic [NumBanks-1:0] bank_block;
-  logic [ NUM_SID-1:0] sid_block;
-
-  assign urgent_pre = ref_pre_valid_i && ref_pre_urgent_i;
-  assign urgent_ref = ref_valid_i && ref_urgent_i;
-  assign urgent_all = (urgent_pre && (ref_pre_i.cmd == CMD_PREA)) ||
-                      (urgent_ref && (ref_cmd_i.cmd == CMD_REFAB));
-  assign all_block = rty_valid_i || seq_valid_i || urgent_all;
-
-  always_comb begin
-    bank_block = '0;
-    sid_block  = '0;
-    if (urgent_pre) bank_block[ref_pre_i.bank[BankIdxW-1:0]] = 1'b1;
-    if (urgent_ref) bank_block[ref_cmd_i.bank[BankIdxW-1:0]] = 1'b1;
-    if (urgent_refpb) sid_block[ref_cmd_i.bank.sid[SidIdxW-1:0]] = 1'b1;
-  end
-
-  assign block_o.col            = all_block || !win_room_i;
-  assign block_o.act            = all_block;
-  assign block_o.pre            = all_block || urgent_pre;
-  assign block_o.pre_bank_valid = urgent_pre;
-  assign block_o.pre_bank       = ref_pre_i.bank;
-  assign block_o.ref_bank_valid = urgent_ref;
-  assign block_o.ref_bank       = ref_cmd_i.bank;
-  assign block_o.ref_sid_valid  = urgent_refpb;
 
   // Clashes between every pair of requests
   logic [NumReq-1:0][NumReq-1:0] clashes;
@@ -435,12 +475,12 @@ module ilo_cmd_issue
 
   `ILO_ASSERT(picks_clash_free, pick_clash == '0)
   `ILO_ASSERT(col_pick_unblocked,
-              col_pick_i.valid |-> !block_o.col && !bank_block[col_pick_i.bank[BankIdxW-1:0]])
+              col_pick_i.valid |-> !block_o.col && !claim_q[col_pick_i.bank[BankIdxW-1:0]])
   `ILO_ASSERT(
       act_pick_unblocked,
-      act_pick_i.valid |-> !block_o.act && !bank_block[act_pick_i.bank[BankIdxW-1:0]] && !sid_block[act_pick_i.bank.sid[SidIdxW-1:0]] && !act_held)
+      act_pick_i.valid |-> !block_o.act && !claim_q[act_pick_i.bank[BankIdxW-1:0]] && !sid_block_q[act_pick_i.bank.sid[SidIdxW-1:0]])
   `ILO_ASSERT(pre_pick_unblocked,
-              pre_pick_i.valid |-> !block_o.pre && !bank_block[pre_pick_i.bank[BankIdxW-1:0]])
+              pre_pick_i.valid |-> !block_o.pre && !claim_q[pre_pick_i.bank[BankIdxW-1:0]])
 
   `ILO_ASSERT(col_issue_aligned, col_issue_q.valid |-> slots_q[SLOT_COL].valid)
   `ILO_ASSERT(col_issue_kind,

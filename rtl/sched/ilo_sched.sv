@@ -290,11 +290,12 @@ module ilo_sched
   assign bank_pending_o = bank_pending_q;
 
   // Stage two. Each entry compares its own bank with the banks of the slot
-  // registers and of the urgent refresh requests, which are all registers,
-  // so no per-bank vector is selected on the pick path. Rules of the whole
-  // channel and the blocks of the issue stage clear a picker's output rather
-  // than enter every entry, to keep the late retry and sequencer requests out
-  // of the age matrix.
+  // registers, and its stack ID with the activate block of the issue stage,
+  // which are all registers, so no per-bank vector is selected on the pick
+  // path. Rules of the whole channel and the blocks of the issue stage clear a
+  // picker's output rather than enter every entry. The banks of urgent
+  // refreshes and their precharges need no compare here, because the issue
+  // stage grants them only to banks whose ref_claim stage one saw.
   stage2_t rd_stage2;
   stage2_t wr_stage2;
   logic    col_rd_kill;
@@ -311,20 +312,15 @@ module ilo_sched
     rd_stage2.busy_bank[1]  = act_bank;
     rd_stage2.busy_valid[2] = mnt_one;
     rd_stage2.busy_bank[2]  = mnt_bank;
-    rd_stage2.busy_valid[3] = block_i.pre_bank_valid;
-    rd_stage2.busy_bank[3]  = block_i.pre_bank;
-    rd_stage2.busy_valid[4] = block_i.ref_bank_valid;
-    rd_stage2.busy_bank[4]  = block_i.ref_bank;
     rd_stage2.col_group     = slot_hold_i.rd_group;
     rd_stage2.pre_col       = slot_hold_i.pre_col_bank;
     rd_stage2.col_bank      = slots_i[SLOT_COL].bank;
     rd_stage2.act_group     = slot_hold_i.act_group;
     rd_stage2.act_sid       = slot_hold_i.act_sid;
     rd_stage2.act_bank      = act_bank;
-    rd_stage2.sid_valid[0]  = slot_hold_i.ref_sid;
-    rd_stage2.sid[0]        = mnt_bank.sid;
-    rd_stage2.sid_valid[1]  = block_i.ref_sid_valid;
-    rd_stage2.sid[1]        = block_i.ref_bank.sid;
+    rd_stage2.ref_sid       = slot_hold_i.ref_sid;
+    rd_stage2.ref_bank_sid  = mnt_bank.sid;
+    rd_stage2.sid_block     = block_i.act_sid;
 
     wr_stage2               = rd_stage2;
     wr_stage2.col_group     = slot_hold_i.wr_group;

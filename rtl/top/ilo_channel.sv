@@ -465,6 +465,7 @@ module ilo_channel
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
+      .ref_claim_i     (ref_claim),
       .block_o         (pick_block),
       .slots_o         (slots),
       .col_now_o       (col_now),

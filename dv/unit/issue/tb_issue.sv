@@ -80,6 +80,7 @@ module tb_issue
   logic        pre_block;
   logic [NumBanks-1:0] bank_block;
   logic [NUM_SID-1:0] act_sid_block;
+  logic [NumBanks-1:0] claim_q;
   logic col_gnt, act_gnt, pre_gnt;
   logic hold;
   logic seq_busy;
@@ -215,6 +216,7 @@ module tb_issue
       .refab_legal_i   (refab_legal),
       .mrw_legal_i     (mrw_legal),
       .clear_legal_i   (clear_legal),
+      .ref_claim_i     (ref_claim),
       .block_o         (pick_block),
       .slots_o         (slots),
       .col_now_o       (col_now),
@@ -451,21 +453,20 @@ module tb_issue
     end
   end
 
-  // Blocked banks and stack IDs of the issue stage
-  function automatic logic [NumBanks+NUM_SID-1:0] block_vectors(pick_block_t block);
-    logic [NumBanks-1:0] banks;
+  // Blocked banks and stack IDs of the issue stage. The banks are those of
+  // the refresh claims of the cycle before, which urgent refreshes may take.
+  function automatic logic [NumBanks+NUM_SID-1:0] block_vectors(pick_block_t block,
+                                                                logic [NumBanks-1:0] claim);
     logic [NUM_SID-1:0] sids;
-    for (int b = 0; b < NumBanks; b++) begin
-      banks[b] = (block.pre_bank_valid && int'(block.pre_bank) == b) ||
-                 (block.ref_bank_valid && int'(block.ref_bank) == b);
-    end
-    for (int s = 0; s < NUM_SID; s++) sids[s] = block.ref_sid_valid && int'(block.ref_bank.sid) == s;
-    return {banks, sids};
+    for (int s = 0; s < NUM_SID; s++) sids[s] = block.act_sid[s];
+    return {claim, sids};
   endfunction
+
+  always @(posedge clk) claim_q <= rst_n ? ref_claim : '0;
 
   always_comb begin
     {col_block, act_block, pre_block} = {pick_block.col, pick_block.act, pick_block.pre};
-    {bank_block, act_sid_block} = block_vectors(pick_block);
+    {bank_block, act_sid_block} = block_vectors(pick_block, claim_q);
   end
 
   // The issue stage grants every pick, so stage two leaves out what it blocks
@@ -844,11 +845,13 @@ module tb_issue
   logic r_col_block, r_act_block, r_pre_block;
   logic [NumBanks-1:0] r_bank_block;
   logic [NUM_SID-1:0] r_act_sid_block;
+  logic [NumBanks-1:0] r_ref_claim;
+  logic [NumBanks-1:0] r_claim_q;
 
   always_comb begin
     {r_col_block, r_act_block, r_pre_block} =
         {r_pick_block.col, r_pick_block.act, r_pick_block.pre};
-    {r_bank_block, r_act_sid_block} = block_vectors(r_pick_block);
+    {r_bank_block, r_act_sid_block} = block_vectors(r_pick_block, r_claim_q);
   end
   logic r_col_gnt, r_act_gnt, r_pre_gnt;
   logic r_ref_pre_valid, r_ref_pre_urgent, r_ref_pre_gnt;
@@ -899,6 +902,7 @@ module tb_issue
       .refab_legal_i   (r_refab_legal),
       .mrw_legal_i     (r_mrw_legal),
       .clear_legal_i   (r_clear_legal),
+      .ref_claim_i     (r_ref_claim),
       .block_o         (r_pick_block),
       .slots_o         (r_slots),
       .col_now_o       (r_col_now),
@@ -995,6 +999,34 @@ module tb_issue
     r_refab_legal <= $urandom_range(1);
     r_mrw_legal <= $urandom_range(1);
     r_clear_legal <= $urandom_range(1);
+    for (int b = 0; b < NumBanks; b++) r_ref_claim[b] <= $urandom_range(1);
+  end
+
+  // Blocks of the cycle before, as the unit document states them: any retry,
+  // sequencer or urgent all-bank request blocks every pick, an urgent
+  // precharge blocks the precharge picker, and urgent per-bank refreshes
+  // block activates of their stack IDs while they are requested.
+  logic               m_all_q;
+  logic               m_pre_q;
+  logic [NUM_SID-1:0] m_sid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_claim_q <= '0;
+      m_all_q   <= 1'b0;
+      m_pre_q   <= 1'b0;
+      m_sid_q   <= '0;
+    end else begin
+      bit urgent_refpb;
+      r_claim_q <= r_ref_claim;
+      m_all_q <= r_rty_valid || r_seq_valid ||
+          (r_ref_pre_valid && r_ref_pre_urgent && r_ref_pre.cmd == CMD_PREA) ||
+          (r_ref_valid && r_ref_urgent && r_ref_cmd.cmd == CMD_REFAB);
+      m_pre_q <= r_ref_pre_valid && r_ref_pre_urgent;
+      urgent_refpb = r_ref_valid && r_ref_urgent && r_ref_cmd.cmd == CMD_REFPB;
+      if (!urgent_refpb) m_sid_q <= '0;
+      else m_sid_q[int'(r_ref_cmd.bank.sid) % NUM_SID] <= 1'b1;
+    end
   end
 
   // The grant rules, written from the unit document
@@ -1082,16 +1114,24 @@ module tb_issue
       req[7] = '{r_ref_pre_valid && !r_ref_pre_urgent, 1, r_ref_pre, 0};
       req[8] = '{r_ref_valid && !r_ref_urgent, 1, r_ref_cmd, 0};
 
-      // Ready: legal when checked, window room for slots 2 and 3 except for
-      // the retry engine, and no
-      // picked activate beside an urgent per-bank refresh of its stack ID
+      // Ready: legal when checked, and window room for slots 2 and 3 except
+      // for the retry engine
       for (int i = 0; i < 9; i++) begin
         if (req[i].checked && !legal_now(req[i].cmd)) req[i].valid = 0;
         if (slot_class(req[i].cmd.cmd) >= 2 && !r_room && i != 0) req[i].valid = 0;
       end
-      if (r_ref_valid && r_ref_urgent && r_ref_cmd.cmd == CMD_REFPB &&
-          r_act_pick.bank.sid == r_ref_cmd.bank.sid)
-        req[5].valid = 0;
+      // Sources ahead of the pickers only under the blocks of the cycle before
+      if (!m_all_q) begin
+        req[0].valid = 0;
+        req[3].valid = 0;
+      end
+      if (r_ref_pre.cmd == CMD_PREA ? !m_all_q :
+          !(m_pre_q && r_claim_q[int'(r_ref_pre.bank) % NumBanks]))
+        req[1].valid = 0;
+      if (r_ref_cmd.cmd == CMD_REFAB ? !m_all_q :
+          !(r_claim_q[int'(r_ref_cmd.bank) % NumBanks] &&
+            m_sid_q[int'(r_ref_cmd.bank.sid) % NUM_SID]))
+        req[2].valid = 0;
 
       for (int i = 0; i < 9; i++) begin
         req[i].gnt = req[i].valid;
@@ -1423,7 +1463,7 @@ module tb_issue
         // behind younger owed commands and must still replay first
         do @(posedge clk); while (!(col_gnt && col_pick.write && !rty_busy));
         u_checker.wr_plan[col_pick.wr] = 1;
-        u_checker.faults.push_back('{at: cycle + 4, slot: SLOT_COL, cmd: -1});
+        u_checker.faults.push_back('{at: cycle + 5, slot: SLOT_COL, cmd: -1});
       end
       "alert_ref": begin
         // Either the refresh itself fails, or the column command after it

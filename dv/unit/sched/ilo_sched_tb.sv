@@ -74,7 +74,6 @@ module ilo_sched_tb
   logic col_block;
   logic act_block;
   logic pre_block;
-  logic [NumBanks-1:0] bank_block;
   logic [NUM_SID-1:0] act_sid_block;
   col_pick_t col_pick;
   act_pick_t act_pick;
@@ -168,12 +167,8 @@ module ilo_sched_tb
           !(slot_hold.ref_sid && slots[SLOT_MNT].bank.sid == bank.sid);
       pre_ok_now[b] = !busy && !slot_hold.pre_all &&
           !(slot_hold.pre_col_bank && slots[SLOT_COL].bank == bank);
-      bank_block[b] = (pick_block.pre_bank_valid && pick_block.pre_bank == bank) ||
-                      (pick_block.ref_bank_valid && pick_block.ref_bank == bank);
     end
-    for (int s = 0; s < NUM_SID; s++) begin
-      act_sid_block[s] = pick_block.ref_sid_valid && int'(pick_block.ref_bank.sid) == s;
-    end
+    for (int s = 0; s < NUM_SID; s++) act_sid_block[s] = pick_block.act_sid[s];
   end
 
   assign col_block = pick_block.col;
@@ -396,12 +391,10 @@ module ilo_sched_tb
       if (!now_open[cb] || now_row[cb] != col_pick.row)
         error($sformatf("column command to bank %0d not open on row %0d", cb, col_pick.row));
     end
-    if (col_gnt && (col_block || bank_block[cb]))
-      error($sformatf("column pick to blocked bank %0d", cb));
-    if (act_gnt && (act_block || bank_block[ab] || act_sid_block[ab/16]))
+    if (col_gnt && col_block) error($sformatf("column pick to bank %0d while blocked", cb));
+    if (act_gnt && (act_block || act_sid_block[ab/16]))
       error($sformatf("ACT pick to blocked bank %0d", ab));
-    if (pre_gnt && (pre_block || bank_block[pb]))
-      error($sformatf("PRE pick to blocked bank %0d", pb));
+    if (pre_gnt && pre_block) error($sformatf("PRE pick to bank %0d while blocked", pb));
     if ((col_gnt && act_gnt && cb == ab) || (col_gnt && pre_gnt && cb == pb) ||
         (act_gnt && pre_gnt && ab == pb))
       error("two commands to one bank in one cycle");
@@ -775,11 +768,7 @@ module ilo_sched_tb
     pick_block.col <= ($urandom_range(99) < block_pct);
     pick_block.act <= ($urandom_range(99) < block_pct);
     pick_block.pre <= ($urandom_range(99) < block_pct);
-    pick_block.pre_bank_valid <= ($urandom_range(99) < 4 * block_pct);
-    pick_block.pre_bank <= bank_addr_t'($urandom_range(NumBanks - 1));
-    pick_block.ref_bank_valid <= ($urandom_range(99) < 4 * block_pct);
-    pick_block.ref_bank <= bank_addr_t'($urandom_range(NumBanks - 1));
-    pick_block.ref_sid_valid <= ($urandom_range(99) < 2 * block_pct);
+    for (int s = 0; s < MAX_SID; s++) pick_block.act_sid[s] <= ($urandom_range(99) < 2 * block_pct);
     hold <= ($urandom_range(99) < hold_pct) || !rst_n;
     wr_pick_hold <= ($urandom_range(99) < wph_pct);
     col_gnt_en <= ($urandom_range(99) < gnt_pct);
