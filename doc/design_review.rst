@@ -359,8 +359,35 @@ unit testbench.
        Verilator now runs the flops from nonblocking models of our own.
      - ``make netlist-check`` (passes), ``make test-ram-macro``
    * - The refresh manager can repeat a per-bank refresh request for the
-       bank it was just granted, for one cycle.
+       bank it was just granted. The owed count pays a refresh only the
+       cycle after it is on the PHY, so a bank that owed one refresh is a
+       candidate again three cycles after its grant with nothing owed.
      - low, refresh
-     - None in the manager. The issue stage refuses it by tRFCpb.
-     - ``refresh-debt`` proof (models that rule), ``ref_limit_kept``
-       assertion in every top-level run
+     - A bank whose refresh or precharge is in the slot registers sits out
+       that cycle's candidates, and the manager asserts that every request is
+       owed and keeps tRFCpb and tRFCab after its own grants.
+     - ``refresh-debt`` proof, whose environment no longer refuses a repeated
+       grant, with its assertion ``ref_repeat``; ``formal-sim``; the
+       manager's assertions in every top-level run
+   * - The pick blocks of the issue stage reach stage two late in the cycle,
+       through the refresh request valid (gated by the retry engine's
+       recovery block) and the retry request, and then run through the
+       bank compares and the pick. After global routing the scheduler misses
+       setup by 52.5 ps from ``block_i`` to ``col_pick_o``.
+     - medium, clock
+     - The blocks are registered from the requests of the cycle before, and
+       a source is granted only while the blocks of its cycle cover its
+       request. Urgent refreshes and their precharges are covered on their
+       bank by the stage-one claim, so stage two loses its two request-bank
+       compares. The window room is registered too.
+     - issue-stage unit test (random grant model), scheduler unit test,
+       top-level alert, refresh and performance tests, ``make synth``
+   * - With tRP or tRCD of one cycle the retry engine sends each replayed
+       activate and column command one cycle after its first legal cycle,
+       because it reads the bank state of the slot registers, which lacks its
+       own last command. An activate of bank 0 fails, and the watched read,
+       due in cycle 9, is on the PHY in cycle 11.
+     - low, recovery latency at one-cycle spacings only
+     - None yet (known issue).
+     - ``retry-replay`` proof (fails, ``FORMAL_KNOWN``), ``ret_replay`` in
+       ``formal-sim`` (``FV_SIM_KNOWN``)

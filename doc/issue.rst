@@ -293,7 +293,11 @@ The candidates are registered, arbitrated round robin, and the request
 leaves a second register, one for slot 0 and one for slot 3. Neither
 register shows a granted command yet, so the grant is registered and masks
 the request and the arbiter input of its kind in the next cycle. Two cycles
-pass before the next request of that kind. The grant is not used to clear
+pass before the next request of that kind. A bank whose refresh or
+precharge is in the slot registers is also left out of that cycle's
+candidates, because the owed count pays the refresh only at the end of the
+cycle. Otherwise a bank that owed one refresh could be requested again three
+cycles after its grant. The grant is not used to clear
 the registers in its own cycle, because it arrives late. The issue stage checks
 every request again when it arrives. ``ref_enable`` low stops the ticks and
 every request. ``hold`` stops non-urgent requests, so the sequencer and the
@@ -348,7 +352,9 @@ bank, RD and WR to an open one, REFPB, REFAB and non-clearing MRW to closed
 banks) and that every same-bank timer had run out. ``ilo_timing`` asserts the
 same for the channel rules. Both assert the equality of the three checks
 described under Timers. ``ilo_refresh`` asserts that no count passes
-``REF_POSTPONE + 1``. ``ilo_retry`` asserts that a confirmation is never
+``REF_POSTPONE + 1``, that every refresh request has a refresh owed, that
+its REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its
+own grants, and that it precharges a bank again only after an activate. ``ilo_retry`` asserts that a confirmation is never
 early and never follows an unhandled error.
 
 Unit testbench
