@@ -134,7 +134,7 @@ apart, and at 40 % utilization the clock-tree step found no legal site for
 its buffers in those channels (``DPL-0036``). With 8 um halos at 25 % the
 macro placer found no placement at all (``MPL-0040``), because the macros
 with their halos took 84 % of the core. At 15 % they take about half of it,
-and every channel between two macros is at least 16 um wide.
+and the channels between macros are about 16 um wide (``make pnr-ilo_wr_data``, after the clock tree).
 
 The clock pin is placed before the others because the router widens the
 clock net at its pin. With ``clk_i`` between two data pins one track apart,
