@@ -571,7 +571,8 @@ module ilo_retry_fv
     int unsigned copies [2];
     window_ok = 32'(head) < WIN_DEPTH && 32'(tail) < WIN_DEPTH && 32'(count) <= WIN_DEPTH
                 && (32'(head) + 32'(count)) % WIN_DEPTH == 32'(tail)
-                && u_dut.u_window.mnt_owed_q == '0;
+                && u_dut.u_window.mnt_owed_q == '0
+                && u_dut.u_window.room_q == (32'(count) < WIN_DEPTH - u_dut.u_window.Reserve);
     rows_ok   = 1'b1;
     here      = '0;
     row       = '0;
