@@ -195,67 +195,72 @@ run by hand and not in CI.
 Results
 -------
 
-The units were run from one clone of the repository with ``make pnr-<unit>``,
-up to six side by side with two to eight threads each, on the 8-core machine
-with 24 GB. A unit's detailed routing was started only when the memory that
-it had taken in earlier runs was free, because the router of the retry
-engine alone needs about 13.5 GB and the out-of-memory killer had stopped
-earlier runs. ``make pnr`` as a whole has not been run, so it has not
-passed.
+The results are the committed records in ``syn/pnr_records``. Each was
+written by ``make pnr-<unit>`` on the RTL as it stands, with the budgets of
+its whole small build, from one clone of the repository on the 8-core
+machine with 24 GB, with up to three units and a CI run beside it. Every
+record below is current (``python3 syn/pnr_record.py check`` against the
+present inputs) and passing. ``make pnr`` as a whole has not been run, and
+it would not pass, because the units in the second list have no record.
 
-Ten units finished and pass every check of ``check_pnr.py``. Slack is
-in ps, the flop-to-flop columns give the worst flop-to-flop slack at the slow
-corner before placement and after routing, and the loss is that of the 50
-worst flop-to-flop endpoints before placement, read again on the same
-endpoints after routing (median and worst). Instances include the fill and
-tap cells.
+Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
+at the slow corner before placement and after routing, and the loss is that
+of the 50 worst flop-to-flop endpoints before placement, read again on the
+same endpoints after routing (median and worst). Instances include the fill
+and tap cells.
 
-================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
-Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss   DRC
-                                                               before   after    median worst
-================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
-``ilo_bank_state`` 27,811    +341.0   +683.3   +85.1   +39.9   +1,765.0 +1,703.3 53.7   75.9   0
-``ilo_axi_wr``     24,017    +627.0   +881.3   +83.7   +22.8   +1,653.9 +1,181.3 243.6  462.3  0
-``ilo_regs``       17,994    +21.5    +218.0   +59.4   +12.3   +1,743.9 +1,400.4 112.2  252.2  0
-``ilo_timing``     9,748     +365.4   +435.8   +65.2   +47.2   +1,832.5 +1,752.6 64.9   81.0   0
-``ilo_cmd_issue``  9,274     +201.8   +445.1   +77.2   +10.0   none     none     none   none   0
-``ilo_refresh``    6,049     +363.9   +451.8   +65.2   +31.1   +1,655.5 +1,483.4 114.0  215.2  0
-``ilo_phy_seq``    3,879     +383.5   +549.9   +71.1   +30.2   +1,853.2 +1,630.2 157.3  241.1  0
-``ilo_scrub``      1,969     +799.5   +931.8   +84.8   +38.4   +1,742.7 +1,670.4 67.5   127.9  0
-``ilo_enq``        1,765     +686.5   +831.4   +27.6   +21.0   +2,122.6 +2,105.9 16.7   16.7   0
-``ilo_dead_pin``   779       +521.7   +819.1   +62.7   +47.9   +1,804.8 +1,777.0 24.9   52.3   0
-================== ========= ======== ======== ======= ======= ======== ======== ====== ====== ===
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
+                                                              before   after    median worst
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_timing``    9,753     +376.2   +457.6   +62.6   +46.8   +1,832.5 +1,741.1 66.9   79.6  0
+``ilo_regs``      17,994    +21.5    +218.0   +59.4   +12.3   +1,743.9 +1,400.4 112.2  252.2 0
+``ilo_refresh``   6,463     +551.0   +584.3   +66.5   +37.0   +1,679.8 +1,491.4 112.6  189.6 0
+``ilo_cmd_issue`` 9,790     +227.1   +549.5   +75.3   +10.0   +1,685.3 +1,565.0 119.5  141.8 0
+``ilo_phy_seq``   3,822     +373.9   +542.2   +70.0   +30.7   +1,853.2 +1,631.4 163.2  239.9 0
+``ilo_scrub``     2,017     +803.7   +937.1   +85.6   +38.9   +1,742.7 +1,667.0 70.5   130.8 0
+``ilo_enq``       1,759     +675.0   +820.9   +27.6   +21.0   +2,122.6 +2,106.7 15.9   15.9  0
+``ilo_dead_pin``  795       +539.8   +839.9   +64.7   +47.7   +1,804.8 +1,775.1 27.7   59.1  0
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
 
-Every net of these units is routed and the router left no DRC violation.
-The worst setup path of ``ilo_regs`` runs from ``apb_i`` to ``apb_o``
-through the register block (+21.5 ps), the APB port path that is also the
-worst path of ``make synth``. ``ilo_cmd_issue`` has no path from one of its
-flops to another (its slot registers feed only its ports), so it has no
-wire-loss figure. Its worst setup path runs from ``rty_cmd_i`` into a slot
-register (+201.8 ps). Its four unconstrained endpoints are ``block_o`` bits
-of bank groups that the small build's one stack ID does not load, which the
-check allows because the budgets name them. ``ilo_timing`` routed clean only
-after the clock pin was placed on its own (Flow settings).
+Every net of these units is routed, the router left no DRC violation, and
+setup and hold are met at both corners. The worst setup slack is
++21.5 ps at WC in ``ilo_regs``, on the APB port path from ``apb_i`` to
+``apb_o`` that is also the worst path of ``make synth``, and the worst hold
+slack +10.0 ps at BC in ``ilo_cmd_issue``. ``ilo_cmd_issue`` now has flop-to-flop paths of its own,
+because its pick blocks are registered.
 
-The other five units did not finish. ``ilo_retry``, ``ilo_rd_return``,
-``ilo_sched`` and ``ilo_axi_rd`` reached global routing. The retry engine's
-router needs about 13.5 GB, which never came free beside the read return
-path's 11 GB, so its detailed routing was not started. The read
-return path's was stopped by hand after 88 minutes, in its second iteration
-with 5,068 violations left at 30 %, and the scheduler's after 17 minutes in
-its first, to free the machine for a CI run. ``ilo_axi_rd`` reached global
-routing last and was not routed. ``ilo_wr_data`` was stopped at the end of
-global placement at 25 % utilization. These are not the first attempts: in
-earlier runs of older RTL the out-of-memory killer stopped the retry
-engine's detailed routing twice at 13.4 GB and the read return path's once
-at 10.5 GB, a third routing of the retry engine was cut off in its second
-iteration with 7,273 violations left at 60 %, and ``ilo_wr_data`` failed
-its clock-tree step at 40 % utilization (``DPL-0036``, no legal site for
-the clock buffers between its 21 macros).
+These units have no current record:
 
-``make pnr-grt-<unit>`` times such a unit after global routing, with
+- ``ilo_axi_wr`` and ``ilo_bank_state``: not run on the present RTL.
+- ``ilo_axi_rd``: on the present RTL it reached detailed routing and was
+  stopped by hand in its first iteration with 2,093 violations left at
+  60 %, to leave the machine to a CI run. Its committed record says so
+  (failing, flow stopped). On the RTL before the last
+  changes its router had been stopped by the out-of-memory killer at 6 GB,
+  with top-level builds beside it.
+- ``ilo_wr_data``: with 8 um macro halos at 15 % utilization the macro
+  placer and the clock tree passed (no ``DPL-0036``) on the RTL before the
+  last changes, and the router reached its second iteration with 1,932
+  violations left, at 13.5 GB. It was stopped by hand to free memory for a
+  CI run, and the RTL changed after it, so it left no current record.
+- ``ilo_sched``, ``ilo_retry`` and ``ilo_rd_return``: not run on the
+  present RTL.
+
+Earlier runs on older RTL, whose records would be stale, got no further:
+the out-of-memory killer stopped the retry engine's detailed routing twice
+at 13.4 GB and the read return path's once at 10.5 GB, a third routing of
+the retry engine was cut off in its second iteration with 7,273 violations
+left at 60 %, the read return path's was stopped by hand after 88 minutes
+in its second iteration with 5,068 violations left, and the scheduler's
+after 17 minutes in its first. A detailed routing of the retry engine or
+the read return path therefore needs the machine to itself for longer than
+one working session gives, with no CI run or top-level build beside it.
+
+``make pnr-grt-<unit>`` times a unit that has reached global routing, with
 parasitics estimated from the routing guides. That is not a pass, but it
-gives the wire loss on the same endpoints.
+gives the wire loss on the same endpoints. The figures below are from the
+older RTL, before the pick blocks of the issue stage were registered.
 
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss
@@ -267,13 +272,12 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ``ilo_axi_rd``     20,830    +597.0   +751.9   +70.9   +23.8   +1,342.9 +785.2   355.7  548.5
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 
-The retry engine, the read return path and the AXI read path meet setup
-and hold at both corners after global routing. The scheduler misses setup
-by 52.5 ps (TNS -1,952.5 ps) on a path through the unit from ``block_i``
-to ``col_pick_o``, whose repair the flow leaves to the steps after
-detailed routing that did not run, so it would fail the check unless those
-steps close it. A negative loss means that the flow's repair made those
-endpoints faster than they were before placement.
+On that RTL the scheduler missed setup by 52.5 ps (TNS -1,952.5 ps) on a
+path from ``block_i`` to ``col_pick_o``. The block now leaves registers in
+``ilo_cmd_issue`` (bank state and issue document, Issue stage), so ``block_i`` is
+no longer late, but the scheduler has not been laid out again. A negative
+loss means that the flow's repair made those endpoints faster than they
+were before placement.
 
 Wire loss
 ---------

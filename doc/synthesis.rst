@@ -181,8 +181,19 @@ timing step from ``/usr/bin/time`` in ``syn/synth.mk``.
 Results of make synth
 ---------------------
 
-The figures below are from ``make synth`` on the present RTL. The channel
-was mapped once by the full target. The register block then changed (its
+The figures below and under Replay and sequencer grants are from ``make synth`` on the
+RTL before the pick blocks of the issue stage were registered and the
+refresh manager kept a bank with a refresh on the PHY out of its candidates
+(the bank state and issue document, Issue stage and Refresh). ``make synth``
+was started once on the present RTL and stopped by hand after 98 minutes,
+while ABC was still mapping ``u_sched.u_rdq`` beside a CI run, so the present
+RTL has no whole-build figures. The unit run of the scheduler
+(``make synth-unit UNIT=ilo_sched UNIT_BUILD=small``) with a 1,000 ps input
+budget went from -803.5 ps, starting at ``block_i``, to -783.0 ps, now
+starting at ``slots_i``, and its worst path through ``block_i`` from
+-803.5 to -497.2 ps.
+
+The channel was mapped once by the full target. The register block then changed (its
 address decode moved into the APB setup phase), so the top alone was mapped
 again and joined, and the timing step and ``check_synth.py`` were run again,
 with the last three commands of the target. The channel netlist does not

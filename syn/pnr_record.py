@@ -92,6 +92,7 @@ def write(args):
         faults.insert(0, f"flow stopped with status {args.flow_status}")
     if start != now:
         faults.append("inputs changed while the layout ran")
+    faults = [fault.replace(str(Path(args.work).resolve()) + "/", "") for fault in faults]
     lines = [HEADER.format(unit=args.unit), f"unit {args.unit}", f"inputs {start}",
              f"result {'fail' if faults else 'pass'}", f"row {format_row(row)}"]
     lines += [f"fault {fault}" for fault in faults]

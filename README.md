@@ -90,7 +90,7 @@ and `make mutants`).
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
-| `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build, and a check of every unit's reports (outside CI, `doc/layout.rst`) |
+| `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build. Each `make pnr-<unit>` writes a result record (`syn/pnr_records`) with a hash over its inputs; `make pnr` lays out every unit whose record is missing, failing or stale and passes only when every record is current and passing (outside CI, `doc/layout.rst`) |
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`,
@@ -148,6 +148,12 @@ Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 is a `return` inside a function, because Verilator 5.052 places their
 counter after the return and never counts them.
 
+The synthesis figures below are from the RTL before the pick blocks of the
+issue stage were registered and the refresh manager changed. `make synth`
+was started once on the present RTL and stopped by hand after 98 minutes,
+still mapping the read queue beside a CI run, so it has no figures yet
+(Known issues).
+
 Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
 setup uncertainty, before placement; `doc/synthesis.rst`):
@@ -165,17 +171,27 @@ Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, port budgets from the timing of the whole small
 build before placement; the scheduler at 16 read and 8 write entries, every
 other unit at full size; `doc/layout.rst`). The build has 220,952 cells, too
-many for one layout on this machine. `make pnr` as a whole has not passed:
+many for one layout on this machine. The results are the records in
+`syn/pnr_records`, each written by `make pnr-<unit>` on the present RTL.
+`make pnr` as a whole has not passed:
 
-| unit (`make pnr-<unit>`) | result |
-|---|---|
-| `ilo_bank_state`, `ilo_axi_wr`, `ilo_regs`, `ilo_timing`, `ilo_cmd_issue`, `ilo_refresh`, `ilo_phy_seq`, `ilo_scrub`, `ilo_enq`, `ilo_dead_pin` | pass: routed, no DRC violation, worst setup slack +21.5 ps (`ilo_regs`, APB port path, WC), worst hold slack +10.0 ps (`ilo_cmd_issue`, BC) |
-| `ilo_retry`, `ilo_rd_return`, `ilo_axi_rd` | global routing only, detailed routing not finished (memory and time). After global routing (`make pnr-grt-<unit>`) setup and hold are met at both corners, worst setup +209.5 ps (`ilo_retry`) |
-| `ilo_sched` | global routing only. After it (`make pnr-grt-ilo_sched`) setup misses by 52.5 ps at WC on a path from `block_i` to `col_pick_o` |
-| `ilo_wr_data` | stopped after global placement at 25 % utilization; clock-tree placement failed at 40 % in an earlier run |
+| unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC |
+|---|---|---|---|---|
+| `ilo_timing` | 9,753 | +376.2 / +457.6 | +62.6 / +46.8 | 0 |
+| `ilo_regs` | 17,994 | +21.5 / +218.0 | +59.4 / +12.3 | 0 |
+| `ilo_refresh` | 6,463 | +551.0 / +584.3 | +66.5 / +37.0 | 0 |
+| `ilo_cmd_issue` | 9,790 | +227.1 / +549.5 | +75.3 / +10.0 | 0 |
+| `ilo_phy_seq` | 3,822 | +373.9 / +542.2 | +70.0 / +30.7 | 0 |
+| `ilo_scrub` | 2,017 | +803.7 / +937.1 | +85.6 / +38.9 | 0 |
+| `ilo_enq` | 1,759 | +675.0 / +820.9 | +27.6 / +21.0 | 0 |
+| `ilo_dead_pin` | 795 | +539.8 / +839.9 | +64.7 / +47.7 | 0 |
+| `ilo_axi_rd` | record failing: stopped by hand in detailed routing on the present RTL | | | |
+| `ilo_wr_data` | no current record: floorplan fixed (8 um halos, 15 %), clock tree passed, routing stopped by hand on the RTL before the last changes | | | |
+| `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_axi_wr`, `ilo_bank_state` | no record: not run on the present RTL | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks): `random_recovery` seed 1 with link errors added
+document, Netlist checks), on the RTL before the pick blocks of the issue
+stage were registered and not run again since: `random_recovery` seed 1 with link errors added
 runs on the synthesized netlist under the top-level testbench in Verilator
 and passes with the same 17,528 cycles, 14 alerts and 36 link retries as the
 RTL. Started from unknown values in Icarus, the netlist leaves reset with
@@ -186,10 +202,15 @@ pass two flops in one edge, which made the earlier netlist run hang.
 
 ## Release
 
-No release is made. Release 1.0 needs `make pnr` to pass on every unit,
-and five units have not finished their layout (Known issues). The netlist
-checks pass. The version register and the header already read 1.0
-(`ILO_VERSION`), which is the version the first release will carry.
+No release is made. Release 1.0 needs `make pnr` to pass, with every unit's
+record current and passing, and seven units have no current, passing record
+(Known issues). The netlist checks (`make netlist-check`) passed on the RTL
+before the pick blocks of the issue stage were registered and the refresh
+manager changed, and were not run on the present RTL. `make model` was run
+on the present tree: `recovery_msg` passes with 1,701,627 states in 46 s and
+`recovery_pipe` with 578,971 states in 27 s. The version register and the
+header already read 1.0 (`ILO_VERSION`), which is the version the first
+release will carry.
 
 ## Known issues
 
@@ -223,16 +244,26 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Ten
-  units pass. The retry engine, the read return path, the scheduler and the
-  AXI read path reached global routing, but their detailed routing did not
-  finish in the memory and time of the machine: the retry engine's router
-  needs about 13.5 GB and was stopped by the out-of-memory killer twice,
-  and the read return path's ran 88 minutes without finishing. After global
-  routing the scheduler misses setup by 52.5 ps on a path from `block_i` to
-  `col_pick_o`. The write data path failed its clock-tree placement at 40 %
-  utilization and was stopped after global placement at 25 %. The register
-  block's APB port path has +21.5 ps after routing.
+- `make pnr` has not passed as a whole (`doc/layout.rst`, Results).
+  Eight units have a current, passing record. `ilo_axi_rd` has a failing
+  one (stopped by hand in detailed routing to leave the machine to CI), and
+  `ilo_wr_data`, `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_axi_wr`
+  and `ilo_bank_state` have none on the present RTL.
+  The retry engine's router needs about 13.5 GB and the read return path's
+  about 11 GB, and neither has finished a detailed routing in the time a
+  run has had with the machine to itself. The write data path passed macro
+  placement and its clock tree with 8 um macro halos at 15 % utilization
+  (the earlier `DPL-0036` is gone) and reached detailed routing, whose
+  router took 13.5 GB, on the RTL before the last changes; it was stopped
+  in its second iteration with 1,932 violations left to free memory for CI.
+  The scheduler, whose `block_i` path missed setup by 52.5 ps after global
+  routing on the older RTL, has not been laid out since its pick blocks were
+  registered. Any RTL change moves the whole build's budgets by a few ps on
+  most ports, so every record goes stale with it.
+- `make synth` of the large build has not been run to the end on the
+  present RTL (stopped after 98 minutes, see Measured results), so its
+  figures are those of the RTL before the pick blocks of the issue stage
+  were registered.
 - The large build's margin before placement does not cover the wire loss.
   Its worst register-to-register slack is +271.0 ps (sequencer grant into
   its step register), the stage-two pick +307.1 ps and the retry engine's
