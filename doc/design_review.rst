@@ -101,13 +101,13 @@ First review
      - Refresh timers of dropped refreshes are cancelled at the alert.
      - issue-stage unit run ``alert_ref``; ``alert_ref_writes``;
        ``alert_refresh`` and the other alert tests that measure the first
-       replay require it within 64 cycles (21 to 32 cycles in the runs of
+       replay require it within 64 cycles (22 to 29 cycles in the runs of
        ``alert_read``, ``alert_write``, ``alert_refresh``, ``alert_window``
        and ``alert_recovery`` on both builds with seeds 1 and 2, and of
        ``random_recovery`` with seeds 1 to 3, in ``make test``). The case
        where the stack refreshes the bank of the oldest owed read is
        reached by ``alert_refresh_owed`` on the large build, with a refresh
-       that goes out during a recovery (first replay 33 to 55 cycles after
+       that goes out during a recovery (first replay at most 57 cycles after
        the next alert), and by the issue-stage unit run ``alert_refresh``
        (39 cycles). On the small build the test drops
        the read to that bank in 8 of 16 rounds, but the retry engine opens
@@ -293,7 +293,7 @@ unit testbench.
      - The specification takes the idle-latency figure on reads whose bank
        has no refresh under way. Reads that meet one are reported apart.
      - ``perf_latency`` (worst 26 cycles on banks without a refresh, one
-       read that met a refresh reported at 80, in the run
+       read that met a refresh reported at 82, in the run
        ``large:perf_latency:1`` of ``make test``)
    * - The write-buffer read, the refresh candidates and the stage-two pick
        all hang off the same-cycle grant, so the large build misses

@@ -114,10 +114,10 @@ Figures from `make test` on the large build with the test timing set
 | 2:1 random 64-byte reads and writes, data-bus utilization | 89.2 % | at least 70 % | `perf_mixed` |
 | idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
 | idle read latency, worst of 8 reads on banks without a refresh | 26 cycles | at most 26 | `perf_latency` |
-| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 80 cycles, 20 after the refresh ended | none | `perf_latency` |
+| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 82 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency over a clean read of another column of its row, worst of 8 pairs that met no maintenance | 4 cycles | at most 6 | `ecc_latency` |
-| alert to first replayed command (both builds) | 21 to 32 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
-| alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before) | 33 to 55 cycles | at most 64 | `alert_refresh_owed` (large) |
+| alert to first replayed command (both builds) | 22 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
+| alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before), worst of seeds 1 and 2 | 57 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait with no refresh issued during it | 6 cycles (8 with one) | at most max(ALERT_LAT, WPE_LAT) + 4 = 10, and as much again per refresh issued during the wait | `lock_wait` |
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
