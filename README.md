@@ -93,12 +93,13 @@ and `make mutants`).
 | `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build. Each `make pnr-<unit>` writes a result record (`syn/pnr_records`) with a hash over its inputs; `make pnr` lays out every unit whose record is missing, failing or stale and passes only when every record is current and passing (outside CI, `doc/layout.rst`) |
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
-On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`,
-held to six cores (`taskset`) while layout runs shared the machine, took
-57.2 minutes: the test builds with coverage counters, the 254 top-level
-runs, lint, elab, formal, the coverage unit builds and `make test-ram-macro`
-in one parallel make run, then 10.7 minutes of `make mutants`. The longest
-proof, `refresh-debt`, took 511 s.
+On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
+a `make synth` and up to three unit layouts sharing the machine, took 60.4
+minutes: the test builds with coverage counters, the 310 top-level runs
+(308 pass, 2 known), lint, elab, formal, the coverage unit builds and
+`make test-ram-macro` in one parallel make run, then 8.9 minutes of
+`make mutants` (28 killed or proved equivalent, 2 waived). The longest
+proof, `refresh-debt`, took 736 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -139,9 +140,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (547 of 552) | at least 90 % |
-| branches (Verilator branch points) | 99.1 % (738 of 745) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 105 of 105 hit | all |
+| lines (Verilator line points) | 99.1 % (560 of 565) | at least 90 % |
+| branches (Verilator branch points) | 98.8 % (760 of 769) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 106 of 106 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
