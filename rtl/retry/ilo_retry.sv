@@ -187,6 +187,30 @@ module ilo_retry
       .refab_cancel_o(refab_cancel_o)
   );
 
+  // Bank state with the commands now on the PHY. The bank state registers
+  // take them one cycle later, and without them the engine asks again for
+  // the precharge or activate it was just granted, which costs a cycle
+  // whenever tRP or tRCD is one cycle.
+  logic                phy_prea;
+  logic [NumBanks-1:0] phy_pre;
+  logic [NumBanks-1:0] phy_act;
+  logic [NumBanks-1:0] open_now;
+
+  assign phy_prea = slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PREA);
+
+  always_comb begin
+    phy_pre = '0;
+    phy_act = '0;
+    if (slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE)) begin
+      phy_pre[slots_i[SLOT_PRE].bank[BankIdxW-1:0]] = 1'b1;
+    end
+    if (slots_i[SLOT_ACT].valid && (slots_i[SLOT_ACT].cmd == CMD_ACT)) begin
+      phy_act[slots_i[SLOT_ACT].bank[BankIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  assign open_now = (bank_open_i | phy_act) & ~phy_pre & ~{NumBanks{phy_prea}};
+
   // The two oldest owed reads, writes or mode-register writes. The current
   // pick is registered, and the second search masks it out, so that a grant
   // of the current pick only selects the second result for the next cycle.
@@ -340,7 +364,7 @@ module ilo_retry
 
   assign chk_clash = (chk_older != '0);
   assign far_bank = far_bank_q[BankIdxW-1:0];
-  assign far_drop = !col_owed_q[far_ptr_q] || bank_open_i[far_bank];
+  assign far_drop = !col_owed_q[far_ptr_q] || open_now[far_bank];
   assign far_free = !far_valid_q || far_drop || far_gnt;
   assign chk_move = chk_valid_q && !chk_clash && far_free;
   assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q || wpe_mark;
@@ -389,6 +413,7 @@ module ilo_retry
   // compare pick one at the end.
   bank_idx_t cur_bank;
   logic      cur_open;
+  logic      cur_act_now;
   logic      cur_hit;
   logic      req_replay;
   logic      req_valid;
@@ -406,15 +431,17 @@ module ilo_retry
   logic      miss_is_replay;
 
   assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
-  assign cur_open = bank_open_i[cur_bank];
-  assign cur_hit = cur_open && (bank_row_i[cur_bank] == cur_row_q);
+  assign cur_open = open_now[cur_bank];
+  assign cur_act_now = phy_act[cur_bank];
+  assign cur_hit = cur_act_now ? (slots_i[SLOT_ACT].row == cur_row_q) :
+                                 (cur_open && (bank_row_i[cur_bank] == cur_row_q));
   assign next_bank = next_bank_q[BankIdxW-1:0];
   assign cur_col_legal = (cur_cmd_q.cmd == CMD_WR) ? wr_legal_i[cur_bank] : rd_legal_i[cur_bank];
 
   // While the current column command waits for its timing, the bank of the
   // next one is opened, if it is closed and another bank
   assign ahead_if_hit = cur_col_q && !cur_col_legal && next_valid_q && (next_bank != cur_bank) &&
-                        !bank_open_i[next_bank] && act_legal_i[next_bank];
+                        !open_now[next_bank] && act_legal_i[next_bank];
 
   // Failing that, the bank of a later owed command is opened
   assign far_if_hit = (state_q == RTY_REPLAY) && cur_col_q && !cur_col_legal && !ahead_if_hit &&
@@ -435,7 +462,7 @@ module ilo_retry
     miss_cmd       = cur_cmd_q;
     miss_is_replay = 1'b1;
     if (!cur_col_q) begin
-      if (bank_open_i != '0) begin
+      if (open_now != '0) begin
         hit_cmd        = make_cmd(CMD_PREA, '0, '0);
         hit_is_replay  = 1'b0;
         miss_cmd       = make_cmd(CMD_PREA, '0, '0);
