@@ -190,26 +190,37 @@ module ilo_retry
   // Bank state with the commands now on the PHY. The bank state registers
   // take them one cycle later, and without them the engine asks again for
   // the precharge or activate it was just granted, which costs a cycle
-  // whenever tRP or tRCD is one cycle.
-  logic                phy_prea;
-  logic [NumBanks-1:0] phy_pre;
-  logic [NumBanks-1:0] phy_act;
-  logic [NumBanks-1:0] open_now;
+  // whenever tRP or tRCD is one cycle. Each looked-up bank compares its
+  // index with the slots beside the select of the bank state, so the
+  // bypass adds little to the request path.
+  logic                     phy_act;
+  logic                     phy_pre;
+  logic                     phy_prea;
+  bank_idx_t                act_bank;
+  bank_idx_t                pre_bank;
+  logic      [NumBanks-1:0] pre_vec;
+  logic                     any_open_now;
 
+  assign phy_act  = slots_i[SLOT_ACT].valid && (slots_i[SLOT_ACT].cmd == CMD_ACT);
+  assign phy_pre  = slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE);
   assign phy_prea = slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PREA);
+  assign act_bank = slots_i[SLOT_ACT].bank[BankIdxW-1:0];
+  assign pre_bank = slots_i[SLOT_PRE].bank[BankIdxW-1:0];
+
+  function automatic logic act_now(logic act, bank_idx_t act_at, bank_idx_t bank);
+    return act && (act_at == bank);
+  endfunction
+
+  function automatic logic pre_now(logic pre, logic prea, bank_idx_t pre_at, bank_idx_t bank);
+    return prea || (pre && (pre_at == bank));
+  endfunction
 
   always_comb begin
-    phy_pre = '0;
-    phy_act = '0;
-    if (slots_i[SLOT_PRE].valid && (slots_i[SLOT_PRE].cmd == CMD_PRE)) begin
-      phy_pre[slots_i[SLOT_PRE].bank[BankIdxW-1:0]] = 1'b1;
-    end
-    if (slots_i[SLOT_ACT].valid && (slots_i[SLOT_ACT].cmd == CMD_ACT)) begin
-      phy_act[slots_i[SLOT_ACT].bank[BankIdxW-1:0]] = 1'b1;
-    end
+    pre_vec = '0;
+    if (phy_pre) pre_vec[pre_bank] = 1'b1;
   end
 
-  assign open_now = (bank_open_i | phy_act) & ~phy_pre & ~{NumBanks{phy_prea}};
+  assign any_open_now = !phy_prea && (phy_act || ((bank_open_i & ~pre_vec) != '0));
 
   // The two oldest owed reads, writes or mode-register writes. The current
   // pick is registered, and the second search masks it out, so that a grant
@@ -364,7 +375,11 @@ module ilo_retry
 
   assign chk_clash = (chk_older != '0);
   assign far_bank = far_bank_q[BankIdxW-1:0];
-  assign far_drop = !col_owed_q[far_ptr_q] || open_now[far_bank];
+  assign far_drop = !col_owed_q[far_ptr_q] || ((bank_open_i[far_bank] || act_now(
+      phy_act, act_bank, far_bank
+  )) && !pre_now(
+      phy_pre, phy_prea, pre_bank, far_bank
+  ));
   assign far_free = !far_valid_q || far_drop || far_gnt;
   assign chk_move = chk_valid_q && !chk_clash && far_free;
   assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q || wpe_mark;
@@ -414,6 +429,7 @@ module ilo_retry
   bank_idx_t cur_bank;
   logic      cur_open;
   logic      cur_act_now;
+  logic      cur_pre_now;
   logic      cur_hit;
   logic      req_replay;
   logic      req_valid;
@@ -431,17 +447,18 @@ module ilo_retry
   logic      miss_is_replay;
 
   assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
-  assign cur_open = open_now[cur_bank];
-  assign cur_act_now = phy_act[cur_bank];
-  assign cur_hit = cur_act_now ? (slots_i[SLOT_ACT].row == cur_row_q) :
-                                 (cur_open && (bank_row_i[cur_bank] == cur_row_q));
+  assign cur_act_now = act_now(phy_act, act_bank, cur_bank);
+  assign cur_pre_now = pre_now(phy_pre, phy_prea, pre_bank, cur_bank);
+  assign cur_open = (bank_open_i[cur_bank] || cur_act_now) && !cur_pre_now;
+  assign cur_hit = !cur_pre_now && (cur_act_now ? (slots_i[SLOT_ACT].row == cur_row_q) :
+                                    (bank_open_i[cur_bank] && (bank_row_i[cur_bank] == cur_row_q)));
   assign next_bank = next_bank_q[BankIdxW-1:0];
   assign cur_col_legal = (cur_cmd_q.cmd == CMD_WR) ? wr_legal_i[cur_bank] : rd_legal_i[cur_bank];
 
   // While the current column command waits for its timing, the bank of the
   // next one is opened, if it is closed and another bank
   assign ahead_if_hit = cur_col_q && !cur_col_legal && next_valid_q && (next_bank != cur_bank) &&
-                        !open_now[next_bank] && act_legal_i[next_bank];
+                        act_legal_i[next_bank];
 
   // Failing that, the bank of a later owed command is opened
   assign far_if_hit = (state_q == RTY_REPLAY) && cur_col_q && !cur_col_legal && !ahead_if_hit &&
@@ -462,7 +479,7 @@ module ilo_retry
     miss_cmd       = cur_cmd_q;
     miss_is_replay = 1'b1;
     if (!cur_col_q) begin
-      if (open_now != '0) begin
+      if (any_open_now) begin
         hit_cmd        = make_cmd(CMD_PREA, '0, '0);
         hit_is_replay  = 1'b0;
         miss_cmd       = make_cmd(CMD_PREA, '0, '0);
