@@ -430,6 +430,7 @@ module ilo_retry
   logic      cur_open;
   logic      cur_act_now;
   logic      cur_pre_now;
+  logic      cur_keep;
   logic      cur_hit;
   logic      req_replay;
   logic      req_valid;
@@ -450,8 +451,11 @@ module ilo_retry
   assign cur_act_now = act_now(phy_act, act_bank, cur_bank);
   assign cur_pre_now = pre_now(phy_pre, phy_prea, pre_bank, cur_bank);
   assign cur_open = (bank_open_i[cur_bank] || cur_act_now) && !cur_pre_now;
-  assign cur_hit = !cur_pre_now && (cur_act_now ? (slots_i[SLOT_ACT].row == cur_row_q) :
-                                    (bank_open_i[cur_bank] && (bank_row_i[cur_bank] == cur_row_q)));
+
+  // The slot terms are early, so the late compare only meets one AND-OR
+  assign cur_keep = !cur_act_now && !cur_pre_now;
+  assign cur_hit = (cur_act_now && (slots_i[SLOT_ACT].row == cur_row_q)) ||
+                   (cur_keep && bank_open_i[cur_bank] && (bank_row_i[cur_bank] == cur_row_q));
   assign next_bank = next_bank_q[BankIdxW-1:0];
   assign cur_col_legal = (cur_cmd_q.cmd == CMD_WR) ? wr_legal_i[cur_bank] : rd_legal_i[cur_bank];
 
