@@ -106,6 +106,17 @@ of the issue stage. So the engine builds its request twice, once as if the
 current row were open and once as if it were not, and the row compare only
 picks one of the two at the end.
 
+Those registers take a command one cycle after it is on the PHY. The engine
+therefore applies the precharge-all, precharge and activate in the slot
+registers to every bank it looks up (the current pick, the look-ahead and
+the far look-ahead). Without that it asked again for the precharge or
+activate it had just been granted, and the issue stage refused the request,
+so with tRP or tRCD of one cycle every replayed activate and column command
+came a cycle late. The index of the looked-up bank is compared with the
+slots beside the 64-way select, and only one AND-OR gate is added after the
+row compare. The look-ahead needs no open test of its own, because the
+channel's activate legality already holds a bank open in the slots as open.
+
 Replays go back to back. When the current part is granted, the second pick
 takes its place in the same cycle, so the next replay is requested in the
 very next cycle. The second encoder searches the owed vector with the
@@ -347,6 +358,24 @@ path. The narrower rows brought it from -328.5 ps to -296.4 ps, and
 building the request for both outcomes of the compare to -290.6 ps.
 Register-to-register slack is +775.2 ps (+798.1 ps before). The window alone fails only
 between its own ports, which are internal wires of the engine.
+
+The bank lookup through the slot registers kept that path in the large
+build and added one gate to it in the small build. Both runs below are
+``make synth-unit UNIT=ilo_retry`` with the 40 % budgets, on the RTL just
+before and just after the change. Those budgets are pessimistic for this
+path, because ``bank_row_i``, ``bank_open_i`` and ``slots_i`` all leave
+flops early in the cycle in the block.
+
+=========== ====================== ====================== ===================
+Build       Worst slack before     Worst slack after      Flop to flop, after
+=========== ====================== ====================== ===================
+large       -334.3 ps              -322.3 ps              +677.2 ps
+small       -262.4 ps              -327.5 ps              +649.8 ps
+=========== ====================== ====================== ===================
+
+A first version that decoded the slots into a vector per bank and selected
+from it lost 270 ps in the large build (-604.4 ps, from ``slots_i`` to
+``rty_col_o``), so the looked-up bank is compared with the slots instead.
 
 The split, the narrower rows and the new request logic keep the ports of
 ``ilo_retry`` cycle for cycle. We checked that by building the issue-stage
