@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+BUDGETS = Path(__file__).resolve().parent / "budgets"
 
 
 def read_timing(path):
@@ -31,11 +32,12 @@ def route_violations(path):
                if line.startswith("violation type:"))
 
 
-def untimed_outputs(work, unit):
-    """Output bits that drive nothing in the whole build, from the budgets."""
+def untimed_outputs(unit):
+    """Output bits that drive nothing in the whole build, from the committed
+    budgets."""
     names = set()
     for corner in CORNERS:
-        budget = work / "budgets" / f"{unit}.{corner}.sdc"
+        budget = BUDGETS / f"{unit}.{corner}.sdc"
         for line in budget.read_text().splitlines():
             match = re.fullmatch(r"ilo_untimed output \{(\S+)\}", line)
             if match:
@@ -88,7 +90,7 @@ def check_unit(work, unit):
         faults.append(f"{drc} router DRC violations")
     if "Design has unrouted nets" in (logs / "5_2_route.log").read_text():
         faults.append("router reports unrouted nets")
-    faults += setup_faults(reports / "ilo_pnr_final_checks.txt", untimed_outputs(work, unit))
+    faults += setup_faults(reports / "ilo_pnr_final_checks.txt", untimed_outputs(unit))
     for corner in CORNERS:
         for kind in ("setup_ws", "hold_ws"):
             if final[(kind, corner)] < 0:

@@ -57,28 +57,39 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 	done
 	touch $@
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+# Committed budgets (syn/budgets), the derived ones with a guard band. Only
+# units whose budgets no longer hold, or have none, get new files, because
+# new files make their layout records stale. PNR_BUDGETS_ALL=1 writes every
+# unit's files.
+pnr-budgets: $(PNR_BUDGETS)
+	python3 syn/check_budgets.py write --fresh $(PNR_DIR)/budgets $(if $(filter 1,$(PNR_BUDGETS_ALL)),--all) $(PNR_UNITS)
+
+pnr-budget-check: $(PNR_BUDGETS)
+	python3 syn/check_budgets.py check --fresh $(PNR_DIR)/budgets $(PNR_UNITS)
+
+.PHONY: pnr pnr-budgets pnr-budget-check $(addprefix pnr-,$(PNR_UNITS))
 
 # Result records (syn/pnr_records), each with a hash over everything its
-# unit's run read. make pnr lays out every unit whose record is missing,
-# failing or stale, and then passes only if every record is current and
-# passing.
+# unit's run read. make pnr checks the budgets first, lays out every unit
+# whose record is missing, failing or stale, and then passes only if every
+# record is current and passing.
 comma := ,
 empty :=
 space := $(empty) $(empty)
 pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default))
-pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))" --budgets $(PNR_DIR)/budgets
+pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))"
 pnr_record_spec = $(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1)))):$(subst $(space),$(comma),$(call pnr_settings,$(1)))
 
-pnr: $(PNR_BUDGETS)
+pnr: pnr-budget-check
 	$(foreach u,$(PNR_UNITS),python3 syn/pnr_record.py current $(u) $(call pnr_record_args,$(u)) || \
 	  $(MAKE) --no-print-directory pnr-$(u) || true;)
-	python3 syn/pnr_record.py check --budgets $(PNR_DIR)/budgets $(foreach u,$(PNR_UNITS),$(call pnr_record_spec,$(u)))
+	python3 syn/pnr_record.py check $(foreach u,$(PNR_UNITS),$(call pnr_record_spec,$(u)))
 
 # Each unit from RTL to the final report, without the GDS, then its timing
 # before placement and after routing, then its record. A unit starts from
 # nothing unless PNR_RESUME=1 and its inputs are those of the run before.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
+	python3 syn/check_budgets.py check --fresh $(PNR_DIR)/budgets $*
 	@mkdir -p $(PNR_DIR)/records
 	python3 syn/pnr_record.py hash $* $(call pnr_record_args,$*) > $(PNR_DIR)/records/$*.now
 	if [ "$(PNR_RESUME)" != 1 ] || ! cmp -s $(PNR_DIR)/records/$*.now $(PNR_DIR)/records/$*.start; then \

@@ -34,12 +34,12 @@ set_load 4 [all_outputs]
 set_input_delay -clock clk -reference_pin $reference -max 250 [get_ports rst_ni]
 
 # Budgets of the unit's own ports
-# Ports inside the block get the arrival and required times that the whole
-# small build gives them before placement (make pnr derives them with
-# pnr_budget.tcl), and replace the block budgets above. A port bit that no
-# timed path of the whole build passes is tied off or unloaded there, so
-# paths through it exist only in the unit alone and are not timed.
-# A bit that a reduced unit does not have is skipped
+# Ports inside the block get the committed budgets of syn/budgets, the
+# arrival and required times of the whole small build before placement plus
+# a guard band (make pnr-budgets), and these replace the block budgets above.
+# A port bit that no timed path of the whole build passes is tied off or
+# unloaded there, so paths through it exist only in the unit alone and are
+# not timed. A bit that a reduced unit does not have is skipped.
 proc ilo_budget {direction limit delay name} {
   set port [get_ports -quiet $name]
   if {[llength $port] == 1} {
@@ -70,6 +70,9 @@ proc ilo_untimed {direction name} {
     }
   }
 }
+# The flow sources a copy of this file from its results, so the budgets are
+# found from SDC_FILE instead of from the script's own path
+set budget_dir [file join [file dirname $::env(SDC_FILE)] budgets]
 foreach corner {WC BC} {
-  source $::env(PNR_BUDGET_DIR)/$::env(DESIGN_NAME).$corner.sdc
+  source $budget_dir/$::env(DESIGN_NAME).$corner.sdc
 }

@@ -1,6 +1,6 @@
 # Port budgets of every laid-out unit from the timing of the whole small build
-# before placement, one SDC file per unit and corner. The slow corner gives
-# the max delays and the fast corner the min delays.
+# before placement, one SDC file per unit and corner, with no guard band.
+# The slow corner gives the max delays and the fast corner the min delays.
 
 set out_dir $::env(BUDGET_DIR)
 set corner $::env(BUDGET_CORNER)
@@ -106,8 +106,7 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     }
   }
 
-  # One budget per port bit or port, the tightest of its loads or drivers.
-  # Bits without a timed path keep the block budgets of pnr.sdc.
+  # One budget per port bit or port, the tightest of its loads or drivers
   set limit [expr {$corner eq "WC" ? "-max" : "-min"}]
   set pick [expr {$corner eq "WC" ? "max" : "min"}]
   set sdc [open $out_dir/$unit.$corner.sdc w]

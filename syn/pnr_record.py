@@ -35,16 +35,16 @@ def rtl_files(unit, params):
     return files
 
 
-def input_hash(unit, params, settings, budget_dir):
-    """Hash over every file the unit's layout reads and its settings."""
+def input_hash(unit, params, settings):
+    """Hash over every file the unit's layout reads and its settings. The
+    budgets are the committed ones, so a change of RTL elsewhere leaves the
+    record current unless the unit's budgets are written again."""
     digest = hashlib.sha256()
     digest.update(f"unit {unit}\nparams {params}\nsettings {settings}\n".encode())
-    budgets = [Path(budget_dir) / f"{unit}.{corner}.sdc" for corner in check_pnr.CORNERS]
-    files = [ROOT / name for name in rtl_files(unit, params) + list(FLOW_FILES)] + budgets
-    for path in files:
-        name = path.name if path in budgets else str(path.relative_to(ROOT))
+    budgets = [f"syn/budgets/{unit}.{corner}.sdc" for corner in check_pnr.CORNERS]
+    for name in rtl_files(unit, params) + list(FLOW_FILES) + budgets:
         digest.update(f"file {name}\n".encode())
-        digest.update(path.read_bytes())
+        digest.update((ROOT / name).read_bytes())
     return digest.hexdigest()
 
 
@@ -83,7 +83,7 @@ def write(args):
     """Record of one unit from its reports, with the hash taken when its run
     started. A tree that changed during the run gives a failing record."""
     start = Path(args.start_hash).read_text().strip()
-    now = input_hash(args.unit, args.params, args.settings, args.budgets)
+    now = input_hash(args.unit, args.params, args.settings)
     try:
         row, faults = check_pnr.check_unit(Path(args.work), args.unit)
     except (ValueError, OSError) as error:
@@ -102,14 +102,14 @@ def write(args):
     return 1 if faults else 0
 
 
-def state(unit, params, settings, budgets):
+def state(unit, params, settings):
     """pass, fail, stale or missing, with the record."""
     record = read_record(unit)
     if record is None:
         return "missing", None
     if record["unit"] != unit:
         raise ValueError(f"record of {unit} names {record['unit']}")
-    if record["inputs"] != input_hash(unit, params, settings, budgets):
+    if record["inputs"] != input_hash(unit, params, settings):
         return "stale", record
     if record["result"] == "pass" and not record["faults"]:
         return "pass", record
@@ -118,7 +118,7 @@ def state(unit, params, settings, budgets):
 
 def current(args):
     """Exit 0 if the unit's record passes on the present inputs."""
-    result, _ = state(args.unit, args.params, args.settings, args.budgets)
+    result, _ = state(args.unit, args.params, args.settings)
     print(f"pnr record {args.unit}: {result}")
     return 0 if result == "pass" else 1
 
@@ -130,8 +130,7 @@ def check(args):
     for spec in args.units:
         unit, params, settings = (spec.split(":") + ["", ""])[:3]
         try:
-            result, record = state(unit, params.replace(",", " "), settings.replace(",", " "),
-                                   args.budgets)
+            result, record = state(unit, params.replace(",", " "), settings.replace(",", " "))
         except (ValueError, OSError, RuntimeError, subprocess.CalledProcessError) as error:
             result, record = "fail", {"row": "none", "faults": [str(error)]}
         print(f"{unit:16} {result:8} {record['row'] if record else ''}")
@@ -150,17 +149,15 @@ def main():
         one.add_argument("unit")
         one.add_argument("--params", default="")
         one.add_argument("--settings", default="")
-        one.add_argument("--budgets", required=True)
         if name == "write":
             one.add_argument("--work", required=True)
             one.add_argument("--start-hash", required=True)
             one.add_argument("--flow-status", default="0")
     every = sub.add_parser("check")
-    every.add_argument("--budgets", required=True)
     every.add_argument("units", nargs="+", help="unit:params:settings, words joined by commas")
     args = parser.parse_args()
     if args.command == "hash":
-        print(input_hash(args.unit, args.params, args.settings, args.budgets))
+        print(input_hash(args.unit, args.params, args.settings))
         return 0
     return {"write": write, "current": current, "check": check}[args.command](args)
 

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+"""Committed port budgets of the laid-out units against those of the present RTL."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+COMMITTED = ROOT / "syn" / "budgets"
+CORNERS = {"WC": "-max", "BC": "-min"}
+HEADER = "# Written by syn/check_budgets.py for make pnr-budgets. Do not edit."
+
+# Guard band and grid, in tenths of a ps
+GUARD = 250
+STEP = 50
+
+LINE = re.compile(r"(?:(ilo_untimed) (input|output)"
+                  r"|(ilo_budget|ilo_budget_port) (input|output) (-max|-min) (-?\d+(?:\.\d+)?))"
+                  r" \{([\w\[\]]+)\}")
+
+
+def read_budgets(path, corner):
+    """Port bit (direction, name) to its delay in ps, None where untimed."""
+    budgets = {}
+    command = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = LINE.fullmatch(line)
+        if not match or (match.group(5) and match.group(5) != CORNERS[corner]):
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'")
+        if match.group(3):
+            if command not in (None, match.group(3)):
+                raise ValueError(f"{path}:{number}: both ilo_budget and ilo_budget_port")
+            command = match.group(3)
+        direction = match.group(2) or match.group(4)
+        key = (direction, match.group(7))
+        if key in budgets:
+            raise ValueError(f"{path}:{number}: {direction} {key[1]} given twice")
+        budgets[key] = float(match.group(6)) if match.group(6) else None
+    return budgets, command or "ilo_budget"
+
+
+def margin(corner, now, budget):
+    """Room left in ps, negative where the present delay is tighter. Tighter
+    is a later arrival or earlier required time at WC (larger max delays),
+    and an earlier arrival or later hold requirement at BC (smaller min
+    delays)."""
+    return budget - now if corner == "WC" else now - budget
+
+
+def guarded(corner, value):
+    """The derived delay moved by the guard toward the tight side, then
+    rounded outward to the grid."""
+    tenths = round(value * 10)
+    if corner == "WC":
+        return -(-(tenths + GUARD) // STEP) * STEP // 10
+    return (tenths - GUARD) // STEP * STEP // 10
+
+
+def compare(unit, corner, fresh_dir, budget_dir=COMMITTED):
+    """Faults of one unit and corner, and the least margin over its timed bits."""
+    committed, _ = read_budgets(Path(budget_dir) / f"{unit}.{corner}.sdc", corner)
+    fresh, _ = read_budgets(Path(fresh_dir) / f"{unit}.{corner}.sdc", corner)
+    faults = []
+    margins = []
+    for key in sorted(set(committed) | set(fresh), key=bit_order):
+        direction, name = key
+        where = f"{unit} {corner} {direction} {name}"
+        if key not in fresh:
+            faults.append(f"{where}: port bit gone")
+        elif key not in committed:
+            faults.append(f"{where}: new port bit")
+        elif committed[key] is None:
+            if fresh[key] is not None:
+                faults.append(f"{where}: untimed in the budgets, now timed at {fresh[key]:.1f} ps")
+        elif fresh[key] is not None:
+            margins.append(margin(corner, fresh[key], committed[key]))
+            if margins[-1] < 0:
+                faults.append(f"{where}: {fresh[key]:.1f} ps now, tighter than its budget of "
+                              f"{committed[key]:g} ps")
+    return faults, len(committed), min(margins, default=None)
+
+
+def bit_order(key):
+    direction, name = key
+    base, _, index = name.partition("[")
+    return (direction, base, int(index.rstrip("]") or -1))
+
+
+def check(args):
+    failed = False
+    for unit in args.units:
+        for corner in CORNERS:
+            try:
+                faults, bits, least = compare(unit, corner, args.fresh, args.budgets)
+            except (ValueError, OSError) as error:
+                faults, bits, least = [f"{unit} {corner}: {error}"], 0, None
+            least = "none" if least is None else f"{least:.1f} ps"
+            print(f"{unit:16} {corner} {'fail' if faults else 'pass'} {bits} port bits, least margin {least}")
+            for fault in faults:
+                print(f"FAIL {fault}")
+            failed |= bool(faults)
+    print("budgets: " + ("FAIL" if failed else "every port bit within its committed budget"))
+    return 1 if failed else 0
+
+
+def write(args):
+    """Budgets of every unit whose contract is broken or missing, with the
+    guard band. Units whose committed budgets still hold keep them, so their
+    layout records stay current."""
+    COMMITTED.mkdir(exist_ok=True)
+    for unit in args.units:
+        broken = args.all
+        for corner in CORNERS:
+            try:
+                broken |= bool(compare(unit, corner, args.fresh)[0])
+            except (ValueError, OSError):
+                broken = True
+        if not broken:
+            print(f"{unit:16} kept")
+            continue
+
+        for corner, limit in CORNERS.items():
+            fresh, command = read_budgets(Path(args.fresh) / f"{unit}.{corner}.sdc", corner)
+            lines = [HEADER, f"# {limit} port budgets of {unit} from the whole small build, "
+                             f"{GUARD / 10:g} ps guard toward the tight side on a {STEP / 10:g} ps grid"]
+            lines += [f"ilo_untimed {direction} {{{name}}}"
+                      for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is None]
+            lines += [f"{command} {direction} {limit} {guarded(corner, fresh[(direction, name)])} {{{name}}}"
+                      for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is not None]
+            (COMMITTED / f"{unit}.{corner}.sdc").write_text("\n".join(lines) + "\n")
+        print(f"{unit:16} written")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("command", choices=("check", "write"))
+    parser.add_argument("--fresh", required=True, help="budgets derived from the present RTL")
+    parser.add_argument("--budgets", default=COMMITTED, help="committed budgets (check only)")
+    parser.add_argument("--all", action="store_true", help="write every unit, broken or not")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    return check(args) if args.command == "check" else write(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
