@@ -98,7 +98,7 @@ def check(args):
             except (ValueError, OSError) as error:
                 faults, bits, least = [f"{unit} {corner}: {error}"], 0, None
             least = "none" if least is None else f"{least:.1f} ps"
-            print(f"{unit:16} {corner} {'fail' if faults else 'pass'} {bits} port bits, least margin {least}")
+            print(f"{unit:16} {corner} {'fail' if faults else 'pass'} {bits} entries, least margin {least}")
             for fault in faults:
                 print(f"FAIL {fault}")
             failed |= bool(faults)
