@@ -1,0 +1,664 @@
+# Written by syn/check_budgets.py for make pnr-budgets. Do not edit.
+# -max port budgets of ilo_timing from the whole small build, 25 ps guard toward the tight side on a 5 ps grid
+ilo_untimed input {bank_act_ok_now_i[0]}
+ilo_untimed input {bank_act_ok_now_i[1]}
+ilo_untimed input {bank_act_ok_now_i[2]}
+ilo_untimed input {bank_act_ok_now_i[3]}
+ilo_untimed input {bank_act_ok_now_i[4]}
+ilo_untimed input {bank_act_ok_now_i[5]}
+ilo_untimed input {bank_act_ok_now_i[6]}
+ilo_untimed input {bank_act_ok_now_i[7]}
+ilo_untimed input {bank_act_ok_now_i[8]}
+ilo_untimed input {bank_act_ok_now_i[9]}
+ilo_untimed input {bank_act_ok_now_i[10]}
+ilo_untimed input {bank_act_ok_now_i[11]}
+ilo_untimed input {bank_act_ok_now_i[12]}
+ilo_untimed input {bank_act_ok_now_i[13]}
+ilo_untimed input {bank_act_ok_now_i[14]}
+ilo_untimed input {bank_act_ok_now_i[15]}
+ilo_untimed input {bank_col_ok_now_i[0]}
+ilo_untimed input {bank_col_ok_now_i[1]}
+ilo_untimed input {bank_col_ok_now_i[2]}
+ilo_untimed input {bank_col_ok_now_i[3]}
+ilo_untimed input {bank_col_ok_now_i[4]}
+ilo_untimed input {bank_col_ok_now_i[5]}
+ilo_untimed input {bank_col_ok_now_i[6]}
+ilo_untimed input {bank_col_ok_now_i[7]}
+ilo_untimed input {bank_col_ok_now_i[8]}
+ilo_untimed input {bank_col_ok_now_i[9]}
+ilo_untimed input {bank_col_ok_now_i[10]}
+ilo_untimed input {bank_col_ok_now_i[11]}
+ilo_untimed input {bank_col_ok_now_i[12]}
+ilo_untimed input {bank_col_ok_now_i[13]}
+ilo_untimed input {bank_col_ok_now_i[14]}
+ilo_untimed input {bank_col_ok_now_i[15]}
+ilo_untimed input {bank_pre_ok_now_i[0]}
+ilo_untimed input {bank_pre_ok_now_i[1]}
+ilo_untimed input {bank_pre_ok_now_i[2]}
+ilo_untimed input {bank_pre_ok_now_i[3]}
+ilo_untimed input {bank_pre_ok_now_i[4]}
+ilo_untimed input {bank_pre_ok_now_i[5]}
+ilo_untimed input {bank_pre_ok_now_i[6]}
+ilo_untimed input {bank_pre_ok_now_i[7]}
+ilo_untimed input {bank_pre_ok_now_i[8]}
+ilo_untimed input {bank_pre_ok_now_i[9]}
+ilo_untimed input {bank_pre_ok_now_i[10]}
+ilo_untimed input {bank_pre_ok_now_i[11]}
+ilo_untimed input {bank_pre_ok_now_i[12]}
+ilo_untimed input {bank_pre_ok_now_i[13]}
+ilo_untimed input {bank_pre_ok_now_i[14]}
+ilo_untimed input {bank_pre_ok_now_i[15]}
+ilo_untimed input {slots_i[0]}
+ilo_untimed input {slots_i[1]}
+ilo_untimed input {slots_i[2]}
+ilo_untimed input {slots_i[3]}
+ilo_untimed input {slots_i[4]}
+ilo_untimed input {slots_i[5]}
+ilo_untimed input {slots_i[6]}
+ilo_untimed input {slots_i[7]}
+ilo_untimed input {slots_i[8]}
+ilo_untimed input {slots_i[9]}
+ilo_untimed input {slots_i[10]}
+ilo_untimed input {slots_i[11]}
+ilo_untimed input {slots_i[12]}
+ilo_untimed input {slots_i[13]}
+ilo_untimed input {slots_i[14]}
+ilo_untimed input {slots_i[15]}
+ilo_untimed input {slots_i[16]}
+ilo_untimed input {slots_i[17]}
+ilo_untimed input {slots_i[18]}
+ilo_untimed input {slots_i[19]}
+ilo_untimed input {slots_i[20]}
+ilo_untimed input {slots_i[21]}
+ilo_untimed input {slots_i[22]}
+ilo_untimed input {slots_i[23]}
+ilo_untimed input {slots_i[24]}
+ilo_untimed input {slots_i[25]}
+ilo_untimed input {slots_i[26]}
+ilo_untimed input {slots_i[27]}
+ilo_untimed input {slots_i[28]}
+ilo_untimed input {slots_i[29]}
+ilo_untimed input {slots_i[30]}
+ilo_untimed input {slots_i[31]}
+ilo_untimed input {slots_i[32]}
+ilo_untimed input {slots_i[33]}
+ilo_untimed input {slots_i[34]}
+ilo_untimed input {slots_i[35]}
+ilo_untimed input {slots_i[36]}
+ilo_untimed input {slots_i[37]}
+ilo_untimed input {slots_i[38]}
+ilo_untimed input {slots_i[39]}
+ilo_untimed input {slots_i[40]}
+ilo_untimed input {slots_i[41]}
+ilo_untimed input {slots_i[42]}
+ilo_untimed input {slots_i[43]}
+ilo_untimed input {slots_i[44]}
+ilo_untimed input {slots_i[45]}
+ilo_untimed input {slots_i[46]}
+ilo_untimed input {slots_i[47]}
+ilo_untimed input {slots_i[48]}
+ilo_untimed input {slots_i[49]}
+ilo_untimed input {slots_i[50]}
+ilo_untimed input {slots_i[51]}
+ilo_untimed input {slots_i[52]}
+ilo_untimed input {slots_i[53]}
+ilo_untimed input {slots_i[54]}
+ilo_untimed input {slots_i[55]}
+ilo_untimed input {slots_i[56]}
+ilo_untimed input {slots_i[57]}
+ilo_untimed input {slots_i[58]}
+ilo_untimed input {slots_i[59]}
+ilo_untimed input {slots_i[60]}
+ilo_untimed input {slots_i[61]}
+ilo_untimed input {slots_i[62]}
+ilo_untimed input {slots_i[63]}
+ilo_untimed input {slots_i[64]}
+ilo_untimed input {slots_i[65]}
+ilo_untimed input {slots_i[66]}
+ilo_untimed input {slots_i[67]}
+ilo_untimed input {slots_i[68]}
+ilo_untimed input {slots_i[69]}
+ilo_untimed input {slots_i[70]}
+ilo_untimed input {slots_i[71]}
+ilo_untimed input {slots_i[72]}
+ilo_untimed input {slots_i[73]}
+ilo_untimed input {slots_i[74]}
+ilo_untimed input {slots_i[75]}
+ilo_untimed input {slots_i[76]}
+ilo_untimed input {slots_i[79]}
+ilo_untimed input {slots_i[80]}
+ilo_untimed input {slots_i[86]}
+ilo_untimed input {slots_i[87]}
+ilo_untimed input {slots_i[88]}
+ilo_untimed input {slots_i[89]}
+ilo_untimed input {slots_i[90]}
+ilo_untimed input {slots_i[91]}
+ilo_untimed input {slots_i[92]}
+ilo_untimed input {slots_i[93]}
+ilo_untimed input {slots_i[94]}
+ilo_untimed input {slots_i[95]}
+ilo_untimed input {slots_i[96]}
+ilo_untimed input {slots_i[97]}
+ilo_untimed input {slots_i[98]}
+ilo_untimed input {slots_i[99]}
+ilo_untimed input {slots_i[100]}
+ilo_untimed input {slots_i[101]}
+ilo_untimed input {slots_i[102]}
+ilo_untimed input {slots_i[103]}
+ilo_untimed input {slots_i[104]}
+ilo_untimed input {slots_i[105]}
+ilo_untimed input {slots_i[106]}
+ilo_untimed input {slots_i[107]}
+ilo_untimed input {slots_i[108]}
+ilo_untimed input {slots_i[109]}
+ilo_untimed input {slots_i[110]}
+ilo_untimed input {slots_i[111]}
+ilo_untimed input {slots_i[112]}
+ilo_untimed input {slots_i[113]}
+ilo_untimed input {slots_i[114]}
+ilo_untimed input {slots_i[115]}
+ilo_untimed input {slots_i[116]}
+ilo_untimed input {slots_i[117]}
+ilo_untimed input {slots_i[118]}
+ilo_untimed input {slots_i[119]}
+ilo_untimed input {slots_i[122]}
+ilo_untimed input {slots_i[123]}
+ilo_untimed input {slots_i[129]}
+ilo_untimed input {slots_i[130]}
+ilo_untimed input {slots_i[131]}
+ilo_untimed input {slots_i[132]}
+ilo_untimed input {slots_i[133]}
+ilo_untimed input {slots_i[134]}
+ilo_untimed input {slots_i[135]}
+ilo_untimed input {slots_i[136]}
+ilo_untimed input {slots_i[137]}
+ilo_untimed input {slots_i[138]}
+ilo_untimed input {slots_i[139]}
+ilo_untimed input {slots_i[140]}
+ilo_untimed input {slots_i[141]}
+ilo_untimed input {slots_i[142]}
+ilo_untimed input {slots_i[143]}
+ilo_untimed input {slots_i[144]}
+ilo_untimed input {slots_i[145]}
+ilo_untimed input {slots_i[146]}
+ilo_untimed input {slots_i[147]}
+ilo_untimed input {slots_i[148]}
+ilo_untimed input {slots_i[149]}
+ilo_untimed input {slots_i[150]}
+ilo_untimed input {slots_i[151]}
+ilo_untimed input {slots_i[152]}
+ilo_untimed input {slots_i[153]}
+ilo_untimed input {slots_i[154]}
+ilo_untimed input {slots_i[155]}
+ilo_untimed input {slots_i[156]}
+ilo_untimed input {slots_i[157]}
+ilo_untimed input {slots_i[158]}
+ilo_untimed input {slots_i[159]}
+ilo_untimed input {slots_i[160]}
+ilo_untimed input {slots_i[161]}
+ilo_untimed input {slots_i[162]}
+ilo_untimed input {slots_i[163]}
+ilo_untimed input {slots_i[164]}
+ilo_untimed input {slots_i[165]}
+ilo_untimed input {slots_i[166]}
+ilo_untimed input {timing_i[0]}
+ilo_untimed input {timing_i[1]}
+ilo_untimed input {timing_i[2]}
+ilo_untimed input {timing_i[3]}
+ilo_untimed input {timing_i[4]}
+ilo_untimed input {timing_i[5]}
+ilo_untimed input {timing_i[6]}
+ilo_untimed input {timing_i[7]}
+ilo_untimed input {timing_i[8]}
+ilo_untimed input {timing_i[9]}
+ilo_untimed input {timing_i[10]}
+ilo_untimed input {timing_i[11]}
+ilo_untimed input {timing_i[12]}
+ilo_untimed input {timing_i[13]}
+ilo_untimed input {timing_i[14]}
+ilo_untimed input {timing_i[15]}
+ilo_untimed input {timing_i[16]}
+ilo_untimed input {timing_i[17]}
+ilo_untimed input {timing_i[18]}
+ilo_untimed input {timing_i[19]}
+ilo_untimed input {timing_i[20]}
+ilo_untimed input {timing_i[21]}
+ilo_untimed input {timing_i[22]}
+ilo_untimed input {timing_i[23]}
+ilo_untimed input {timing_i[24]}
+ilo_untimed input {timing_i[25]}
+ilo_untimed input {timing_i[26]}
+ilo_untimed input {timing_i[27]}
+ilo_untimed input {timing_i[28]}
+ilo_untimed input {timing_i[29]}
+ilo_untimed input {timing_i[30]}
+ilo_untimed input {timing_i[31]}
+ilo_untimed input {timing_i[32]}
+ilo_untimed input {timing_i[33]}
+ilo_untimed input {timing_i[34]}
+ilo_untimed input {timing_i[35]}
+ilo_untimed input {timing_i[36]}
+ilo_untimed input {timing_i[37]}
+ilo_untimed input {timing_i[38]}
+ilo_untimed input {timing_i[65]}
+ilo_untimed input {timing_i[66]}
+ilo_untimed input {timing_i[67]}
+ilo_untimed input {timing_i[68]}
+ilo_untimed input {timing_i[69]}
+ilo_untimed input {timing_i[70]}
+ilo_untimed input {timing_i[71]}
+ilo_untimed input {timing_i[72]}
+ilo_untimed input {timing_i[137]}
+ilo_untimed input {timing_i[145]}
+ilo_untimed input {timing_i[153]}
+ilo_untimed input {timing_i[154]}
+ilo_untimed input {timing_i[155]}
+ilo_untimed input {timing_i[156]}
+ilo_untimed input {timing_i[157]}
+ilo_untimed input {timing_i[158]}
+ilo_untimed input {timing_i[159]}
+ilo_untimed input {timing_i[160]}
+ilo_untimed input {timing_i[161]}
+ilo_untimed input {timing_i[162]}
+ilo_untimed input {timing_i[163]}
+ilo_untimed input {timing_i[164]}
+ilo_untimed input {timing_i[165]}
+ilo_untimed input {timing_i[166]}
+ilo_untimed input {timing_i[167]}
+ilo_untimed input {timing_i[168]}
+ilo_untimed input {timing_i[169]}
+ilo_untimed input {timing_i[170]}
+ilo_untimed input {timing_i[171]}
+ilo_untimed input {timing_i[172]}
+ilo_untimed input {timing_i[173]}
+ilo_untimed input {timing_i[174]}
+ilo_untimed input {timing_i[175]}
+ilo_untimed input {timing_i[176]}
+ilo_untimed input {timing_i[177]}
+ilo_untimed input {timing_i[178]}
+ilo_untimed input {timing_i[179]}
+ilo_untimed input {timing_i[180]}
+ilo_untimed input {timing_i[181]}
+ilo_untimed input {timing_i[182]}
+ilo_untimed input {timing_i[183]}
+ilo_untimed input {timing_i[184]}
+ilo_budget input -max 710 {bank_act_legal_i[0]}
+ilo_budget input -max 735 {bank_act_legal_i[1]}
+ilo_budget input -max 695 {bank_act_legal_i[2]}
+ilo_budget input -max 750 {bank_act_legal_i[3]}
+ilo_budget input -max 745 {bank_act_legal_i[4]}
+ilo_budget input -max 690 {bank_act_legal_i[5]}
+ilo_budget input -max 660 {bank_act_legal_i[6]}
+ilo_budget input -max 665 {bank_act_legal_i[7]}
+ilo_budget input -max 660 {bank_act_legal_i[8]}
+ilo_budget input -max 725 {bank_act_legal_i[9]}
+ilo_budget input -max 700 {bank_act_legal_i[10]}
+ilo_budget input -max 670 {bank_act_legal_i[11]}
+ilo_budget input -max 685 {bank_act_legal_i[12]}
+ilo_budget input -max 670 {bank_act_legal_i[13]}
+ilo_budget input -max 645 {bank_act_legal_i[14]}
+ilo_budget input -max 660 {bank_act_legal_i[15]}
+ilo_budget input -max 575 {bank_act_ok_i[0]}
+ilo_budget input -max 695 {bank_act_ok_i[1]}
+ilo_budget input -max 715 {bank_act_ok_i[2]}
+ilo_budget input -max 660 {bank_act_ok_i[3]}
+ilo_budget input -max 665 {bank_act_ok_i[4]}
+ilo_budget input -max 645 {bank_act_ok_i[5]}
+ilo_budget input -max 690 {bank_act_ok_i[6]}
+ilo_budget input -max 615 {bank_act_ok_i[7]}
+ilo_budget input -max 695 {bank_act_ok_i[8]}
+ilo_budget input -max 695 {bank_act_ok_i[9]}
+ilo_budget input -max 615 {bank_act_ok_i[10]}
+ilo_budget input -max 570 {bank_act_ok_i[11]}
+ilo_budget input -max 670 {bank_act_ok_i[12]}
+ilo_budget input -max 605 {bank_act_ok_i[13]}
+ilo_budget input -max 520 {bank_act_ok_i[14]}
+ilo_budget input -max 635 {bank_act_ok_i[15]}
+ilo_budget input -max 700 {bank_col_legal_i[0]}
+ilo_budget input -max 770 {bank_col_legal_i[1]}
+ilo_budget input -max 730 {bank_col_legal_i[2]}
+ilo_budget input -max 785 {bank_col_legal_i[3]}
+ilo_budget input -max 780 {bank_col_legal_i[4]}
+ilo_budget input -max 730 {bank_col_legal_i[5]}
+ilo_budget input -max 665 {bank_col_legal_i[6]}
+ilo_budget input -max 670 {bank_col_legal_i[7]}
+ilo_budget input -max 670 {bank_col_legal_i[8]}
+ilo_budget input -max 720 {bank_col_legal_i[9]}
+ilo_budget input -max 700 {bank_col_legal_i[10]}
+ilo_budget input -max 695 {bank_col_legal_i[11]}
+ilo_budget input -max 715 {bank_col_legal_i[12]}
+ilo_budget input -max 685 {bank_col_legal_i[13]}
+ilo_budget input -max 665 {bank_col_legal_i[14]}
+ilo_budget input -max 690 {bank_col_legal_i[15]}
+ilo_budget input -max 625 {bank_col_ok_i[0]}
+ilo_budget input -max 605 {bank_col_ok_i[1]}
+ilo_budget input -max 690 {bank_col_ok_i[2]}
+ilo_budget input -max 705 {bank_col_ok_i[3]}
+ilo_budget input -max 715 {bank_col_ok_i[4]}
+ilo_budget input -max 720 {bank_col_ok_i[5]}
+ilo_budget input -max 665 {bank_col_ok_i[6]}
+ilo_budget input -max 670 {bank_col_ok_i[7]}
+ilo_budget input -max 690 {bank_col_ok_i[8]}
+ilo_budget input -max 570 {bank_col_ok_i[9]}
+ilo_budget input -max 670 {bank_col_ok_i[10]}
+ilo_budget input -max 660 {bank_col_ok_i[11]}
+ilo_budget input -max 645 {bank_col_ok_i[12]}
+ilo_budget input -max 650 {bank_col_ok_i[13]}
+ilo_budget input -max 625 {bank_col_ok_i[14]}
+ilo_budget input -max 510 {bank_col_ok_i[15]}
+ilo_budget input -max 695 {bank_pre_legal_i[0]}
+ilo_budget input -max 685 {bank_pre_legal_i[1]}
+ilo_budget input -max 695 {bank_pre_legal_i[2]}
+ilo_budget input -max 700 {bank_pre_legal_i[3]}
+ilo_budget input -max 695 {bank_pre_legal_i[4]}
+ilo_budget input -max 640 {bank_pre_legal_i[5]}
+ilo_budget input -max 670 {bank_pre_legal_i[6]}
+ilo_budget input -max 670 {bank_pre_legal_i[7]}
+ilo_budget input -max 670 {bank_pre_legal_i[8]}
+ilo_budget input -max 695 {bank_pre_legal_i[9]}
+ilo_budget input -max 655 {bank_pre_legal_i[10]}
+ilo_budget input -max 660 {bank_pre_legal_i[11]}
+ilo_budget input -max 645 {bank_pre_legal_i[12]}
+ilo_budget input -max 645 {bank_pre_legal_i[13]}
+ilo_budget input -max 635 {bank_pre_legal_i[14]}
+ilo_budget input -max 620 {bank_pre_legal_i[15]}
+ilo_budget input -max 680 {bank_pre_ok_i[0]}
+ilo_budget input -max 625 {bank_pre_ok_i[1]}
+ilo_budget input -max 725 {bank_pre_ok_i[2]}
+ilo_budget input -max 735 {bank_pre_ok_i[3]}
+ilo_budget input -max 710 {bank_pre_ok_i[4]}
+ilo_budget input -max 715 {bank_pre_ok_i[5]}
+ilo_budget input -max 680 {bank_pre_ok_i[6]}
+ilo_budget input -max 670 {bank_pre_ok_i[7]}
+ilo_budget input -max 675 {bank_pre_ok_i[8]}
+ilo_budget input -max 705 {bank_pre_ok_i[9]}
+ilo_budget input -max 665 {bank_pre_ok_i[10]}
+ilo_budget input -max 640 {bank_pre_ok_i[11]}
+ilo_budget input -max 650 {bank_pre_ok_i[12]}
+ilo_budget input -max 665 {bank_pre_ok_i[13]}
+ilo_budget input -max 615 {bank_pre_ok_i[14]}
+ilo_budget input -max 575 {bank_pre_ok_i[15]}
+ilo_budget input -max 780 {bank_prea_legal_i}
+ilo_budget input -max 820 {bank_settled_i}
+ilo_budget input -max 120 {refab_cancel_i}
+ilo_budget input -max 245 {slots_i[77]}
+ilo_budget input -max 275 {slots_i[78]}
+ilo_budget input -max 180 {slots_i[81]}
+ilo_budget input -max 180 {slots_i[82]}
+ilo_budget input -max 175 {slots_i[83]}
+ilo_budget input -max 175 {slots_i[84]}
+ilo_budget input -max 210 {slots_i[85]}
+ilo_budget input -max 230 {slots_i[120]}
+ilo_budget input -max 240 {slots_i[121]}
+ilo_budget input -max 205 {slots_i[124]}
+ilo_budget input -max 190 {slots_i[125]}
+ilo_budget input -max 190 {slots_i[126]}
+ilo_budget input -max 195 {slots_i[127]}
+ilo_budget input -max 190 {slots_i[128]}
+ilo_budget input -max 200 {slots_i[167]}
+ilo_budget input -max 210 {slots_i[168]}
+ilo_budget input -max 200 {slots_i[169]}
+ilo_budget input -max 170 {slots_i[170]}
+ilo_budget input -max 195 {slots_i[171]}
+ilo_budget input -max 175 {timing_i[39]}
+ilo_budget input -max 175 {timing_i[40]}
+ilo_budget input -max 160 {timing_i[41]}
+ilo_budget input -max 135 {timing_i[42]}
+ilo_budget input -max 165 {timing_i[43]}
+ilo_budget input -max 160 {timing_i[44]}
+ilo_budget input -max 140 {timing_i[45]}
+ilo_budget input -max 165 {timing_i[46]}
+ilo_budget input -max 165 {timing_i[47]}
+ilo_budget input -max 150 {timing_i[48]}
+ilo_budget input -max 140 {timing_i[49]}
+ilo_budget input -max 145 {timing_i[50]}
+ilo_budget input -max 170 {timing_i[51]}
+ilo_budget input -max 150 {timing_i[52]}
+ilo_budget input -max 150 {timing_i[53]}
+ilo_budget input -max 180 {timing_i[54]}
+ilo_budget input -max 150 {timing_i[55]}
+ilo_budget input -max 145 {timing_i[56]}
+ilo_budget input -max 145 {timing_i[57]}
+ilo_budget input -max 145 {timing_i[58]}
+ilo_budget input -max 145 {timing_i[59]}
+ilo_budget input -max 145 {timing_i[60]}
+ilo_budget input -max 145 {timing_i[61]}
+ilo_budget input -max 145 {timing_i[62]}
+ilo_budget input -max 140 {timing_i[63]}
+ilo_budget input -max 145 {timing_i[64]}
+ilo_budget input -max 165 {timing_i[73]}
+ilo_budget input -max 155 {timing_i[74]}
+ilo_budget input -max 165 {timing_i[75]}
+ilo_budget input -max 180 {timing_i[76]}
+ilo_budget input -max 155 {timing_i[77]}
+ilo_budget input -max 170 {timing_i[78]}
+ilo_budget input -max 165 {timing_i[79]}
+ilo_budget input -max 145 {timing_i[80]}
+ilo_budget input -max 145 {timing_i[81]}
+ilo_budget input -max 140 {timing_i[82]}
+ilo_budget input -max 145 {timing_i[83]}
+ilo_budget input -max 145 {timing_i[84]}
+ilo_budget input -max 155 {timing_i[85]}
+ilo_budget input -max 145 {timing_i[86]}
+ilo_budget input -max 140 {timing_i[87]}
+ilo_budget input -max 160 {timing_i[88]}
+ilo_budget input -max 155 {timing_i[89]}
+ilo_budget input -max 180 {timing_i[90]}
+ilo_budget input -max 165 {timing_i[91]}
+ilo_budget input -max 165 {timing_i[92]}
+ilo_budget input -max 175 {timing_i[93]}
+ilo_budget input -max 145 {timing_i[94]}
+ilo_budget input -max 145 {timing_i[95]}
+ilo_budget input -max 175 {timing_i[96]}
+ilo_budget input -max 145 {timing_i[97]}
+ilo_budget input -max 145 {timing_i[98]}
+ilo_budget input -max 145 {timing_i[99]}
+ilo_budget input -max 130 {timing_i[100]}
+ilo_budget input -max 135 {timing_i[101]}
+ilo_budget input -max 140 {timing_i[102]}
+ilo_budget input -max 145 {timing_i[103]}
+ilo_budget input -max 145 {timing_i[104]}
+ilo_budget input -max 130 {timing_i[105]}
+ilo_budget input -max 145 {timing_i[106]}
+ilo_budget input -max 160 {timing_i[107]}
+ilo_budget input -max 145 {timing_i[108]}
+ilo_budget input -max 150 {timing_i[109]}
+ilo_budget input -max 145 {timing_i[110]}
+ilo_budget input -max 145 {timing_i[111]}
+ilo_budget input -max 150 {timing_i[112]}
+ilo_budget input -max 160 {timing_i[113]}
+ilo_budget input -max 155 {timing_i[114]}
+ilo_budget input -max 160 {timing_i[115]}
+ilo_budget input -max 165 {timing_i[116]}
+ilo_budget input -max 150 {timing_i[117]}
+ilo_budget input -max 140 {timing_i[118]}
+ilo_budget input -max 170 {timing_i[119]}
+ilo_budget input -max 170 {timing_i[120]}
+ilo_budget input -max 140 {timing_i[121]}
+ilo_budget input -max 145 {timing_i[122]}
+ilo_budget input -max 150 {timing_i[123]}
+ilo_budget input -max 150 {timing_i[124]}
+ilo_budget input -max 150 {timing_i[125]}
+ilo_budget input -max 145 {timing_i[126]}
+ilo_budget input -max 145 {timing_i[127]}
+ilo_budget input -max 160 {timing_i[128]}
+ilo_budget input -max 165 {timing_i[129]}
+ilo_budget input -max 175 {timing_i[130]}
+ilo_budget input -max 165 {timing_i[131]}
+ilo_budget input -max 150 {timing_i[132]}
+ilo_budget input -max 150 {timing_i[133]}
+ilo_budget input -max 180 {timing_i[134]}
+ilo_budget input -max 170 {timing_i[135]}
+ilo_budget input -max 160 {timing_i[136]}
+ilo_budget input -max 150 {timing_i[138]}
+ilo_budget input -max 150 {timing_i[139]}
+ilo_budget input -max 170 {timing_i[140]}
+ilo_budget input -max 150 {timing_i[141]}
+ilo_budget input -max 145 {timing_i[142]}
+ilo_budget input -max 170 {timing_i[143]}
+ilo_budget input -max 150 {timing_i[144]}
+ilo_budget input -max 145 {timing_i[146]}
+ilo_budget input -max 185 {timing_i[147]}
+ilo_budget input -max 170 {timing_i[148]}
+ilo_budget input -max 175 {timing_i[149]}
+ilo_budget input -max 155 {timing_i[150]}
+ilo_budget input -max 165 {timing_i[151]}
+ilo_budget input -max 165 {timing_i[152]}
+ilo_budget output -max 1210 {act_legal_o[0]}
+ilo_budget output -max 1210 {act_legal_o[1]}
+ilo_budget output -max 1210 {act_legal_o[2]}
+ilo_budget output -max 1170 {act_legal_o[3]}
+ilo_budget output -max 1200 {act_legal_o[4]}
+ilo_budget output -max 1200 {act_legal_o[5]}
+ilo_budget output -max 1210 {act_legal_o[6]}
+ilo_budget output -max 1215 {act_legal_o[7]}
+ilo_budget output -max 1225 {act_legal_o[8]}
+ilo_budget output -max 1230 {act_legal_o[9]}
+ilo_budget output -max 1220 {act_legal_o[10]}
+ilo_budget output -max 1160 {act_legal_o[11]}
+ilo_budget output -max 1205 {act_legal_o[12]}
+ilo_budget output -max 1210 {act_legal_o[13]}
+ilo_budget output -max 1210 {act_legal_o[14]}
+ilo_budget output -max 1175 {act_legal_o[15]}
+ilo_budget output -max 620 {act_ok_o[0]}
+ilo_budget output -max 590 {act_ok_o[1]}
+ilo_budget output -max 575 {act_ok_o[2]}
+ilo_budget output -max 605 {act_ok_o[3]}
+ilo_budget output -max 615 {act_ok_o[4]}
+ilo_budget output -max 570 {act_ok_o[5]}
+ilo_budget output -max 600 {act_ok_o[6]}
+ilo_budget output -max 565 {act_ok_o[7]}
+ilo_budget output -max 575 {act_ok_o[8]}
+ilo_budget output -max 555 {act_ok_o[9]}
+ilo_budget output -max 550 {act_ok_o[10]}
+ilo_budget output -max 590 {act_ok_o[11]}
+ilo_budget output -max 635 {act_ok_o[12]}
+ilo_budget output -max 575 {act_ok_o[13]}
+ilo_budget output -max 570 {act_ok_o[14]}
+ilo_budget output -max 555 {act_ok_o[15]}
+ilo_budget output -max 595 {clear_legal_o}
+ilo_budget output -max 1450 {hold_o[0]}
+ilo_budget output -max 1375 {hold_o[1]}
+ilo_budget output -max 1400 {hold_o[2]}
+ilo_budget output -max 1390 {hold_o[3]}
+ilo_budget output -max 1520 {hold_o[4]}
+ilo_budget output -max 1485 {hold_o[5]}
+ilo_budget output -max 845 {hold_o[6]}
+ilo_budget output -max 550 {hold_o[7]}
+ilo_budget output -max 800 {hold_o[8]}
+ilo_budget output -max 815 {hold_o[9]}
+ilo_budget output -max 670 {mrw_legal_o}
+ilo_budget output -max 655 {pre_legal_o[0]}
+ilo_budget output -max 630 {pre_legal_o[1]}
+ilo_budget output -max 660 {pre_legal_o[2]}
+ilo_budget output -max 630 {pre_legal_o[3]}
+ilo_budget output -max 675 {pre_legal_o[4]}
+ilo_budget output -max 650 {pre_legal_o[5]}
+ilo_budget output -max 660 {pre_legal_o[6]}
+ilo_budget output -max 665 {pre_legal_o[7]}
+ilo_budget output -max 625 {pre_legal_o[8]}
+ilo_budget output -max 635 {pre_legal_o[9]}
+ilo_budget output -max 655 {pre_legal_o[10]}
+ilo_budget output -max 665 {pre_legal_o[11]}
+ilo_budget output -max 665 {pre_legal_o[12]}
+ilo_budget output -max 645 {pre_legal_o[13]}
+ilo_budget output -max 670 {pre_legal_o[14]}
+ilo_budget output -max 665 {pre_legal_o[15]}
+ilo_budget output -max 615 {pre_ok_o[0]}
+ilo_budget output -max 575 {pre_ok_o[1]}
+ilo_budget output -max 560 {pre_ok_o[2]}
+ilo_budget output -max 595 {pre_ok_o[3]}
+ilo_budget output -max 605 {pre_ok_o[4]}
+ilo_budget output -max 560 {pre_ok_o[5]}
+ilo_budget output -max 580 {pre_ok_o[6]}
+ilo_budget output -max 555 {pre_ok_o[7]}
+ilo_budget output -max 565 {pre_ok_o[8]}
+ilo_budget output -max 560 {pre_ok_o[9]}
+ilo_budget output -max 545 {pre_ok_o[10]}
+ilo_budget output -max 570 {pre_ok_o[11]}
+ilo_budget output -max 620 {pre_ok_o[12]}
+ilo_budget output -max 575 {pre_ok_o[13]}
+ilo_budget output -max 565 {pre_ok_o[14]}
+ilo_budget output -max 555 {pre_ok_o[15]}
+ilo_budget output -max 605 {prea_legal_o}
+ilo_budget output -max 1200 {rd_legal_o[0]}
+ilo_budget output -max 1200 {rd_legal_o[1]}
+ilo_budget output -max 1200 {rd_legal_o[2]}
+ilo_budget output -max 1195 {rd_legal_o[3]}
+ilo_budget output -max 1195 {rd_legal_o[4]}
+ilo_budget output -max 1190 {rd_legal_o[5]}
+ilo_budget output -max 1225 {rd_legal_o[6]}
+ilo_budget output -max 1200 {rd_legal_o[7]}
+ilo_budget output -max 1220 {rd_legal_o[8]}
+ilo_budget output -max 1200 {rd_legal_o[9]}
+ilo_budget output -max 1220 {rd_legal_o[10]}
+ilo_budget output -max 1210 {rd_legal_o[11]}
+ilo_budget output -max 1210 {rd_legal_o[12]}
+ilo_budget output -max 1215 {rd_legal_o[13]}
+ilo_budget output -max 1215 {rd_legal_o[14]}
+ilo_budget output -max 1215 {rd_legal_o[15]}
+ilo_budget output -max 295 {rd_ok_o[0]}
+ilo_budget output -max 280 {rd_ok_o[1]}
+ilo_budget output -max 285 {rd_ok_o[2]}
+ilo_budget output -max 275 {rd_ok_o[3]}
+ilo_budget output -max 275 {rd_ok_o[4]}
+ilo_budget output -max 280 {rd_ok_o[5]}
+ilo_budget output -max 275 {rd_ok_o[6]}
+ilo_budget output -max 290 {rd_ok_o[7]}
+ilo_budget output -max 275 {rd_ok_o[8]}
+ilo_budget output -max 275 {rd_ok_o[9]}
+ilo_budget output -max 280 {rd_ok_o[10]}
+ilo_budget output -max 280 {rd_ok_o[11]}
+ilo_budget output -max 275 {rd_ok_o[12]}
+ilo_budget output -max 275 {rd_ok_o[13]}
+ilo_budget output -max 275 {rd_ok_o[14]}
+ilo_budget output -max 280 {rd_ok_o[15]}
+ilo_budget output -max 635 {refab_legal_o}
+ilo_budget output -max 650 {refpb_legal_o[0]}
+ilo_budget output -max 650 {refpb_legal_o[1]}
+ilo_budget output -max 655 {refpb_legal_o[2]}
+ilo_budget output -max 660 {refpb_legal_o[3]}
+ilo_budget output -max 655 {refpb_legal_o[4]}
+ilo_budget output -max 660 {refpb_legal_o[5]}
+ilo_budget output -max 660 {refpb_legal_o[6]}
+ilo_budget output -max 670 {refpb_legal_o[7]}
+ilo_budget output -max 635 {refpb_legal_o[8]}
+ilo_budget output -max 640 {refpb_legal_o[9]}
+ilo_budget output -max 640 {refpb_legal_o[10]}
+ilo_budget output -max 665 {refpb_legal_o[11]}
+ilo_budget output -max 655 {refpb_legal_o[12]}
+ilo_budget output -max 665 {refpb_legal_o[13]}
+ilo_budget output -max 660 {refpb_legal_o[14]}
+ilo_budget output -max 660 {refpb_legal_o[15]}
+ilo_budget output -max 1185 {wr_legal_o[0]}
+ilo_budget output -max 1220 {wr_legal_o[1]}
+ilo_budget output -max 1215 {wr_legal_o[2]}
+ilo_budget output -max 1215 {wr_legal_o[3]}
+ilo_budget output -max 1225 {wr_legal_o[4]}
+ilo_budget output -max 1200 {wr_legal_o[5]}
+ilo_budget output -max 1235 {wr_legal_o[6]}
+ilo_budget output -max 1225 {wr_legal_o[7]}
+ilo_budget output -max 1215 {wr_legal_o[8]}
+ilo_budget output -max 1205 {wr_legal_o[9]}
+ilo_budget output -max 1215 {wr_legal_o[10]}
+ilo_budget output -max 1220 {wr_legal_o[11]}
+ilo_budget output -max 1205 {wr_legal_o[12]}
+ilo_budget output -max 1195 {wr_legal_o[13]}
+ilo_budget output -max 1210 {wr_legal_o[14]}
+ilo_budget output -max 1170 {wr_legal_o[15]}
+ilo_budget output -max 280 {wr_ok_o[0]}
+ilo_budget output -max 280 {wr_ok_o[1]}
+ilo_budget output -max 275 {wr_ok_o[2]}
+ilo_budget output -max 280 {wr_ok_o[3]}
+ilo_budget output -max 275 {wr_ok_o[4]}
+ilo_budget output -max 275 {wr_ok_o[5]}
+ilo_budget output -max 275 {wr_ok_o[6]}
+ilo_budget output -max 275 {wr_ok_o[7]}
+ilo_budget output -max 280 {wr_ok_o[8]}
+ilo_budget output -max 285 {wr_ok_o[9]}
+ilo_budget output -max 280 {wr_ok_o[10]}
+ilo_budget output -max 295 {wr_ok_o[11]}
+ilo_budget output -max 295 {wr_ok_o[12]}
+ilo_budget output -max 280 {wr_ok_o[13]}
+ilo_budget output -max 280 {wr_ok_o[14]}
+ilo_budget output -max 295 {wr_ok_o[15]}
