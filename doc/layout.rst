@@ -63,14 +63,16 @@ tried first failed on such paths: ``ilo_dead_pin`` by 49.0 ps before
 placement on a 15-level path from ``obs_i`` to ``mark_next_o``, and
 ``ilo_retry`` by 202 ps at its floorplan on ``rty_cmd_o``.
 
-So ``make pnr`` first synthesizes the whole small build with
-``syn/small.mk`` and times it before placement with ``syn/pnr_budget.tcl``
-in OpenSTA. For every port of every unit it takes the arrival time at the
-port (inputs) or the time by which the port must be driven (outputs) from
-the paths of the whole build, the max delays at the slow corner and the min
-delays at the fast corner, and writes them per port bit as that unit's
-budget files. ``pnr.sdc`` sets the block budgets
-on every port first and then sources the unit's budget files over them.
+So the port budgets of a unit come from the whole small build, which
+``syn/small.mk`` synthesizes and ``syn/pnr_budget.tcl`` times before
+placement in OpenSTA. For every port of every unit it takes the arrival time
+at the port (inputs) or the time by which the port must be driven (outputs)
+from the paths of the whole build, the max delays at the slow corner and the
+min delays at the fast corner, and writes them per port bit. With a guard
+band added, these are committed as the unit's budget files (Budgets, below).
+``pnr.sdc`` sets the block budgets on every port first and then sources the
+unit's committed budget files over them.
+
 A port bit that no timed path of the whole build passes is tied off or
 drives nothing there (a bank bit that one stack ID never uses, for
 example), so paths through it exist only in the unit alone, and the budget
@@ -104,6 +106,64 @@ net.
 A unit therefore passes its layout when its share of every block path still
 fits after wires and the clock tree, which is the question the block needs
 answered. It does not show that the routes between units fit.
+
+Budgets
+-------
+
+The budgets are a contract between a unit and its neighbours, and we commit
+them in ``syn/budgets`` (``<unit>.WC.sdc`` with the max delays and
+``<unit>.BC.sdc`` with the min delays). A unit is laid out against its
+committed files, so its layout depends on its own RTL and budgets, and not
+on the exact timing of every other unit. ``make pnr-budgets`` derives the
+budgets of the present RTL into ``build/pnr/budgets``, moves each delay by
+25 ps toward the tight side and rounds it outward to a 5 ps grid. The guard
+therefore lies between 25 and 29.9 ps.
+
+============ ============================ =====================================
+Corner       Port                         Committed delay
+============ ============================ =====================================
+WC           input and output (``-max``)  derived + 25 ps, rounded up to 5 ps
+BC           input and output (``-min``)  derived - 25 ps, rounded down to 5 ps
+============ ============================ =====================================
+
+At the slow corner a larger delay is tighter in both directions. An input
+arrives later, and an output must be driven earlier, because its required
+time is the period less the uncertainty and the output delay. At the fast
+corner a smaller delay is tighter in both directions. An input arrives
+earlier, and an output's min delay is the negative of the hold requirement
+at the port, so a smaller one makes the unit hold the output longer. For
+example, an input that the whole build gives 1,234.5 ps at WC and 12.3 ps
+at BC is committed with 1,260 ps and -15 ps. Bits with no timed path stay
+``ilo_untimed``, and the reduced scheduler keeps its budgets by port name.
+Each file begins with a line that names ``syn/check_budgets.py`` and
+``make pnr-budgets``.
+
+``make pnr-budget-check`` (``syn/check_budgets.py check``) derives the
+budgets of the present RTL again, without the guard, and compares every
+port bit with the committed files. It fails, naming the unit, corner and
+port bit, when:
+
+- a timed bit is tighter now than its committed budget (at WC a later
+  arrival or an earlier required time, at BC an earlier arrival or a longer
+  hold requirement),
+- a bit that the committed file declares untimed is timed now,
+- a port bit is new or gone,
+- a file is missing or holds a line it cannot parse.
+
+A bit that is untimed now but has a committed budget passes, because the
+budget only asks more of the unit than the block needs. For every unit and
+corner the check prints the least margin between the present and the
+committed delays. ``make pnr`` runs the check before anything else, and
+``make pnr-<unit>`` runs it for its own unit before the flow starts, so
+neither lays out against a broken contract.
+
+``make pnr-budgets`` writes new files only for the units whose check fails
+or that have none, and every other unit keeps its files. Because a unit's
+record hashes its committed budget files and not the derived ones (Running
+it), an RTL change makes only the records of the changed units stale. A
+neighbour is laid out again only when the change breaks its contract and its
+budgets are written again. ``PNR_BUDGETS_ALL=1`` writes the files of every
+unit, which makes every record stale.
 
 Flow settings
 -------------
@@ -170,18 +230,18 @@ generator. The record also holds a SHA-256 hash over everything the run
 read: the RTL and include files that slang resolves for the unit with its
 parameters (``--depfile-trim``), the unit's parameters, utilization and
 macro halo, ``pnr_config.mk``, ``pnr.sdc``, ``pnr_pins.tcl``,
-``pnr_sta.tcl`` and the unit's two budget files. The hash is taken when the
+``pnr_sta.tcl`` and the unit's two committed budget files in
+``syn/budgets``. The hash is taken when the
 run starts and again at the end, and a run whose inputs changed in between
 writes a failing record. A flow step that stops writes a failing record
 too, with its exit status.
 
-``make pnr`` first makes the whole small build and the budgets, then lays
-out, largest first, every unit whose record is missing, failing or stale
-(its hash differs from the present inputs), and finally checks every record
-against the present inputs. A missing, stale or failing record fails
-``make pnr``, and a stale record is never counted as a pass. Because the
-budgets come from the whole build, an RTL change in one unit can change the
-budgets of its neighbours and so make their records stale as well.
+``make pnr`` first makes the whole small build and checks the budgets, then
+lays out, largest first, every unit whose record is missing, failing or
+stale (its hash differs from the present inputs), and finally checks every
+record against the present inputs. A failing budget check, or a missing,
+stale or failing record, fails ``make pnr``, and a stale record is never
+counted as a pass.
 
 ``make pnr-grt-<unit>`` times a unit that has reached global routing, with
 parasitics estimated from the routing guides, and reports without checking
@@ -189,25 +249,45 @@ or writing a record. ``PNR_CORES`` sets the threads of each flow run, and
 ``PNR_RESUME=1`` lets a unit's run continue from the flow steps that an
 earlier run with the same inputs finished. The work folder is
 ``build/pnr`` (``PNR_DIR``), with the whole small build in ``build/small``
-(``SMALL_DIR``) and the budget files in ``build/pnr/budgets``. The target is
-run by hand and not in CI.
+(``SMALL_DIR``) and the derived budget files in ``build/pnr/budgets``. The
+target is run by hand and not in CI.
 
 Results
 -------
 
 The results are the committed records in ``syn/pnr_records``. Each was
-written by ``make pnr-<unit>`` on the RTL as it stands, with the budgets of
-its whole small build, from one clone of the repository on the 8-core
-machine with 24 GB, with up to three units and a CI run beside it. Every
-record below is current (``python3 syn/pnr_record.py check`` against the
-present inputs) and passing. ``make pnr`` as a whole has not been run, and
-it would not pass, because the units in the second list have no record.
+written by ``make pnr-<unit>`` from one clone of the repository on the
+8-core machine with 24 GB. ``ilo_dead_pin`` is the only unit laid out
+against the committed budgets so far. Its record is current
+(``python3 syn/pnr_record.py check`` against the present inputs) and
+passing. ``make pnr`` as a whole has not been run, and it would not pass,
+because every other unit has a stale record or none.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
 of the 50 worst flop-to-flop endpoints before placement, read again on the
 same endpoints after routing (median and worst). Instances include the fill
 and tap cells.
+
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
+                                                              before   after    median worst
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_dead_pin``  801       +483.3   +782.9   +36.7   +21.9   +1,804.8 +1,772.6 27.7   53.6  0
+================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+
+Every net of ``ilo_dead_pin`` is routed with no router DRC violation, and
+setup and hold are met at both corners. Its worst setup path runs from
+``obs_i`` to ``mark_next_o`` and its worst hold path from ``cfg_i`` to
+``mark_next_o``. Both go from port to port, so each carries the guard band
+of two ports.
+
+The records of the other units were made against the budgets before the
+contract, which were derived afresh for every run and had no guard band.
+Their hash covered those files, so under the present hash they are stale,
+and ``make pnr`` lays these units out again. Their figures are those of the
+earlier runs, with up to three units and a CI run beside them, and none of
+them has been repeated under the contract.
 
 ================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
 Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
@@ -220,17 +300,19 @@ Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   
 ``ilo_phy_seq``   3,822     +373.9   +542.2   +70.0   +30.7   +1,853.2 +1,631.4 163.2  239.9 0
 ``ilo_scrub``     2,017     +803.7   +937.1   +85.6   +38.9   +1,742.7 +1,667.0 70.5   130.8 0
 ``ilo_enq``       1,759     +675.0   +820.9   +27.6   +21.0   +2,122.6 +2,106.7 15.9   15.9  0
-``ilo_dead_pin``  795       +539.8   +839.9   +64.7   +47.7   +1,804.8 +1,775.1 27.7   59.1  0
 ================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
 
-Every net of these units is routed, the router left no DRC violation, and
-setup and hold are met at both corners. The worst setup slack is
+In those runs every net was routed, the router left no DRC violation, and
+setup and hold were met at both corners. The worst setup slack was
 +21.5 ps at WC in ``ilo_regs``, on the APB port path from ``apb_i`` to
 ``apb_o`` that is also the worst path of ``make synth``, and the worst hold
-slack +10.0 ps at BC in ``ilo_cmd_issue``. ``ilo_cmd_issue`` now has flop-to-flop paths of its own,
-because its pick blocks are registered.
+slack +10.0 ps at BC in ``ilo_cmd_issue``. ``ilo_cmd_issue`` has
+flop-to-flop paths of its own, because its pick blocks are registered. Note
+that the APB path goes from port to port, and the committed budgets of
+those two ports are together at least 50 ps tighter than before, which is
+more than the +21.5 ps it had.
 
-These units have no current record:
+These units had no passing record before the contract either:
 
 - ``ilo_axi_wr`` and ``ilo_bank_state``: not run on the present RTL.
 - ``ilo_axi_rd``: on the present RTL it reached detailed routing and was
