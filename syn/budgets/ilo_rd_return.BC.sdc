@@ -827,8 +827,8 @@ ilo_budget input -min 30 {timing_i[2]}
 ilo_budget input -min 35 {timing_i[8]}
 ilo_budget input -min 40 {timing_i[9]}
 ilo_budget input -min 30 {timing_i[10]}
-ilo_budget input -min 30 {timing_i[11]}
-ilo_budget input -min 25 {timing_i[12]}
+ilo_budget input -min 35 {timing_i[11]}
+ilo_budget input -min 20 {timing_i[12]}
 ilo_budget input -min 25 {timing_i[18]}
 ilo_budget input -min 20 {timing_i[19]}
 ilo_budget input -min 30 {timing_i[20]}

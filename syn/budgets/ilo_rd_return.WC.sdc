@@ -824,11 +824,11 @@ ilo_budget input -max 510 {rd_done_line_i[24]}
 ilo_budget input -max 170 {timing_i[0]}
 ilo_budget input -max 155 {timing_i[1]}
 ilo_budget input -max 175 {timing_i[2]}
-ilo_budget input -max 190 {timing_i[8]}
-ilo_budget input -max 200 {timing_i[9]}
-ilo_budget input -max 180 {timing_i[10]}
-ilo_budget input -max 170 {timing_i[11]}
-ilo_budget input -max 160 {timing_i[12]}
+ilo_budget input -max 185 {timing_i[8]}
+ilo_budget input -max 205 {timing_i[9]}
+ilo_budget input -max 175 {timing_i[10]}
+ilo_budget input -max 190 {timing_i[11]}
+ilo_budget input -max 150 {timing_i[12]}
 ilo_budget input -max 155 {timing_i[18]}
 ilo_budget input -max 145 {timing_i[19]}
 ilo_budget input -max 175 {timing_i[20]}

@@ -475,7 +475,7 @@ ilo_budget output -min -15 {mrw_req_o}
 ilo_budget output -min 20 {ref_hold_o}
 ilo_budget output -min -20 {sched_cfg_o[0]}
 ilo_budget output -min -20 {sched_cfg_o[1]}
-ilo_budget output -min -5 {sched_cfg_o[2]}
+ilo_budget output -min -10 {sched_cfg_o[2]}
 ilo_budget output -min -10 {sched_cfg_o[3]}
 ilo_budget output -min -20 {sched_cfg_o[4]}
 ilo_budget output -min -20 {sched_cfg_o[5]}
@@ -611,7 +611,7 @@ ilo_budget output -min -20 {timing_o[29]}
 ilo_budget output -min -20 {timing_o[30]}
 ilo_budget output -min -20 {timing_o[31]}
 ilo_budget output -min -20 {timing_o[32]}
-ilo_budget output -min -20 {timing_o[33]}
+ilo_budget output -min -5 {timing_o[33]}
 ilo_budget output -min -20 {timing_o[34]}
 ilo_budget output -min -20 {timing_o[35]}
 ilo_budget output -min -20 {timing_o[36]}

@@ -2,28 +2,28 @@
 # -max port budgets of ilo_sched from the whole small build, 25 ps guard toward the tight side on a 5 ps grid
 ilo_untimed input {act_gnt_i}
 ilo_untimed input {col_issue_i}
-ilo_budget_port input -max 740 {act_ok_i}
-ilo_budget_port input -max 150 {bank_open_i}
+ilo_budget_port input -max 730 {act_ok_i}
+ilo_budget_port input -max 155 {bank_open_i}
 ilo_budget_port input -max 140 {bank_row_i}
 ilo_budget_port input -max 200 {block_i}
 ilo_budget_port input -max 185 {cfg_i}
-ilo_budget_port input -max 1340 {col_gnt_i}
+ilo_budget_port input -max 1335 {col_gnt_i}
 ilo_budget_port input -max 665 {enq_i}
 ilo_budget_port input -max 475 {enq_valid_i}
 ilo_budget_port input -max 350 {hold_i}
 ilo_budget_port input -max 260 {idle_expired_i}
 ilo_budget_port input -max 175 {merge_done_i}
-ilo_budget_port input -max 1420 {pre_gnt_i}
-ilo_budget_port input -max 765 {pre_ok_i}
+ilo_budget_port input -max 1415 {pre_gnt_i}
+ilo_budget_port input -max 750 {pre_ok_i}
 ilo_budget_port input -max 805 {rd_done_i}
-ilo_budget_port input -max 760 {rd_ok_i}
+ilo_budget_port input -max 745 {rd_ok_i}
 ilo_budget_port input -max 545 {ref_block_i}
 ilo_budget_port input -max 600 {ref_claim_i}
-ilo_budget_port input -max 525 {slot_hold_i}
-ilo_budget_port input -max 275 {slots_i}
+ilo_budget_port input -max 520 {slot_hold_i}
+ilo_budget_port input -max 300 {slots_i}
 ilo_budget_port input -max 170 {wr_confirm_i}
 ilo_budget_port input -max 140 {wr_lookup_i}
-ilo_budget_port input -max 760 {wr_ok_i}
+ilo_budget_port input -max 745 {wr_ok_i}
 ilo_budget_port input -max 380 {wr_pick_hold_i}
 ilo_budget_port output -max 550 {act_pick_o}
 ilo_budget_port output -max 125 {bank_pending_o}

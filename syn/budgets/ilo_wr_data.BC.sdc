@@ -1325,7 +1325,7 @@ ilo_budget input -min 30 {timing_i[3]}
 ilo_budget input -min 35 {timing_i[4]}
 ilo_budget input -min 25 {timing_i[5]}
 ilo_budget input -min 30 {timing_i[6]}
-ilo_budget input -min 30 {timing_i[7]}
+ilo_budget input -min 35 {timing_i[7]}
 ilo_budget input -min 15 {timing_i[13]}
 ilo_budget input -min 25 {timing_i[14]}
 ilo_budget input -min 30 {timing_i[15]}

@@ -1321,11 +1321,11 @@ ilo_budget input -max 125 {merge_data_i[519]}
 ilo_budget input -max 125 {merge_data_i[520]}
 ilo_budget input -max 1310 {merge_data_i[521]}
 ilo_budget input -max 1035 {phy_wpe_i}
-ilo_budget input -max 175 {timing_i[3]}
-ilo_budget input -max 185 {timing_i[4]}
-ilo_budget input -max 165 {timing_i[5]}
-ilo_budget input -max 170 {timing_i[6]}
-ilo_budget input -max 175 {timing_i[7]}
+ilo_budget input -max 170 {timing_i[3]}
+ilo_budget input -max 180 {timing_i[4]}
+ilo_budget input -max 160 {timing_i[5]}
+ilo_budget input -max 175 {timing_i[6]}
+ilo_budget input -max 185 {timing_i[7]}
 ilo_budget input -max 135 {timing_i[13]}
 ilo_budget input -max 160 {timing_i[14]}
 ilo_budget input -max 170 {timing_i[15]}
