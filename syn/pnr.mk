@@ -22,6 +22,9 @@ PNR_PARAMS_ilo_dead_pin   :=
 PNR_UTIL_ilo_enq          := 20
 PNR_UTIL_ilo_wr_data      := 15
 PNR_HALO_ilo_wr_data      := 8 8
+# Hold repair to a margin, for a unit whose hold slack after the clock tree
+# fell below zero again once the routes were extracted
+PNR_HOLD_ilo_cmd_issue    := 20
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
 # Instance of each unit in the small build
@@ -76,7 +79,8 @@ pnr-budget-check: $(PNR_BUDGETS)
 comma := ,
 empty :=
 space := $(empty) $(empty)
-pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default))
+pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default) \
+                    $(if $(PNR_HOLD_$(1)),hold $(PNR_HOLD_$(1))))
 pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))"
 pnr_record_spec = $(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1)))):$(subst $(space),$(comma),$(call pnr_settings,$(1)))
 
@@ -98,7 +102,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
 	mv $(PNR_DIR)/records/$*.now $(PNR_DIR)/records/$*.start
 	status=0; \
 	$(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_UTILIZATION=$(PNR_UTIL_$*) \
-	  PNR_HALO="$(PNR_HALO_$*)" $(PNR_DIR)/logs/asap7/$*/small/6_report.log || status=$$?; \
+	  PNR_HALO="$(PNR_HALO_$*)" $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
+	  $(PNR_DIR)/logs/asap7/$*/small/6_report.log || status=$$?; \
 	for stage in synth final; do \
 	  test $$status -eq 0 || break; \
 	  $(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_STAGE=$$stage \
