@@ -338,6 +338,11 @@ Test                         Stimulus                                           
                              command-parity faults at 0.15 % per command and            an interval of its alert, nothing
                              write-parity faults at 1 % per write for 8,000 cycles      owed at the end, first replay within
                                                                                         64 cycles of every alert
+``alert_replay_tight``       every spacing 1 and ``ALERT_LAT`` 8 to 16 from the seed    every replayed PREA, PRE, ACT, RD
+                             (set while quiesced), eight rounds per PC: two columns of  and WR in the cycle that the replay
+                             one row and one of another row in bank A, one access to    rule gives, owed commands of all
+                             bank B and up to three more, reads and writes in an order  three kinds (row hit, bank closed,
+                             from the seed, the first RD or WR of the batch fails       bank open on another row)
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -448,6 +453,43 @@ forgotten ones would also pass the stack's limit of ``REF_POSTPONE + 1``.
 The test requires the 64-cycle bound of the first replay for every
 recovery, because in all-bank mode no refresh that the stack executed can
 hold the bank of an owed command.
+
+``alert_replay_tight`` is the counterexample of the replay proof (formal
+document, Retry engine, Replay limit), in which the engine lost a cycle after
+the precharge-all and after each of its own precharges and activates when
+tRP or tRCD was one cycle. The test programs every spacing to one cycle,
+gives the same set to the stack models and then drops a small batch of reads
+and writes with one alert per round. A monitor of the test keeps every
+command on the PHY. The failing command and everything up to the clearing
+write were dropped, so the reads and writes among them are the owed column
+commands, in window order, each with the row of the last ACT sent to its
+bank. From the clearing write on, the test rebuilds the replay from the
+rule. The PREA comes first, and then for each owed command a PRE when its
+bank is open on another row, an ACT when the bank is closed, and the column
+command. Every one of them is expected in the first cycle after the command
+before it in which it meets every stack rule, against what the stack
+executed before the failure, the clearing write, the replay so far and any
+refresh that the refresh manager sent in between. So the PREA is expected
+one ``t_mrd`` after the clearing write, and with every spacing at one cycle
+each replayed command one cycle after the one before. The delay from the
+alert to the clearing write is not given by the specification, and the test
+takes the clearing write where it sees it.
+
+The test fails on any command whose cycle differs, and prints the command,
+its expected cycle and the cycle seen. It also fails on any other command
+before the last replay except a refresh or its precharge, on an owed command
+that is never replayed, and when its count of dropped reads and writes
+differs from the stack's. For example, with ``ALERT_LAT`` 15 a read of bank
+8, a read of bank 10 on row R1, a write of bank 10 on row R2 and a write of
+bank 10 on R1 are owed. After the clearing write in cycle C the test expects
+the PREA in C + 1, ACT and RD of bank 8 in C + 2 and C + 3, ACT and RD of
+bank 10 in C + 4 and C + 5, then PRE, ACT and WR in C + 6 to C + 8 and again
+in C + 9 to C + 11. The batch puts two columns of one row and a column of
+another row in one bank, so that all three kinds come up, and the test
+requires each of them on each PC over its eight rounds. It
+prints the time from the alert to the first replayed read or write as
+``PERF alert_replay_tight`` without a target, because the 64-cycle bound is
+given for the test timing set.
 
 ``random_link`` mixes the two kinds of recovery. A read that the stack
 executed and sent with a caught link error is a link failure even when an
@@ -1002,6 +1044,8 @@ Cover point                      Test                         Counts when
                                                               error
 ``cov_alert_refab``              ``alert_refab``              every failing REFAB dropped and paid, reads or
                                                               writes dropped, no error
+``cov_alert_replay_tight``       ``alert_replay_tight``       every round checked, no command off its cycle,
+                                                              all three kinds of owed command
 ``cov_dead_pin_inside_wpe``      ``dead_pin_inside_wpe``      a wrong switch under traffic within the bound
 ``cov_random_recovery``          ``random_recovery``          both fault kinds injected and resends counted
 ``cov_recovery_full``            ``recovery_full``            both kinds injected, resends counted, scrub rate

@@ -38,7 +38,8 @@ TB_ERR     := link_retry link_retry_order merge_link_fail
 TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window alert_clear_parity alert_clear_ref \
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
-                 alert_lat_long alert_link_same_cycle alert_refresh_owed alert_rd_late alert_refab, \
+                 alert_lat_long alert_link_same_cycle alert_refresh_owed alert_rd_late alert_refab \
+                 alert_replay_tight, \
                  large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
                $(foreach s,1 2 3,large:random_recovery:$(s) small:random_recovery:$(s))
 TB_RECOVERY += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))

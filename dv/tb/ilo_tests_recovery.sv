@@ -1703,3 +1703,531 @@ task automatic test_alert_wpe_replay();
 endtask
 
 `ILO_TEST("alert_wpe_replay", test_alert_wpe_replay())
+
+// Counterexample of the replay proof: with tRP or tRCD at one cycle the
+// engine lost a cycle after the precharge-all and after each of its own
+// precharges and activates. Every spacing is set to one cycle, a batch of
+// reads and writes on a few banks and rows is dropped by one alert, and
+// every replayed command must be on the PHY in the cycle that the replay
+// rule gives. We compute that cycle ourselves, from the stack rules and the
+// commands seen on the PHY.
+
+typedef struct {
+  longint cycle;
+  int     slot;
+  cmd_e   cmd;
+  int     bank;
+  row_t   row;
+  col_t   col;
+  bit     clear;
+} tight_cmd_t;
+
+typedef struct {
+  bit     open;
+  row_t   row;
+  longint closed;
+} tight_bank_t;
+
+// A command of the replay: the PREA, or a PRE, ACT or column command of
+// owed column command `owed`
+typedef struct {
+  cmd_e   cmd;
+  int     bank;
+  row_t   row;
+  col_t   col;
+  int     owed;
+  longint seen;
+  longint due;
+} tight_item_t;
+
+localparam int unsigned TIGHT_HIT = 0;
+localparam int unsigned TIGHT_CLOSED = 1;
+localparam int unsigned TIGHT_OTHER_ROW = 2;
+localparam int unsigned TIGHT_FAW_ACTS = 4;
+
+bit          tight_log_on[NUM_PC];
+tight_cmd_t  tight_log[NUM_PC][$];
+row_t        tight_act_row[NUM_PC][NUM_BANKS];
+tight_bank_t tight_start[NUM_BANKS];
+int unsigned tight_kinds[NUM_PC][3];
+int unsigned tight_rounds[NUM_PC];
+int unsigned tight_mismatches[NUM_PC];
+
+// Every command on the PHY while logging. A RD or WR carries the row of the
+// last ACT sent to its bank, executed or not, which is the row it means.
+always @(posedge clk) begin : tight_monitor
+  for (int p = 0; p < NUM_PC; p++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      phy_cmd_t c;
+      int       bank;
+      c    = phy_cmd[p][s];
+      bank = int'(c.bank) % NUM_BANKS;
+      if (!rst_n || !c.valid) continue;
+      if (c.cmd == CMD_ACT) tight_act_row[p][bank] = c.row;
+      if (tight_log_on[p])
+        tight_log[p].push_back('{cycle: longint'(cycle), slot: s, cmd: c.cmd, bank: bank,
+                                 row: tight_act_row[p][bank], col: c.col, clear: ilo_stack_pkg::is_clear(c)});
+    end
+  end
+end
+
+function automatic timing_cfg_t tight_timing();
+  timing_cfg_t t = test_timing();
+  t.t_rcd    = 1;
+  t.t_rp     = 1;
+  t.t_ras    = 1;
+  t.t_rc     = 1;
+  t.t_rtp    = 1;
+  t.t_wr     = 1;
+  t.t_ccd_s  = 1;
+  t.t_ccd_l  = 1;
+  t.t_rrd_s  = 1;
+  t.t_rrd_l  = 1;
+  t.t_faw    = 1;
+  t.t_wtr_s  = 1;
+  t.t_wtr_l  = 1;
+  t.t_rtw    = 1;
+  t.t_rfc_pb = 1;
+  t.t_rfc_ab = 1;
+  t.t_rrefd  = 1;
+  t.t_mrd    = 1;
+  return t;
+endfunction
+
+// Bank state in the stack when logging starts, taken between clock edges
+function automatic void tight_snapshot(int unsigned pc);
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    if (pc == 0) tight_start[b] = '{open: u_stack0.stack.bank_open[b], row: u_stack0.stack.bank_row[b],
+                                    closed: u_stack0.stack.last_pre[b]};
+    else tight_start[b] = '{open: u_stack1.stack.bank_open[b], row: u_stack1.stack.bank_row[b],
+                            closed: u_stack1.stack.last_pre[b]};
+  end
+endfunction
+
+function automatic string tight_text(cmd_e cmd, int bank, row_t row, col_t col);
+  case (cmd)
+    CMD_PREA:  return "PREA";
+    CMD_PRE:   return $sformatf("PRE bank %0d", bank);
+    CMD_ACT:   return $sformatf("ACT bank %0d row 0x%0h", bank, row);
+    CMD_REFPB: return $sformatf("REFPB bank %0d", bank);
+    CMD_REFAB, CMD_MRW: return ilo_stack_pkg::cmd_name(cmd);
+    default:   return $sformatf("%s bank %0d row 0x%0h col %0d", ilo_stack_pkg::cmd_name(cmd), bank, row, col);
+  endcase
+endfunction
+
+function automatic bit tight_before(tight_cmd_t a, tight_cmd_t b);
+  return a.cycle < b.cycle || (a.cycle == b.cycle && a.slot < b.slot);
+endfunction
+
+function automatic void tight_insert(ref tight_cmd_t list[$], input tight_cmd_t entry);
+  int at = list.size();
+  foreach (list[i]) begin
+    if (tight_before(entry, list[i])) begin
+      at = i;
+      break;
+    end
+  end
+  list.insert(at, entry);
+endfunction
+
+// Whether `cand` meets every stack rule in its cycle and slot after the
+// executed commands of `history` (in PHY order), and leaves the commands of
+// later slots of its cycle legal. `why` names the first rule that fails.
+function automatic bit tight_legal(ref tight_cmd_t history[$], input tight_cmd_t cand, input timing_cfg_t t,
+                                   output string why);
+  tight_bank_t banks[NUM_BANKS] = tight_start;
+  longint      last_act[NUM_BANKS];
+  longint      last_rd[NUM_BANKS];
+  longint      last_wr[NUM_BANKS];
+  longint      last_ref[NUM_BANKS];
+  longint      faw[$];
+  int          cb = cand.bank;
+  int          sid = cb >> (BG_W + BA_W);
+  int          group = cb >> BA_W;
+  bit          per_bank = ilo_stack_pkg::per_bank(cand.cmd);
+  why = "";
+  foreach (last_act[b]) begin
+    last_act[b] = ilo_stack_pkg::NEVER;
+    last_rd[b]  = ilo_stack_pkg::NEVER;
+    last_wr[b]  = ilo_stack_pkg::NEVER;
+    last_ref[b] = ilo_stack_pkg::NEVER;
+  end
+
+  foreach (history[i]) begin
+    tight_cmd_t h = history[i];
+    longint     gap = cand.cycle - h.cycle;
+    int         hb = h.bank;
+    bit         same_sid = (hb >> (BG_W + BA_W)) == sid;
+    bit         same_group = (hb >> BA_W) == group;
+    if (h.cycle > cand.cycle) break;
+
+    // One command per bank per cycle, in any slot
+    if (h.cycle == cand.cycle && h.slot != cand.slot && per_bank && ilo_stack_pkg::per_bank(h.cmd) && hb == cb) begin
+      why = $sformatf("%s in the same cycle", ilo_stack_pkg::cmd_name(h.cmd));
+      return 0;
+    end
+
+    // Later slots of the same cycle must stay legal
+    if (!tight_before(h, cand)) begin
+      if (h.cycle == cand.cycle && h.slot > cand.slot) begin
+        if (cand.cmd == CMD_ACT && h.cmd == CMD_REFPB && same_sid) why = "tRREFD to a REFPB in the same cycle";
+        if (h.cmd == CMD_REFAB) why = "a REFAB in the same cycle";
+        if (cand.cmd == CMD_PREA && h.cmd inside {CMD_ACT, CMD_REFPB}) why = "tRP to a command in the same cycle";
+        if (why != "") return 0;
+      end
+      continue;
+    end
+
+    // Spacings from an earlier command
+    if (h.cmd == CMD_MRW && gap < longint'(t.t_mrd)) why = "tMRD";
+    if (h.cmd == CMD_REFAB && !cand.clear && gap < longint'(t.t_rfc_ab)) why = "tRFCab";
+    case (cand.cmd)
+      CMD_ACT: begin
+        if (h.cmd == CMD_ACT && same_group && gap < longint'(t.t_rrd_l)) why = "tRRD_L";
+        if (h.cmd == CMD_ACT && same_sid && !same_group && gap < longint'(t.t_rrd_s)) why = "tRRD_S";
+        if (h.cmd == CMD_ACT && same_sid) faw.push_back(h.cycle);
+        if (h.cmd == CMD_REFPB && same_sid && hb != cb && gap < longint'(t.t_rrefd)) why = "tRREFD";
+      end
+      CMD_RD, CMD_WR: begin
+        if (h.cmd inside {CMD_RD, CMD_WR}) begin
+          if (same_sid && same_group && gap < longint'(t.t_ccd_l)) why = "tCCD_L";
+          if (!(same_sid && same_group) && gap < longint'(t.t_ccd_s)) why = "tCCD_S";
+        end
+        if (cand.cmd == CMD_RD && h.cmd == CMD_WR) begin
+          if (same_sid && same_group && gap < longint'(t.t_wtr_l)) why = "tWTR_L";
+          if (!(same_sid && same_group) && gap < longint'(t.t_wtr_s)) why = "tWTR_S";
+        end
+        if (cand.cmd == CMD_WR && h.cmd == CMD_RD && gap < longint'(t.t_rtw)) why = "tRTW";
+      end
+      default: ;
+    endcase
+    if (why != "") begin
+      why = $sformatf("%s after %s @%0d", why, tight_text(h.cmd, hb, h.row, h.col), h.cycle);
+      return 0;
+    end
+
+    // Bank state and per-bank history
+    case (h.cmd)
+      CMD_ACT: begin
+        banks[hb].open = 1;
+        banks[hb].row  = h.row;
+        last_act[hb]   = h.cycle;
+      end
+      CMD_PRE: begin
+        if (banks[hb].open) banks[hb].closed = h.cycle;
+        banks[hb].open = 0;
+      end
+      CMD_PREA: begin
+        foreach (banks[b]) begin
+          if (banks[b].open) banks[b].closed = h.cycle;
+          banks[b].open = 0;
+        end
+      end
+      CMD_RD: last_rd[hb] = h.cycle;
+      CMD_WR: last_wr[hb] = h.cycle;
+      CMD_REFPB: last_ref[hb] = h.cycle;
+      default: ;
+    endcase
+  end
+
+  // Rules of the bank itself
+  case (cand.cmd)
+    CMD_ACT: begin
+      if (banks[cb].open) why = "bank open";
+      else if (cand.cycle - banks[cb].closed < longint'(t.t_rp)) why = "tRP";
+      else if (cand.cycle - last_act[cb] < longint'(t.t_rc)) why = "tRC";
+      else if (cand.cycle - last_ref[cb] < longint'(t.t_rfc_pb)) why = "tRFCpb";
+      else if (faw.size() >= TIGHT_FAW_ACTS && cand.cycle - faw[faw.size() - TIGHT_FAW_ACTS] < longint'(t.t_faw)) why = "tFAW";
+    end
+    CMD_RD, CMD_WR: begin
+      if (!banks[cb].open || banks[cb].row != cand.row) why = "row not open";
+      else if (cand.cycle - last_act[cb] < longint'(t.t_rcd)) why = "tRCD";
+    end
+    CMD_PRE: begin
+      if (!banks[cb].open) why = "bank closed";
+      else if (cand.cycle - last_act[cb] < longint'(t.t_ras)) why = "tRAS";
+      else if (cand.cycle - last_rd[cb] < longint'(t.t_rtp)) why = "tRTP";
+      else if (cand.cycle - last_wr[cb] < longint'(t.t_wr)) why = "tWR";
+    end
+    CMD_PREA: begin
+      foreach (banks[b]) begin
+        if (!banks[b].open || why != "") continue;
+        if (cand.cycle - last_act[b] < longint'(t.t_ras)) why = $sformatf("tRAS of bank %0d", b);
+        else if (cand.cycle - last_rd[b] < longint'(t.t_rtp)) why = $sformatf("tRTP of bank %0d", b);
+        else if (cand.cycle - last_wr[b] < longint'(t.t_wr)) why = $sformatf("tWR of bank %0d", b);
+      end
+    end
+    default: ;
+  endcase
+  return why == "";
+endfunction
+
+// The first command the replay owes for owed column command `owed`, from the
+// bank state that the replay has built so far
+function automatic cmd_e tight_needed(tight_cmd_t owed, tight_bank_t banks[NUM_BANKS]);
+  if (!banks[owed.bank].open) return CMD_ACT;
+  if (banks[owed.bank].row != owed.row) return CMD_PRE;
+  return owed.cmd;
+endfunction
+
+function automatic void tight_apply(ref tight_bank_t banks[NUM_BANKS], input tight_cmd_t c);
+  case (c.cmd)
+    CMD_ACT: begin
+      banks[c.bank].open = 1;
+      banks[c.bank].row  = c.row;
+    end
+    CMD_PRE: banks[c.bank].open = 0;
+    CMD_PREA: foreach (banks[b]) banks[b].open = 0;
+    default: ;
+  endcase
+endfunction
+
+// Check one round's log against the replay rule. Returns the number of
+// mismatched commands and counts the kinds of owed commands.
+function automatic int unsigned tight_check(int unsigned pc, int unsigned round, ilo_stack_pkg::recovery_t rec,
+                                            timing_cfg_t t, int unsigned column_drops);
+  tight_cmd_t  log[$] = tight_log[pc];
+  tight_cmd_t  owed[$];
+  tight_cmd_t  history[$];
+  tight_item_t items[$];
+  tight_bank_t banks[NUM_BANKS];
+  int          fail = -1;
+  int          clear = -1;
+  int          next = 0;
+  bit          prea = 0;
+  bit          first_need[$];
+  int unsigned errors = 0;
+  longint      prev;
+
+  foreach (log[i]) begin
+    if (fail < 0 && log[i].cycle == rec.fail_cycle && log[i].slot == rec.slot) fail = i;
+    if (fail >= 0 && i > fail && log[i].clear) begin
+      clear = i;
+      break;
+    end
+  end
+  if (fail < 0 || clear < 0) begin
+    tb_error($sformatf("PC%0d round %0d: the failing command @%0d or the clearing write not in the PHY log", pc,
+                       round, rec.fail_cycle));
+    return 1;
+  end
+
+  // Owed: the reads and writes that the stack dropped, in window order
+  for (int i = fail; i < clear; i++) if (log[i].cmd inside {CMD_RD, CMD_WR}) owed.push_back(log[i]);
+  if (owed.size() != column_drops)
+    tb_error($sformatf("PC%0d round %0d: %0d RD and WR dropped at the PHY, the stack counts %0d", pc, round,
+                       owed.size(), column_drops));
+
+  // Match the commands after the clearing write to the replay, in order.
+  // Refreshes and refresh precharges are the only other commands allowed
+  // before the last replayed command.
+  foreach (banks[b]) banks[b] = tight_start[b];
+  for (int i = clear + 1; i < log.size(); i++) begin
+    tight_cmd_t c = log[i];
+    bit         matched = 0;
+    if (!prea) begin
+      if (c.cmd == CMD_PREA) begin
+        items.push_back('{cmd: CMD_PREA, bank: 0, row: '0, col: '0, owed: -1, seen: c.cycle, due: -1});
+        prea    = 1;
+        matched = 1;
+      end
+    end else if (next < owed.size()) begin
+      cmd_e need = tight_needed(owed[next], banks);
+      if (c.cmd == need && c.bank == owed[next].bank && (need != CMD_ACT || c.row == owed[next].row) &&
+          (!(need inside {CMD_RD, CMD_WR}) || c.col == owed[next].col)) begin
+        if (first_need.size() == next) begin
+          first_need.push_back(1);
+          tight_kinds[pc][need == CMD_PRE ? TIGHT_OTHER_ROW : need == CMD_ACT ? TIGHT_CLOSED : TIGHT_HIT]++;
+        end
+        items.push_back('{cmd: need, bank: owed[next].bank, row: owed[next].row, col: owed[next].col, owed: next,
+                          seen: c.cycle, due: -1});
+        matched = 1;
+        if (need inside {CMD_RD, CMD_WR}) next++;
+      end
+    end
+    if (!matched && (!prea || next < owed.size())) begin
+      bit refresh = c.cmd inside {CMD_REFPB, CMD_REFAB};
+      if (c.cmd == CMD_PRE) begin
+        for (int k = i + 1; k < log.size(); k++) begin
+          if (log[k].bank == c.bank && log[k].cmd == CMD_ACT) break;
+          if (log[k].bank == c.bank && log[k].cmd == CMD_REFPB) begin
+            refresh = 1;
+            break;
+          end
+        end
+      end
+      if (refresh && prea) begin
+        history.push_back(c);
+        $display("NOTE PC%0d round %0d: %s @%0d from the refresh manager during the replay", pc, round,
+                 tight_text(c.cmd, c.bank, c.row, c.col), c.cycle);
+      end else begin
+        errors++;
+        tb_error($sformatf("PC%0d round %0d: %s @%0d is no command of the replay (next owed: %s)", pc, round,
+                           tight_text(c.cmd, c.bank, c.row, c.col), c.cycle,
+                           next < owed.size() ? tight_text(owed[next].cmd, owed[next].bank, owed[next].row,
+                                                           owed[next].col) : "none"));
+        continue;
+      end
+    end
+    tight_apply(banks, c);
+  end
+  if (!prea) begin
+    errors++;
+    tb_error($sformatf("PC%0d round %0d: no PREA after the clearing write @%0d", pc, round, log[clear].cycle));
+  end
+  for (int k = next; k < owed.size(); k++) begin
+    errors++;
+    tb_error($sformatf("PC%0d round %0d: owed %s (dropped @%0d) never replayed", pc, round,
+                       tight_text(owed[k].cmd, owed[k].bank, owed[k].row, owed[k].col), owed[k].cycle));
+  end
+
+  // Expected cycles: the PREA one tMRD after the clearing write at the
+  // earliest, then each command in the first legal cycle after the one
+  // before it. The history holds what the stack executed before the failing
+  // command, the clearing write, the refreshes and the replay so far.
+  for (int i = 0; i < fail; i++) tight_insert(history, log[i]);
+  tight_insert(history, log[clear]);
+  prev = log[clear].cycle;
+  foreach (items[i]) begin
+    tight_cmd_t cand = '{cycle: prev + 1, slot: ilo_stack_pkg::slot_of(items[i].cmd), cmd: items[i].cmd,
+                         bank: items[i].bank, row: items[i].row, col: items[i].col, clear: 0};
+    string      why;
+    string      first_why = "";
+    while (!tight_legal(history, cand, t, why) && cand.cycle < prev + 400) begin
+      if (first_why == "") first_why = why;
+      cand.cycle++;
+    end
+    items[i].due = cand.cycle;
+    tight_insert(history, cand);
+    prev = cand.cycle;
+    $display("PC%0d round %0d:   %-40s owed %2d expected @%0d seen @%0d%s", pc, round,
+             tight_text(items[i].cmd, items[i].bank, items[i].row, items[i].col), items[i].owed,
+             items[i].due, items[i].seen, first_why == "" ? "" : {" (waits for ", first_why, ")"});
+    if (items[i].seen != items[i].due) begin
+      errors++;
+      tb_error($sformatf("PC%0d round %0d: replay %s expected @%0d, seen @%0d (alert @%0d, clearing write @%0d)",
+                         pc, round, tight_text(items[i].cmd, items[i].bank, items[i].row, items[i].col),
+                         items[i].due, items[i].seen, rec.alert_cycle, log[clear].cycle));
+    end
+  end
+  $display("PC%0d round %0d: %0d owed column commands, fail @%0d, alert @%0d, clearing write @%0d, %0d mismatches",
+           pc, round, owed.size(), rec.fail_cycle, rec.alert_cycle, log[clear].cycle, errors);
+  return errors;
+endfunction
+
+// One round on one PC: two columns of one row and one of another row in
+// bank A, one access to bank B and up to three more anywhere, reads and
+// writes in an order drawn from the seed. The first column command fails.
+task automatic tight_round(int unsigned pc, int unsigned round, timing_cfg_t t);
+  int              bank_a = rng.range(0, NUM_BANKS - 1);
+  int              bank_b = (bank_a + rng.range(1, NUM_BANKS - 1)) % NUM_BANKS;
+  int unsigned     row_a = rng.range(0, 4095);
+  int unsigned     row_other = (row_a + rng.range(1, 4095)) % 4096;
+  int unsigned     col_a = rng.range(0, 15);
+  longint unsigned lines[$];
+  ilo_axi_txn      txns[$];
+  int unsigned     start;
+  int unsigned     drops;
+
+  lines.push_back(bank_line(bank_a, row_a, col_a));
+  lines.push_back(bank_line(bank_a, row_a, (col_a + rng.range(1, 15)) % 16));
+  lines.push_back(bank_line(bank_a, row_other, rng.range(0, 15)));
+  lines.push_back(bank_line(bank_b, rng.range(0, 4095), rng.range(0, 15)));
+  for (int extra = rng.range(0, 3); extra > 0; extra--) begin
+    int              bank = rng.chance(50) ? bank_a : rng.range(0, NUM_BANKS - 1);
+    longint unsigned line = bank_line(bank, bank == bank_a && rng.chance(50) ? row_a : rng.range(0, 4095),
+                                      rng.range(0, 15));
+    bit              taken = 0;
+    foreach (lines[i]) taken |= lines[i] == line;
+    if (!taken) lines.push_back(line);
+  end
+  foreach (lines[i]) begin
+    if (rng.chance(50)) txns.push_back(line_write(axi_id_t'(4 + rng.range(0, 3)), lines[i]));
+    else txns.push_back(line_read(axi_id_t'(rng.range(0, 3)), lines[i]));
+  end
+  for (int i = txns.size() - 1; i > 0; i--) begin
+    int         j = rng.range(0, i);
+    ilo_axi_txn swap = txns[i];
+    txns[i] = txns[j];
+    txns[j] = swap;
+  end
+
+  // Snapshot and log start between clock edges, so that no command falls
+  // between the two
+  wait_idle();
+  wait_cycles(rng.range(40, 120));
+  @(negedge clk);
+  start = stk_recoveries(pc);
+  drops = stk_dropped(pc, CMD_RD) + stk_dropped(pc, CMD_WR);
+  tight_snapshot(pc);
+  tight_log[pc].delete();
+  tight_log_on[pc] = 1;
+  stk_fault(pc, SLOT_COL, -1);
+  foreach (txns[i]) axi[pc].push(txns[i]);
+  wait_alert(pc, start, 3000, "the fault on the first column command of the batch");
+  wait_recovered(pc, 3000);
+  foreach (txns[i]) wait_done(txns[i], 3000, "access of the batch");
+  wait_cycles(40);
+  tight_log_on[pc] = 0;
+  stk_clear_faults(pc);
+  if (stk_recoveries(pc) - start != 1) begin
+    tb_error($sformatf("PC%0d round %0d: %0d alerts instead of one", pc, round, stk_recoveries(pc) - start));
+    return;
+  end
+  tight_mismatches[pc] += tight_check(pc, round, stk_recovery(pc, start), t,
+                                      stk_dropped(pc, CMD_RD) + stk_dropped(pc, CMD_WR) - drops);
+  tight_rounds[pc]++;
+endtask
+
+task automatic test_alert_replay_tight();
+  localparam int unsigned ROUNDS = 8;
+  logic [APB_ADDR_W-1:0] regs[7] = '{REG_TIMING0, REG_TIMING1, REG_TIMING2, REG_TIMING3, REG_TIMING4,
+                                     REG_TIMING5, REG_LATENCY};
+  timing_cfg_t t = tight_timing();
+  recovery_start();
+
+  // A longer alert latency drops more of the batch
+  t.alert_lat = lat_t'(rng.range(8, 16));
+  $display("timing set: every spacing 1, rl %0d wl %0d alert_lat %0d wpe_lat %0d t_refi %0d", t.rl, t.wl,
+           t.alert_lat, t.wpe_lat, t.t_refi);
+
+  // The stacks take the new set first, so they never check a spacing that
+  // the controller does not keep yet
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  wait_status(STATUS_QUIESCED, 1'b1, 20000);
+  for (int p = 0; p < NUM_PC; p++) stack_setup(p, t, 8);
+  foreach (regs[i]) write_quiesced(regs[i], timing_word(t, i));
+  foreach (regs[i]) begin
+    logic [31:0] value;
+    apb.read_ok(regs[i], value);
+    require(value == timing_word(t, i), $sformatf("timing register 0x%03h reads back", regs[i]));
+  end
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
+  t_rp_now = t.t_rp;
+
+  for (int p = 0; p < NUM_PC; p++) begin
+    axi[p].set_shape(0, 0);
+    tight_rounds[p]     = 0;
+    tight_mismatches[p] = 0;
+    foreach (tight_kinds[p][k]) tight_kinds[p][k] = 0;
+  end
+  for (int round = 0; round < ROUNDS; round++)
+    for (int p = 0; p < NUM_PC; p++) tight_round(p, round, t);
+
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    $display("PC%0d: %0d rounds checked, %0d replay commands off their cycle, owed column commands: %0d row hits, %0d to closed banks, %0d to banks open on another row",
+             p, tight_rounds[p], tight_mismatches[p], tight_kinds[p][TIGHT_HIT], tight_kinds[p][TIGHT_CLOSED],
+             tight_kinds[p][TIGHT_OTHER_ROW]);
+    require(tight_rounds[p] == ROUNDS, "every round dropped its batch with one alert");
+    require(tight_kinds[p][TIGHT_HIT] > 0 && tight_kinds[p][TIGHT_CLOSED] > 0 && tight_kinds[p][TIGHT_OTHER_ROW] > 0,
+            "owed column commands of all three kinds replayed");
+    cov_alert_replay_tight: cover (tight_rounds[p] == ROUNDS && tight_mismatches[p] == 0 &&
+                                   tight_kinds[p][TIGHT_HIT] > 0 && tight_kinds[p][TIGHT_CLOSED] > 0 &&
+                                   tight_kinds[p][TIGHT_OTHER_ROW] > 0);
+    collect_latency(p, rec_base[p]);
+  end
+  recovery_finish("alert_replay_tight", 1'b0);
+endtask
+
+`ILO_TEST("alert_replay_tight", test_alert_replay_tight())
