@@ -11,8 +11,11 @@ COMMITTED = ROOT / "syn" / "budgets"
 CORNERS = {"WC": "-max", "BC": "-min"}
 HEADER = "# Written by syn/check_budgets.py for make pnr-budgets. Do not edit."
 
-# Guard band and grid, in tenths of a ps
-GUARD = 250
+# Guard band per corner and grid, in tenths of a ps. Hold budgets get no
+# guard, only the grid: a guard at both ends of a feed-through (the 512 line
+# data bits that ilo_enq passes straight on) asked for about 50 ps of hold
+# buffers on every bit, past the resizer's buffer limit (RSZ-0060).
+GUARD = {"WC": 250, "BC": 0}
 STEP = 50
 
 LINE = re.compile(r"(?:(ilo_untimed) (input|output)"
@@ -55,8 +58,8 @@ def guarded(corner, value):
     rounded outward to the grid."""
     tenths = round(value * 10)
     if corner == "WC":
-        return -(-(tenths + GUARD) // STEP) * STEP // 10
-    return (tenths - GUARD) // STEP * STEP // 10
+        return -(-(tenths + GUARD[corner]) // STEP) * STEP // 10
+    return (tenths - GUARD[corner]) // STEP * STEP // 10
 
 
 def compare(unit, corner, fresh_dir, budget_dir=COMMITTED):
@@ -125,7 +128,7 @@ def write(args):
         for corner, limit in CORNERS.items():
             fresh, command = read_budgets(Path(args.fresh) / f"{unit}.{corner}.sdc", corner)
             lines = [HEADER, f"# {limit} port budgets of {unit} from the whole small build, "
-                             f"{GUARD / 10:g} ps guard toward the tight side on a {STEP / 10:g} ps grid"]
+                             f"{GUARD[corner] / 10:g} ps guard toward the tight side on a {STEP / 10:g} ps grid"]
             lines += [f"ilo_untimed {direction} {{{name}}}"
                       for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is None]
             lines += [f"{command} {direction} {limit} {guarded(corner, fresh[(direction, name)])} {{{name}}}"
