@@ -388,6 +388,9 @@ unit testbench.
        own last command. An activate of bank 0 fails, and the watched read,
        due in cycle 9, is on the PHY in cycle 11.
      - low, recovery latency at one-cycle spacings only
-     - None yet (known issue).
-     - ``retry-replay`` proof (fails, ``FORMAL_KNOWN``), ``ret_replay`` in
-       ``formal-sim`` (``FV_SIM_KNOWN``)
+     - The engine applies the precharge-all, precharge and activate in the
+       slot registers to every bank it looks up, comparing the bank index
+       with the slots beside the select of the bank state.
+     - ``retry-replay`` proof, ``ret_replay`` in ``formal-sim``, top-level
+       ``alert_replay_tight`` (every spacing at one cycle, each replayed
+       command checked against its first legal cycle)
