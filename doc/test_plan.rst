@@ -491,6 +491,11 @@ prints the time from the alert to the first replayed read or write as
 ``PERF alert_replay_tight`` without a target, because the 64-cycle bound is
 given for the test timing set.
 
+On the retry engine as it was before the lookup through the slot registers,
+the test fails on its first round (small build, seed 1). The ACT of bank 8
+after the PREA is expected in cycle 1887 and seen in 1888, and its RD is
+expected in 1888 and seen in 1890, which is the lost cycle of the proof.
+
 ``random_link`` mixes the two kinds of recovery. A read that the stack
 executed and sent with a caught link error is a link failure even when an
 alert drops the commands after it, and a read that an alert dropped sent
