@@ -25,6 +25,9 @@ PNR_HALO_ilo_wr_data      := 8 8
 # Hold repair to a margin, for a unit whose hold slack after the clock tree
 # fell below zero again once the routes were extracted
 PNR_HOLD_ilo_cmd_issue    := 20
+# Setup repair to a margin, for a unit whose port-to-port path met setup
+# after global routing and lost it in detailed routing
+PNR_SETUP_ilo_regs        := 20
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
 # Instance of each unit in the small build
@@ -80,7 +83,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default) \
-                    $(if $(PNR_HOLD_$(1)),hold $(PNR_HOLD_$(1))))
+                    $(if $(PNR_HOLD_$(1)),hold $(PNR_HOLD_$(1))) $(if $(PNR_SETUP_$(1)),setup $(PNR_SETUP_$(1))))
 pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))"
 pnr_record_spec = $(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1)))):$(subst $(space),$(comma),$(call pnr_settings,$(1)))
 
@@ -103,6 +106,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
 	status=0; \
 	$(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_UTILIZATION=$(PNR_UTIL_$*) \
 	  PNR_HALO="$(PNR_HALO_$*)" $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
+	  $(if $(PNR_SETUP_$*),SETUP_SLACK_MARGIN=$(PNR_SETUP_$*)) \
 	  $(PNR_DIR)/logs/asap7/$*/small/6_report.log || status=$$?; \
 	for stage in synth final; do \
 	  test $$status -eq 0 || break; \
