@@ -18,13 +18,13 @@ FV_TIMEOUT := 1200
 # Proofs that are not decided on the design as it stands. Each still runs,
 # with a short limit, and reports KNOWN while it is undecided or fails and
 # FIXED once it passes (then take it off this list). Neither fails the target.
-FORMAL_KNOWN := retry-replay
+FORMAL_KNOWN :=
 FV_KNOWN_TIMEOUT := 300
 
 # Assertions of the simulation run that fail on the design as it stands,
 # reported like FORMAL_KNOWN. The run goes on past them, and any other error
 # still fails the target.
-FV_SIM_KNOWN := ret_replay
+FV_SIM_KNOWN :=
 
 # Harnesses whose tasks share one read of the design. Reading and preparing
 # the retry engine takes about a minute, so it is done once and every task

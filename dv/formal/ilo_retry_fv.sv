@@ -26,7 +26,7 @@ module ilo_retry_fv
 
   localparam int unsigned NumBanks = NUM_SID * BANKS_PER_SID;
   localparam int unsigned SeqW = 5;
-  localparam int unsigned ListW = 3;
+  localparam int unsigned ListW = 2;
   localparam int unsigned ListDepth = 2 ** ListW;
   localparam int unsigned WaitW = 7;
 
@@ -340,6 +340,9 @@ module ilo_retry_fv
   ret_env_fail: assume property (@(posedge clk_i) disable iff (!rst_ni)
                                 (!fail_i || slots_q[fail_slot_i].valid));
 
+  // and none while the window has no room (see the replay limit)
+  ret_env_room: assume property (@(posedge clk_i) disable iff (!rst_ni) (!fail_i || win_room));
+
   // Two picker column commands, the first issued before the second
   logic col_pick;
 
@@ -395,11 +398,12 @@ module ilo_retry_fv
     end
   end
 
-  // The last eight picker column commands by sequence number: their bank,
+  // The last four picker column commands by sequence number: their bank,
   // the row they need, and whether the stack owes them. A replay keeps its
   // sequence number in the tag. One failure drops at most the three picks on
   // the PHY before the engine holds the picker, which stays held until
-  // nothing is owed, so eight picks hold every owed command.
+  // nothing is owed, so four picks hold every owed command (ret_rank_list
+  // proves that the owed ones are among the last three).
   logic [ListDepth-1:0] list_owed_q;
   logic [ListDepth-1:0] list_owed;
   logic [ListDepth-1:0] list_bank_q;
@@ -447,30 +451,43 @@ module ilo_retry_fv
   // and including it, and it is late once the wait reaches 5 plus that cost.
   localparam int unsigned ReplayBase = 5;
 
+  // Cost of the owed commands up to and including the first command, oldest
+  // first, from a bank state: each bank open or closed, and its open row
+  function automatic logic [WaitW-1:0] owed_cost(logic [ListDepth-1:0] owed,
+                                                 logic [ListDepth-1:0] bank,
+                                                 logic [ListDepth-1:0] bank_row,
+                                                 logic [ListW-1:0] first,
+                                                 logic [ListW-1:0] next,
+                                                 logic [1:0] open,
+                                                 logic [1:0] open_row);
+    logic [WaitW-1:0] cost;
+    logic [1:0]       seen;
+    logic [1:0]       last_row;
+    logic [ListW-1:0] younger;
+    logic [ListW-1:0] seq;
+    cost     = '0;
+    seen     = open;
+    last_row = open_row;
+    // Picks after the first command are younger and never ahead of it
+    younger  = next - first - 1'b1;
+    for (int k = ListDepth - 1; k >= 0; k--) begin
+      seq = first - ListW'(k);
+      if (32'(k) + 32'(younger) < ListDepth && owed[seq]) begin
+        if (!seen[bank[seq]]) cost = cost + WaitW'(2);
+        else if (last_row[bank[seq]] == bank_row[seq]) cost = cost + WaitW'(1);
+        else cost = cost + WaitW'(3);
+        seen[bank[seq]]     = 1'b1;
+        last_row[bank[seq]] = bank_row[seq];
+      end
+    end
+    return cost;
+  endfunction
+
   logic [WaitW-1:0] replay_cost;
   logic [WaitW-1:0] replay_limit_q;
 
-  always_comb begin
-    logic [1:0]  seen;
-    logic [1:0]  last_row;
-    logic [ListW-1:0] younger;
-    logic [ListW-1:0] seq;
-    replay_cost = '0;
-    seen        = '0;
-    last_row    = '0;
-    // Picks after the first command are younger and never ahead of it
-    younger     = pick_seq - first_seq_q - 1'b1;
-    for (int k = ListDepth - 1; k >= 0; k--) begin
-      seq = first_seq_q - ListW'(k);
-      if (32'(k) + 32'(younger) < ListDepth && list_owed[seq]) begin
-        if (!seen[list_bank_q[seq]]) replay_cost = replay_cost + WaitW'(2);
-        else if (last_row[list_bank_q[seq]] == list_row_q[seq]) replay_cost = replay_cost + WaitW'(1);
-        else replay_cost = replay_cost + WaitW'(3);
-        seen[list_bank_q[seq]]     = 1'b1;
-        last_row[list_bank_q[seq]] = list_row_q[seq];
-      end
-    end
-  end
+  // With every bank closed, as after the precharge-all
+  assign replay_cost = owed_cost(list_owed, list_bank_q, list_row_q, first_seq_q, pick_seq, '0, '0);
 
   // The owed set is complete once the stack has seen the clearing write,
   // and nothing runs while it is in its error state
@@ -691,5 +708,191 @@ module ilo_retry_fv
   ret_inv_window: assert property (@(posedge clk_i) disable iff (!rst_ni) (window_ok));
   ret_inv_rows: assert property (@(posedge clk_i) disable iff (!rst_ni) (rows_ok));
   ret_inv_owed: assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_ok));
+
+  // Invariants of the replay limit, proved with ret_replay so that it is
+  // inductive. They follow every owed command of the list, not only the
+  // marked ones: the window row of each, the phase of the recovery by the
+  // cycles since the last failure, and a ranking of the replays still ahead
+  // of the first marked command.
+  localparam int unsigned RankW = WaitW + 1;
+
+  // A failure since reset, and the window row of each list entry, taken
+  // when the pick is first on the PHY and is written to the tail row
+  logic                 failed_q;
+  ptr_t [ListDepth-1:0] list_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q   <= 1'b0;
+      list_ptr_q <= '0;
+    end else begin
+      if (failing) failed_q <= 1'b1;
+      if (slots_q[SLOT_COL].valid && !u_dut.rep_col_q) list_ptr_q[col_seq] <= tail;
+    end
+  end
+
+  // Rows that the window will mark owed for an alert on its way: on the PHY
+  // in the failing cycle at or after the failing slot, or in the cycle after
+  // it. These are the rows whose commands the stack dropped and the window
+  // does not owe yet.
+  logic [WIN_DEPTH-1:0] row_replaying;
+  logic [WIN_DEPTH-1:0] row_covered;
+  logic [WIN_DEPTH-1:0] row_owes;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+      stamp_t age;
+      row_replaying[i] = u_dut.rep_col_q && u_dut.rep_ptr_q == ptr_t'(i);
+      age = row_replaying[i] ? '0 : now - u_dut.u_window.rows_q[i].col_stamp;
+      row_covered[i] = row_valid[i] && col_valid[i] && !col_old[i]
+                       && ((alert_q.valid && age == stamp_t'(1) && alert_q.slot <= 2'(SLOT_COL))
+                           || (u_dut.alert_q.valid && (age == stamp_t'(1)
+                                                       || (age == stamp_t'(2)
+                                                           && u_dut.alert_q.slot <= 2'(SLOT_COL)))));
+      row_owes[i] = row_valid[i] && col_valid[i] && (col_owed[i] || row_replaying[i] || row_covered[i]);
+    end
+  end
+
+  // The list against the window: an owed list entry sits in the row taken
+  // for it, with its bank, row and sequence number, and that row is owed, on
+  // the PHY as a replay, or covered by an alert on its way. Every such row
+  // is the row of an owed list entry. Owed entries are among the last three
+  // picks, and their rows are in the order of their picks.
+  logic                 list_ok;
+  logic [ListDepth-1:0][ListW-1:0] list_dist;
+
+  always_comb begin
+    list_ok = 1'b1;
+    for (int unsigned j = 0; j < ListDepth; j++) begin
+      ptr_t p;
+      p = list_ptr_q[j];
+      list_dist[j] = pick_seq - ListW'(j) - 1'b1;
+      if (list_owed_q[j]) begin
+        if (32'(p) >= WIN_DEPTH || !row_owes[p]) list_ok = 1'b0;
+        if (u_dut.u_window.rows_q[p].col_tag.rd.entry[ListW-1:0] != ListW'(j)) list_ok = 1'b0;
+        if (u_dut.u_window.rows_q[p].col_cmd.bank[0] != list_bank_q[j]) list_ok = 1'b0;
+        if (u_dut.u_window.rows_q[p].col_row != row_t'(list_row_q[j])) list_ok = 1'b0;
+        if (list_dist[j] > ListW'(2)) list_ok = 1'b0;
+      end
+    end
+    // Every pick after an owed one is owed too, or is on the PHY for the
+    // first time and is dropped there
+    for (int unsigned j = 0; j < ListDepth; j++) begin
+      for (int unsigned l = 0; l < ListDepth; l++) begin
+        if (list_owed_q[j] && list_owed_q[l] && list_dist[j] > list_dist[l]
+            && row_offset(list_ptr_q[j], head) >= row_offset(list_ptr_q[l], head))
+          list_ok = 1'b0;
+        if (list_owed_q[j] && !list_owed_q[l] && list_dist[j] > list_dist[l]
+            && !(slots_q[SLOT_COL].valid && !u_dut.rep_col_q && col_seq == ListW'(l)))
+          list_ok = 1'b0;
+      end
+    end
+    for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
+      logic [ListW-1:0] e;
+      stamp_t           age;
+      e = u_dut.u_window.rows_q[i].col_tag.rd.entry[ListW-1:0];
+      age = now - u_dut.u_window.rows_q[i].col_stamp;
+      // A live row was on the PHY one to three cycles ago, or is now as a replay
+      if (row_valid[i] && col_valid[i] && !col_old[i] && !row_replaying[i]
+          && !(age >= stamp_t'(1) && age <= stamp_t'(3)))
+        list_ok = 1'b0;
+      if (row_owes[i] && !(list_owed_q[e] && list_ptr_q[e] == ptr_t'(i))) list_ok = 1'b0;
+      // Rows of column commands hold the open row of their bank
+      if (row_valid[i] && col_valid[i] && u_dut.u_window.rows_q[i].col_row[ROW_W-1:1] != '0)
+        list_ok = 1'b0;
+    end
+    // The first marked command, while owed, is its list entry
+    if (first_owed_q && !(list_owed_q[first_seq_q] && here[0] && list_ptr_q[first_seq_q] == row[0]))
+      list_ok = 1'b0;
+  end
+
+  // One command per cycle on the PHY, each in its slot, to bank 0 or 1
+  logic slots_ok;
+
+  always_comb begin
+    slots_ok = 1'b1;
+    if (32'(slots_q[0].valid) + 32'(slots_q[1].valid) + 32'(slots_q[2].valid)
+        + 32'(slots_q[3].valid) > 1)
+      slots_ok = 1'b0;
+    if (slots_q[SLOT_PRE].valid && !(slots_q[SLOT_PRE].cmd == CMD_PREA
+                                     || (slots_q[SLOT_PRE].cmd == CMD_PRE
+                                         && slots_q[SLOT_PRE].bank[BANK_W-1:1] == '0)))
+      slots_ok = 1'b0;
+    if (slots_q[SLOT_ACT].valid && !(slots_q[SLOT_ACT].cmd == CMD_ACT
+                                     && slots_q[SLOT_ACT].bank[BANK_W-1:1] == '0
+                                     && slots_q[SLOT_ACT].row[ROW_W-1:1] == '0))
+      slots_ok = 1'b0;
+    if (slots_q[SLOT_COL].valid && slots_q[SLOT_COL].bank[BANK_W-1:1] != '0) slots_ok = 1'b0;
+  end
+
+  // Phase of the recovery, by the cycles since the last failure F: the
+  // alert in the stack's register in F + 1 and in the engine's in F + 2,
+  // the clearing write requested in F + 3, on the PHY in F + 4 with the
+  // precharge-all requested, and the precharge-all on the PHY in F + 5 with
+  // the engine replaying. The window has a free row for the clearing write,
+  // because the stack fails no command while the window has no room.
+  logic phase_ok;
+  logic replay_any;
+
+  assign replay_any = (row_valid & col_valid & col_owed) != '0;
+
+  always_comb begin
+    phase_ok = 1'b1;
+    if (failed_q) begin
+      if (alert_q.valid != (fail_wait_q == WaitW'(0))) phase_ok = 1'b0;
+      if (u_dut.alert_q.valid && fail_wait_q > WaitW'(1)) phase_ok = 1'b0;
+      if (fail_wait_q == WaitW'(1) && !u_dut.alert_q.valid) phase_ok = 1'b0;
+      if (fail_wait_q == WaitW'(2) && u_dut.state_q != StateClear) phase_ok = 1'b0;
+      if (fail_wait_q == WaitW'(3) && u_dut.state_q != StatePrea) phase_ok = 1'b0;
+      if (fail_wait_q == WaitW'(4) && !(u_dut.state_q == StateReplay && slots_q[SLOT_PRE].valid
+                                        && slots_q[SLOT_PRE].cmd == CMD_PREA))
+        phase_ok = 1'b0;
+      if (fail_wait_q >= WaitW'(4) && (error_q || u_dut.u_window.dropping_q)) phase_ok = 1'b0;
+      if (fail_wait_q >= WaitW'(4) && list_owed_q != '0 && u_dut.state_q != StateReplay)
+        phase_ok = 1'b0;
+      if (fail_wait_q >= WaitW'(3) && u_dut.cur_valid_q != replay_any) phase_ok = 1'b0;
+      if (fail_wait_q <= WaitW'(3) && 32'(count) > 32'(fail_wait_q) + WIN_DEPTH - u_dut.u_window.Reserve)
+        phase_ok = 1'b0;
+    end else begin
+      if (alert_q.valid || u_dut.alert_q.valid || error_q || list_owed_q != '0 || first_owed_q)
+        phase_ok = 1'b0;
+    end
+  end
+
+  // Ranking: until the engine replays, the limit is at least the base plus
+  // the cost of the owed commands from closed banks. From the precharge-all
+  // on, the cycles since the failure plus the cost of the commands still
+  // ahead, from the bank state after the commands on the PHY, stay below the
+  // limit. Each command of the engine takes one off that cost.
+  logic [ListDepth-1:0] rank_owed;
+  logic [WaitW-1:0]     closed_cost;
+  logic [WaitW-1:0]     rank_cost;
+  logic                 rank_ok;
+
+  always_comb begin
+    rank_owed = list_owed_q;
+    if (slots_q[SLOT_COL].valid) rank_owed[col_seq] = 1'b0;
+  end
+
+  assign closed_cost = owed_cost(list_owed_q, list_bank_q, list_row_q, first_seq_q, pick_seq, '0, '0);
+  assign rank_cost = owed_cost(rank_owed, list_bank_q, list_row_q, first_seq_q, pick_seq,
+                               open_next, row_next);
+
+  always_comb begin
+    rank_ok = 1'b1;
+    if (first_owed_q) begin
+      if (fail_wait_q <= WaitW'(3)
+          && RankW'(replay_limit_q) < RankW'(ReplayBase) + RankW'(closed_cost))
+        rank_ok = 1'b0;
+      if (fail_wait_q >= WaitW'(4)
+          && RankW'(fail_wait_q) + RankW'(rank_cost) >= RankW'(replay_limit_q))
+        rank_ok = 1'b0;
+    end
+  end
+
+  ret_rank_slots: assert property (@(posedge clk_i) disable iff (!rst_ni) (slots_ok));
+  ret_rank_list: assert property (@(posedge clk_i) disable iff (!rst_ni) (list_ok));
+  ret_rank_phase: assert property (@(posedge clk_i) disable iff (!rst_ni) (phase_ok));
+  ret_rank_limit: assert property (@(posedge clk_i) disable iff (!rst_ni) (rank_ok));
 
 endmodule
