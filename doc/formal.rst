@@ -30,9 +30,9 @@ covers the case. Any result other than PASS (a failure, a time-out after
 20 minutes, a tool error) fails the target, except for the proofs listed in
 ``FORMAL_KNOWN`` of ``dv/formal/formal.mk``. These run with a 5-minute limit
 and report ``KNOWN`` while they are not proved and ``FIXED`` once they pass,
-and neither result fails the target. The three retry proofs start from one
-netlist that the target reads and prepares once, because reading the retry
-engine takes about a minute.
+and neither result fails the target. No proof is listed at present. The
+three retry proofs start from one netlist that the target reads and prepares
+once, because reading the retry engine takes about a minute.
 
 Results
 -------
@@ -65,7 +65,8 @@ Proof                Properties                Engine   Depth     Result    Time
                      strengthening
 ``retry-once``       ``ret_once``              smtbmc   unbounded PASS      356 s
 ``retry-order``      ``ret_order``             smtbmc   unbounded PASS      354 s
-``retry-replay``     ``ret_replay``            bmc3     30        FAIL      126 s
+``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded PASS      424 s
+                     ranking
 ==================== ========================= ======== ========= ========= ======
 
 The ``refresh-debt`` time is from a run of that proof on its own (see
@@ -73,15 +74,17 @@ Refresh manager below). The whole-target time that follows is from the run
 before it was proved, which took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
-simulation run passed its 20,000 cycles, apart from the known failures of
-``ret_replay`` (see Simulation).
+simulation run passes its 20,000 cycles (see Simulation).
 
 The times of the ``rob`` rows are from a later ``make -j2 formal`` run,
 which took 5 minutes 24 seconds in all, most of it in the two unbounded
-retry proofs. The three retry times are from runs of their own rules on the
-present harness, with three proofs at a time on the shared machine.
-``retry-replay`` fails at step 11 and is listed in ``FORMAL_KNOWN`` (see
-Retry engine, Replay limit).
+retry proofs. The three retry times are from one run of their three rules
+together on the present harness and RTL, ``make -j3 BUILD=build`` with the
+targets ``build/formal/retry-replay.status``, ``retry-once.status`` and
+``retry-order.status`` (7 minutes 18 seconds of wall time in all, with the
+shared read). ``retry-once`` and ``retry-order`` took 102 and 113 seconds
+there, against 356 and 354 seconds on the RTL before the engine's fix.
+``retry-replay`` passes since that fix (see Retry engine, Replay limit).
 
 Harnesses
 ---------
@@ -435,11 +438,12 @@ the fatal limit are off.
 ``ret_once`` and ``ret_order`` are proved unbounded, by k-induction at depth
 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
 ``ret_order`` within 10 minutes, and yices did not finish the induction step
-within 8 minutes, while bitwuzla takes about 6 minutes for each proof with
-three proofs running at once. The harness states these invariants over the
-state of ``ilo_retry`` and proves them with both properties. They name the
-two marked commands as followed commands, and the harness keeps, for each of
-them, the cycles since it was last on the PHY.
+within 8 minutes, while bitwuzla took about 6 minutes for each proof with
+three proofs running at once on the RTL before the engine's fix, and takes
+about 2 minutes on the present RTL. The harness states these invariants
+over the state of ``ilo_retry`` and proves them with each of the three
+properties. They name the two marked commands as followed commands, and the
+harness keeps, for each of them, the cycles since it was last on the PHY.
 
 ==================== ========================================================
 Invariant            Statement
@@ -532,49 +536,155 @@ after the last failure. A failed clearing write or replay is a new last
 failure, and the count starts again with the owed set it leaves.
 
 The harness takes the owed set from the stack, not from the engine. It keeps
-the bank, the row and the owed state of the last eight column commands of
+the bank, the row and the owed state of the last four column commands of
 the picker, by sequence number, which every replay keeps in its tag. One
 failure drops at most the three picks that reach the PHY before the engine
-holds the picker, and the picker stays held until nothing is owed, so eight
-picks hold every owed command. Nothing runs while the stack is in its error
-state, so the owed set is final when the good clearing write reaches it, and
-the limit is taken then.
+holds the picker, and the picker stays held until nothing is owed, so the
+owed commands are among the last three picks (``ret_rank_list`` below proves
+it) and four picks hold every one of them. Nothing runs while the stack is
+in its error state, so the owed set is final when the good clearing write
+reaches it, and the limit is taken then.
 
-``retry-replay`` runs ``abc bmc3`` to depth 30 and fails at step 11, on a
-short case (2 minutes 6 seconds on the shared machine, most of it in
-preparing the netlist and writing the trace). An activate of bank 0 fails
-command parity in cycle 2, and the marked read of bank 0 in cycle 3 and a
-second read of bank 0 in cycle 4 are dropped behind it. The clearing write
-is on the PHY in cycle 6 and the precharge-all in cycle 7, as the rule says.
-The marked read is due in cycle 9, behind an activate in cycle 8, but the
-engine sends the activate in cycle 9 and the read in cycle 11. In cycle 7
-the engine still sees bank 0 open, because its bank state comes from the
-slot registers and does not have the precharge-all yet, so it requests the
-read, which the issue stage refuses. In cycle 9 it does not see its own
-activate yet and requests it again. So the engine loses a cycle after the
-precharge-all and after each of its precharges and activates whenever tRP or
-tRCD is one cycle, which the timing registers allow. With two cycles or more
-the lost cycle hides behind the timer, as in the test timing set. The limit
-follows the rule, so the proof stays failing and is listed in
-``FORMAL_KNOWN``. The RTL has not been changed.
+On the engine before its fix, ``retry-replay`` (then ``abc bmc3`` to depth
+30) failed at step 11. An activate of bank 0 fails command parity in cycle
+2, and the marked read of bank 0 in cycle 3 and a second read of bank 0 in
+cycle 4 are dropped behind it. The clearing write is on the PHY in cycle 6
+and the precharge-all in cycle 7, as the rule says. The marked read is due
+in cycle 9, behind an activate in cycle 8, but the engine sent the activate
+in cycle 9 and the read in cycle 11. It built its requests from the bank
+state registers, which did not yet hold the precharge-all or its own
+precharges and activates, so it asked for the read in cycle 7 and for its
+activate again in cycle 9, and the issue stage refused both. It lost a cycle
+after the precharge-all and after each of its precharges and activates
+whenever tRP or tRCD is one cycle, which the timing registers allow. With two
+cycles or more the lost cycle hid behind the timer, as in the test timing
+set.
 
-Three more runs, which are not part of ``make formal``, show what the limit
-catches. They use copies of the harness and of the RTL in the build folder.
-With the costs raised by the lost cycles (6 to the precharge-all, then 1, 3
-and 5 per owed command), the unchanged engine passes ``abc bmc3`` to depth
-23 and was stopped at the 20-minute limit in step 24, so within that depth
-the lost cycles are the only lateness. A copy of ``ilo_retry`` that holds
-its replay request back for one cycle after every replay grant fails that
-raised limit at step 14, where the second of two owed reads of one row comes
-a cycle late, and fails the limit of the rule at step 11, like the unchanged
-engine.
+The engine now applies the precharge-all, precharge and activate in the slot
+registers (``slots_i``, the commands now on the PHY) to the bank state that
+it reads (``open_now``, and the row of an activate on the PHY in the row
+compare ``cur_hit``). In the case above the activate is on the PHY in cycle
+8 and the read in cycle 9. The same harness on the RTL before the fix still
+fails ``ret_replay`` at step 11 with ``abc bmc3`` (a run outside ``make
+formal``, on a copy of the old ``ilo_retry`` outside the repository, 35
+seconds), so the proof below does not pass by a weaker environment.
 
-The proof is bounded. Where the engine does not fail, each step of
-``abc bmc3`` past step 18 takes about 1.5 times as long as the one before,
-so a passing run to depth 30 would not fit in the 20-minute limit. Once the
-engine meets the rule, ``retry-replay`` needs a smaller depth or an
-unbounded proof, and an unbounded proof needs a ranking of the replays still
-ahead of the owed command as an invariant, which has not been written.
+``retry-replay`` proves ``ret_replay`` unbounded, by k-induction at depth 3
+with ``smtbmc`` and bitwuzla. The property alone is not inductive, so the
+proof also asserts the invariants of ``ret_once`` and ``ret_order`` above
+and four more. They follow every owed command of the list, not only the
+marked ones, and count the phase of a recovery by the cycles W since the
+last failure (``fail_wait_q``). Two registers of the harness serve them: a
+failure since reset, and the window row to which each pick of the list was
+written when it was first on the PHY.
+
+==================== ========================================================
+Invariant            Statement
+==================== ========================================================
+``ret_rank_slots``   at most one command is on the PHY in a cycle, each in
+                     its slot, precharges, activates and column commands go
+                     to bank 0 or 1, and activates carry a one-bit row
+``ret_rank_list``    an owed list entry sits in the row taken for it, with
+                     its bank, row and sequence number, and that row is owed,
+                     on the PHY as a replay, or will be marked by an alert on
+                     its way. Every such row is the row of an owed entry. The
+                     owed entries are among the last three picks, every later
+                     pick is owed too or is on the PHY for the first time,
+                     and their rows are in the order of their picks. A live
+                     row was on the PHY one to three cycles ago, or is now as
+                     a replay, and a column row holds a one-bit row. The
+                     first marked command, while owed, is its list entry
+``ret_rank_phase``   the stack's alert register is valid exactly at W = 0 and
+                     the engine's at W = 1 and never later, the engine is in
+                     its clear state at W = 2 and its precharge-all state at
+                     W = 3, and replays at W = 4 with the precharge-all on
+                     the PHY. From W = 4 on neither the stack nor the window
+                     drops commands, and the engine replays while anything
+                     is owed. From W = 3 on it has a current pick exactly when
+                     a row is owed. Until W = 3 the window holds at most 36 +
+                     W rows. Before the first failure nothing is owed or on
+                     its way
+``ret_rank_limit``   while the first marked command is owed: until W = 3 the
+                     limit is at least 5 plus the cost of the owed list from
+                     closed banks, and from W = 4 on W plus the cost of the
+                     owed commands up to the marked one, without the replay
+                     on the PHY and from the bank state after the commands on
+                     the PHY, is below the limit
+==================== ========================================================
+
+``ret_rank_limit`` is the ranking. At W = 4 the precharge-all has closed
+every bank, so the cost is the one that the limit was taken from, and W plus
+the cost is one below the limit. In each later cycle the engine asks for the
+precharge, activate or column command of the oldest owed row, the harness
+grants it, and the cost falls by one: a precharge turns 3 into 2, an
+activate turns 2 into 1, and the column command takes its 1 off. The later
+commands keep their cost, because it is counted from the bank state that the
+earlier ones leave. Until W = 3 more commands may still be dropped, and the
+limit is taken again with them, or commands may still run, which only lowers
+the cost. A new failure starts the count again.
+
+For this proof only, the stack fails no command while the window reports no
+room (``win_room_o`` low, 36 rows or more; assumption ``ret_env_room``,
+which the sby file removes from the other two tasks). Without it the limit
+does not hold. The clearing write of every restarted recovery takes a window
+row behind the owed rows, which cannot retire before them, so a long chain
+of failing clearing writes fills the window, and the engine then waits in its
+clear state for a free row that never comes. The retry engine document
+gives this as a known limit (the reserve of 12 rows covers 12 restarts while
+an owed row holds the window, and with ``CTRL.ALERT_FATAL`` above 12 a
+longer chain of failing clearing writes waits for rows), but the wait has
+no end, because the rows that it waits for are behind the owed row. A directed
+Verilator run of the harness, outside ``make formal``, shows it: the marked
+read fails in cycle 2 and the next 45 clearing writes fail, the last in
+cycle 182, which fills the 48 rows. The next clearing write is due in cycle
+186 and was not sent by cycle 2000. With 44 failing clearing writes the read
+is replayed. The harness starts a recovery with about four rows in the
+window, so more than 30 restarts in a row come before the assumption
+removes anything. It keeps every case kind (failures in any slot and any
+phase, restarts in the clear, precharge-all and replay states, every bank
+and row pattern) and leaves out only failures once the window is that full.
+
+The proof took these attempts. Each time is the wall time of one run beside
+at most two others. The bounded runs are of the harness before the ranking
+was added.
+
+================================================ ===========================
+Attempt                                          Result
+================================================ ===========================
+``abc bmc3`` to depth 30 (``make`` rule, while   step 20 passed after 244 s,
+listed in ``FORMAL_KNOWN``)                      stopped at the 300 s limit;
+                                                 steps 18 to 20 took 42, 54
+                                                 and 88 s
+``abc bmc3`` with glucose or CaDiCaL, after      step 20 after 259 and 251 s
+``scorr`` and ``dc2``
+``smtbmc yices``, bounded                        step 17 after 91 s, each
+                                                 step about twice the last
+``btor btormc``, bounded                         bound 15 after 2 minutes
+``abc pdr`` on ``ret_replay`` alone              frame 8 after 8 minutes,
+                                                 stopped
+k-induction (``smtbmc bitwuzla``, depth 3),      PASS, 1040 s
+list of eight picks
+the same, with the invariants of ``ret_once``    PASS, 925 s
+and ``ret_order`` assumed instead of proved
+the same, list of four picks                     PASS, 547 s on its own,
+                                                 424 s in ``make``
+k-induction (``smtbmc yices``, depth 3), list    no result after 18 minutes,
+of eight picks                                   stopped
+================================================ ===========================
+
+So the proving of ``ret_once`` and ``ret_order`` is not what takes the
+time, and ``retry-replay`` proves every invariant it uses. At depth 2 the
+invariants of those two are not inductive (``ret_inv_rows`` fails), so the
+depth stays 3.
+
+Every induction failure on the way was read from its trace. Three started
+from states that cannot be reached and needed an invariant: an owed pick
+whose later picks had run, two commands on the PHY at once, and a valid row
+stamped in the present cycle. One came from an invariant stated too
+strongly: two failures one cycle apart leave both alert registers valid, so
+the engine's alert is valid at W = 0 too. A check that a column command on
+the PHY carries a valid tag was dropped, because it needs an invariant on
+the tags of the rows and the ranking does not use it.
 
 Simulation
 ----------
@@ -587,11 +697,13 @@ beats and a rare fatal error, the retry engine a command failure about every
 60 cycles. There the older marked command also fails on its first time on
 the PHY in half the cases, a clearing write fails now and then while it is
 owed, and the retry harness alone is reset every 400 cycles or so, so that
-``ret_replay`` checks 24 replays of the marked command with seed 1.
-``ret_replay`` fails there as in the proof, in 37 cycles of the run. It is
-listed in ``FV_SIM_KNOWN`` of ``dv/formal/formal.mk``, so the run goes on
-past its failures and reports their count, and any other failing assertion
-still fails the target.
+``ret_replay`` checks 24 replays of the marked command with seed 1. Since
+the engine's fix ``ret_replay`` passes there, as do the invariants of the
+replay limit, and the retry stimulus fails no command while the window has
+no room, as ``ret_env_room`` requires. ``FV_SIM_KNOWN`` of
+``dv/formal/formal.mk`` lists assertions that fail on the design as it
+stands, so that the run goes on past them and reports their count. It is
+empty at present, and any failing assertion fails the target.
 
 What is not proved
 ------------------
@@ -599,6 +711,8 @@ What is not proved
 The scheduler queues and pickers, the issue stage, the data paths and the
 channel as a whole are not proved. The retry engine is proved only for
 command-parity alerts and with every spacing at one cycle, and its replay
-limit does not hold (see Replay limit). Their ordering and loss rules are checked by
-the scoreboard of the top-level tests and, for the recovery protocol, by the
-Murphi models (recovery model document).
+limit only while the stack fails no command when the window has no room, so
+the endless wait of a full window is not covered (see Replay limit). Their
+ordering and loss rules are checked by the scoreboard of the top-level tests
+and, for the recovery protocol, by the Murphi models (recovery model
+document).
