@@ -83,8 +83,10 @@ together on the present harness and RTL, ``make -j3 BUILD=build`` with the
 targets ``build/formal/retry-replay.status``, ``retry-once.status`` and
 ``retry-order.status`` (7 minutes 18 seconds of wall time in all, with the
 shared read). ``retry-once`` and ``retry-order`` took 102 and 113 seconds
-there, against 356 and 354 seconds on the RTL before the engine's fix.
-``retry-replay`` passes since that fix (see Retry engine, Replay limit).
+there, against 356 and 354 seconds on the RTL before the engine's fix. A
+second run of the same rules took 376, 87 and 94 seconds (6 minutes 29
+seconds in all). ``retry-replay`` passes since that fix (see Retry engine,
+Replay limit).
 
 Harnesses
 ---------
