@@ -563,9 +563,9 @@ cycles or more the lost cycle hid behind the timer, as in the test timing
 set.
 
 The engine now applies the precharge-all, precharge and activate in the slot
-registers (``slots_i``, the commands now on the PHY) to the bank state that
-it reads (``open_now``, and the row of an activate on the PHY in the row
-compare ``cur_hit``). In the case above the activate is on the PHY in cycle
+registers (``slots_i``, the commands now on the PHY) to every bank that it
+looks up, and takes the row of an activate on the PHY into its row compare
+(``cur_hit``). In the case above the activate is on the PHY in cycle
 8 and the read in cycle 9. The same harness on the RTL before the fix still
 fails ``ret_replay`` at step 11 with ``abc bmc3`` (a run outside ``make
 formal``, on a copy of the old ``ilo_retry`` outside the repository, 35
