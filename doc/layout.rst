@@ -115,15 +115,16 @@ them in ``syn/budgets`` (``<unit>.WC.sdc`` with the max delays and
 ``<unit>.BC.sdc`` with the min delays). A unit is laid out against its
 committed files, so its layout depends on its own RTL and budgets, and not
 on the exact timing of every other unit. ``make pnr-budgets`` derives the
-budgets of the present RTL into ``build/pnr/budgets``, moves each delay by
-25 ps toward the tight side and rounds it outward to a 5 ps grid. The guard
-therefore lies between 25 and 29.9 ps.
+budgets of the present RTL into ``build/pnr/budgets``, moves each max
+delay by 25 ps toward the tight side and rounds every delay outward to a
+5 ps grid. The setup guard therefore lies between 25 and 29.9 ps, and the
+hold budgets have only the grid.
 
 ============ ============================ =====================================
 Corner       Port                         Committed delay
 ============ ============================ =====================================
 WC           input and output (``-max``)  derived + 25 ps, rounded up to 5 ps
-BC           input and output (``-min``)  derived - 25 ps, rounded down to 5 ps
+BC           input and output (``-min``)  derived, rounded down to 5 ps
 ============ ============================ =====================================
 
 At the slow corner a larger delay is tighter in both directions. An input
@@ -133,10 +134,21 @@ corner a smaller delay is tighter in both directions. An input arrives
 earlier, and an output's min delay is the negative of the hold requirement
 at the port, so a smaller one makes the unit hold the output longer. For
 example, an input that the whole build gives 1,234.5 ps at WC and 12.3 ps
-at BC is committed with 1,260 ps and -15 ps. Bits with no timed path stay
+at BC is committed with 1,260 ps and 10 ps. Bits with no timed path stay
 ``ilo_untimed``, and the reduced scheduler keeps its budgets by port name.
 Each file begins with a line that names ``syn/check_budgets.py`` and
 ``make pnr-budgets``.
+
+The hold budgets first had the same 25 ps guard. A guard at both ends of a
+path that only passes through a unit counts twice, and ``ilo_enq`` passes
+the 512 bits of the merged line straight from ``wr_line_data_i`` to
+``fill_data_o``. Its clock-tree step then met 555 hold violations of about
+34 ps and stopped at the resizer's buffer limit (``RSZ-0060``) after 110
+hold buffers. A setup guard costs logic depth, which the RTL can give back,
+while a hold miss between units is mended with delay cells where the units
+meet, so we keep the guard for setup only. On a feed-through the setup guard
+also counts twice, and the APB path of ``ilo_regs`` from ``apb_i`` to
+``apb_o`` carries 50 ps more than in the block (Results).
 
 ``make pnr-budget-check`` (``syn/check_budgets.py check``) derives the
 budgets of the present RTL again, without the guard, and compares every

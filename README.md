@@ -90,7 +90,8 @@ and `make mutants`).
 | `make mutants` | each row of the mutant table `dv/mutants/mutants.tsv` against the unit test run that kills it, or its eqy proof (`doc/mutants.rst`) |
 | `make synth` | synthesis of the large build in the ASAP7 flow and timing before placement (outside CI) |
 | `make synth-unit` | synthesis and timing of one unit, for example `UNIT=ilo_channel UNIT_BUILD=small` (outside CI) |
-| `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, with port budgets from the whole build. Each `make pnr-<unit>` writes a result record (`syn/pnr_records`) with a hash over its inputs; `make pnr` lays out every unit whose record is missing, failing or stale and passes only when every record is current and passing (outside CI, `doc/layout.rst`) |
+| `make pnr` | layout of the small build in the ASAP7 flow, unit by unit, against the committed port budgets in `syn/budgets`. It first checks those budgets against the present RTL, then lays out every unit whose record (`syn/pnr_records`, with a hash over its inputs) is missing, failing or stale, and passes only when every record is current and passing. `make pnr-<unit>` lays out one unit (outside CI, `doc/layout.rst`) |
+| `make pnr-budgets`, `make pnr-budget-check` | port budgets of every unit from the timing of the whole small build, with a 25 ps setup guard, written to `syn/budgets` for the units whose contract is broken; the check fails on any port bit tighter now than its committed budget (outside CI) |
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
@@ -118,6 +119,7 @@ Figures from `make test` on the large build with the test timing set
 | idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 82 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency over a clean read of another column of its row, worst of 8 pairs that met no maintenance | 4 cycles | at most 6 | `ecc_latency` |
 | alert to first replayed command (both builds) | 22 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
+| replayed commands with every spacing at one cycle, each in the first cycle the replay rule allows (interface specification, Alert recovery) | all, 0 off their cycle (large and small, seeds 1 and 2) | all | `alert_replay_tight` |
 | alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before), worst of seeds 1 and 2 | 57 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait with no refresh issued during it | 6 cycles (8 with one) | at most max(ALERT_LAT, WPE_LAT) + 4 = 10, and as much again per refresh issued during the wait | `lock_wait` |
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
@@ -149,24 +151,19 @@ Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 is a `return` inside a function, because Verilator 5.052 places their
 counter after the return and never counts them.
 
-The synthesis figures below are from the RTL before the pick blocks of the
-issue stage were registered and the refresh manager changed. `make synth`
-was started once on the present RTL and stopped by hand after 98 minutes,
-still mapping the read queue beside a CI run, so it has no figures yet
-(Known issues).
-
 Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
 setup uncertainty, before placement; `doc/synthesis.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| cells, area | 1,025,872 cells, 141,423.0 um2 (506,474 cells per channel) | none |
+| cells, area | 1,014,648 cells, 139,903.4 um2 (500,862 cells per channel) | none |
 | RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
 | worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
-| worst register-to-register slack | +271.0 ps (issue stage, bank state, timing, retry engine, issue stage, sequencer grant into its step register) | positive |
-| stage-two pick (slot registers through the queues back to the slot registers) | +307.1 ps | positive |
-| largest units per channel | read queue 155,864 cells, write queue 68,481, bank state 43,117, reorder buffer 42,278, hazard chains 41,909 | none |
+| worst register-to-register slack | +283.7 ps (issue stage, bank state, timing, retry engine, issue stage, into the retry engine's look-ahead) | positive |
+| stage-two pick (slot registers through the queues back to the slot registers) | +333.1 ps | positive |
+| largest units per channel | read queue 151,240 cells, write queue 65,656, bank state 43,016, reorder buffer 42,278, hazard chains 41,824 | none |
+| run time | 1 h 16 min for the channel's mapping, with layouts and a regression beside it | none |
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, port budgets from the timing of the whole small
@@ -191,10 +188,9 @@ many for one layout on this machine. The results are the records in
 | `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_axi_wr`, `ilo_bank_state` | no record: not run on the present RTL | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks), on the RTL before the pick blocks of the issue
-stage were registered and not run again since: `random_recovery` seed 1 with link errors added
+document, Netlist checks), on the present RTL: `random_recovery` seed 1 with link errors added
 runs on the synthesized netlist under the top-level testbench in Verilator
-and passes with the same 17,528 cycles, 14 alerts and 36 link retries as the
+and passes with the same 17,325 cycles, 11 alerts and 21 link retries as the
 RTL. Started from unknown values in Icarus, the netlist leaves reset with
 every checked control output known for 2,000 cycles (pass). Verilator runs
 the flops of the netlist from our nonblocking models
@@ -261,14 +257,10 @@ Targets and features:
   routing on the older RTL, has not been laid out since its pick blocks were
   registered. Any RTL change moves the whole build's budgets by a few ps on
   most ports, so every record goes stale with it.
-- `make synth` of the large build has not been run to the end on the
-  present RTL (stopped after 98 minutes, see Measured results), so its
-  figures are those of the RTL before the pick blocks of the issue stage
-  were registered.
 - The large build's margin before placement does not cover the wire loss.
-  Its worst register-to-register slack is +271.0 ps (sequencer grant into
-  its step register), the stage-two pick +307.1 ps and the retry engine's
-  look-ahead +330.6 ps (`make synth`), while after global routing in the
+  Its worst register-to-register slack is +283.7 ps (into the retry
+  engine's look-ahead), the stage-two pick +333.1 ps and the sequencer
+  grant +353.3 ps (`make synth`), while after global routing in the
   small build the retry engine's worst flop-to-flop endpoints lost a median
   of 769.7 ps and the scheduler's 354.2 ps (`make pnr-grt-ilo_retry`,
   `make pnr-grt-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
@@ -276,7 +268,7 @@ Targets and features:
   grant off its status) raised the worst path from +129.7 ps. A second
   round was not made, and why the large units lose so much was not
   found.
-- The logic of the large build is still large: 506,391 cells per channel
+- The logic of the large build is still large: 500,862 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
   cells when the per-entry bank selects and compares gave way to one bank
   decode per entry and stage-two compares (Scheduler document,
@@ -308,21 +300,11 @@ Targets and features:
   commands in 69 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
-- `retry-replay` of `make formal` fails and is listed in `FORMAL_KNOWN`, and
-  its assertion `ret_replay` in `FV_SIM_KNOWN` of `formal-sim`. Its limit
-  follows the replay rule of the specification: with every spacing at one
-  cycle, the clearing write comes three cycles after the alert and the
-  precharge-all one cycle later, and each owed command up to the watched one
-  then adds one, two or three cycles. The retry engine builds its requests
-  from the bank state of the slot registers, which does not yet hold its own
-  last command. So with tRP or tRCD of one cycle it loses a cycle after the
-  precharge-all and after each of its precharges and activates, and the
-  watched read comes two cycles late at step 11 of the bounded run (bmc3,
-  depth 30). Spacings of two cycles or more, as in the test timing set, hide
-  it, and the RTL was not changed. The retry proofs run with every spacing at
-  one cycle, for command-parity alerts only, and the refresh proof with
-  tREFI scaled to 1,024 cycles and its environment's bounds scaled with it
-  (`doc/formal.rst`).
+- The retry proofs run with every spacing at one cycle, for command-parity
+  alerts only, and the refresh proof with tREFI scaled to 1,024 cycles and
+  its environment's bounds scaled with it (`doc/formal.rst`). The replay
+  limit of `retry-replay` is proved only while the stack fails no command
+  once the window has no room (next item).
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
