@@ -55,7 +55,7 @@ report. The script prints whether the 2,500 ps target is met.
 
 To run the flow on another tree, check it out and run ``make synth`` at its
 top. It needs the flow at ``FLOW_HOME`` (``/opt/orfs/flow`` by default) and
-takes about 72 minutes on the 8-core machine (see the results). It is run by
+takes well over an hour on the 8-core machine (see the results). It is run by
 hand and not in CI.
 
 Mapping settings
@@ -181,135 +181,172 @@ timing step from ``/usr/bin/time`` in ``syn/synth.mk``.
 Results of make synth
 ---------------------
 
-The figures below and under Replay and sequencer grants are from ``make synth`` on the
-RTL before the pick blocks of the issue stage were registered and the
-refresh manager kept a bank with a refresh on the PHY out of its candidates
-(the bank state and issue document, Issue stage and Refresh). ``make synth``
-was started once on the present RTL and stopped by hand after 98 minutes,
-while ABC was still mapping ``u_sched.u_rdq`` beside a CI run, so the present
-RTL has no whole-build figures. The unit run of the scheduler
-(``make synth-unit UNIT=ilo_sched UNIT_BUILD=small``) with a 1,000 ps input
-budget went from -803.5 ps, starting at ``block_i``, to -783.0 ps, now
-starting at ``slots_i``, and its worst path through ``block_i`` from
--803.5 to -497.2 ps.
+The figures below are from one ``make synth`` run on the present RTL,
+started from a clean build folder, so every step ran. Since the last whole
+run (Replay and sequencer grants), the pick blocks of the issue stage were
+registered, the refresh manager keeps a bank with a refresh on the PHY out
+of its candidates (the bank state and issue document, Issue stage and
+Refresh), and the retry engine looks up its banks through the slot
+registers (the retry document, Alert recovery). Over the first two
+changes the scheduler alone (``make synth-unit UNIT=ilo_sched
+UNIT_BUILD=small`` with a 1,000 ps input budget) went from -803.5 ps to
+-783.0 ps. Its worst path now starts at ``slots_i`` instead of ``block_i``,
+and its worst path through ``block_i`` went to -497.2 ps.
 
-The channel was mapped once by the full target. The register block then changed (its
-address decode moved into the APB setup phase), so the top alone was mapped
-again and joined, and the timing step and ``check_synth.py`` were run again,
-with the last three commands of the target. The channel netlist does not
-contain the register block, so it is the one a fresh run makes.
+The Before columns hold the figures that this section gave until now. They
+come from the ``make synth`` run on the RTL before the replay and sequencer
+grant changes, because only the worst paths of the run after those changes
+were kept (Replay and sequencer grants).
 
-=========================== ========== ===========
-Step                        Run time   Peak memory
-=========================== ========== ===========
-channel read                0:27       0.61 GiB
-channel synthesis           54:39      1.68 GiB
-top read                    0:03       0.36 GiB
-top synthesis               0:19       0.18 GiB
-join (read and netlists)    0:01       0.03 GiB
-netlist to database         0:48       2.58 GiB
-timing (``sta.tcl``)        3:57       4.23 GiB
-=========================== ========== ===========
+The run was made on the 8-core machine with other work beside it (unit
+layouts, a top-level regression and formal proofs), so its run times are
+those of a loaded machine. By the flow's log, the channel synthesis had
+50 minutes of CPU time and got 65 % of one core on average.
 
-The whole target takes about an hour on the 8-core machine, nearly all of
-it in the mapping of the channel, and most of that in ``u_sched.u_rdq``.
+=========================== ========== =========== ========== ===========
+Step                        Run time   Peak memory Run time   Peak memory
+                                                   before     before
+=========================== ========== =========== ========== ===========
+channel read                0:32       0.61 GiB    0:27       0.61 GiB
+channel synthesis           1:16:41    1.65 GiB    54:39      1.68 GiB
+top read                    0:03       0.36 GiB    0:03       0.36 GiB
+top synthesis               0:16       0.18 GiB    0:19       0.18 GiB
+join (read and netlists)    0:01       0.03 GiB    0:01       0.03 GiB
+netlist to database         0:33       2.56 GiB    0:48       2.58 GiB
+timing (``sta.tcl``)        3:25       4.18 GiB    3:57       4.23 GiB
+=========================== ========== =========== ========== ===========
 
-The build has 1,025,689 cells, 95,033 flops and 141,448.4 um2 of cell and
-macro area. Each channel has 506,391 cells and 69,892.2 um2 by the Yosys
-report, and the top outside the channels has 12,907 cells. Both channels
-come from one netlist, so the table gives channel 0. Areas are cell
-outlines in the database. The macros of each RAM count in its wrapper.
+The steps add up to 81:31, against about an hour before and 54 minutes
+for the run after the grant changes. Nearly all of it is the mapping of the
+channel, which took 22 minutes longer than before, and ABC had 84 % of its
+CPU time. We cannot tell from these runs how much of the increase comes
+from the RTL and how much from the load. Peak memory stayed within
+0.05 GiB of the earlier run in every step.
 
-=================================== ======= ====== =========
-Unit (under ``g_pc[0].u_channel``)  Cells   Flops  Area um2
-=================================== ======= ====== =========
-``u_sched.u_rdq``                   155,864 10,791 18,908.0
-``u_sched.u_wrq``                   68,481  3,333  7,989.4
-``u_bank_state``                    43,117  3,072  4,919.6
-``u_axi_rd.u_rob``                  42,278  6,741  8,024.2
-``u_sched.u_hazard``                41,909  5,229  5,493.5
-``u_retry.u_window``                31,129  5,210  4,314.5
-``u_retry``                         26,330  258    2,473.4
-``u_rd_return.u_dec``               24,664  5,330  4,424.4
-``u_timing``                        11,007  650    1,272.6
-``u_rd_return``                     10,468  1,717  1,384.6
-``u_wr_data``                       7,560   1,368  1,132.3
-``u_axi_wr``                        7,166   1,261  1,007.1
-``u_wr_data.u_enc``                 6,359   0      969.4
-``u_refresh``                       6,172   564    718.0
-``u_sched``                         6,041   246    613.2
-``u_cmd_issue``                     4,806   204    534.5
-``u_refresh`` arbiters (2)          4,070   128    408.0
-pickers of ``u_sched`` (6)          3,506   0      336.0
-``u_retry`` searches and events     1,623   101    475.2
-other units                         3,802   453    474.9
-RAM wrappers with macros            39      34     4,660.6
-=================================== ======= ====== =========
+``make synth`` gives 1,014,648 cells and 139,903.4 um2 of cell and macro
+area by the Yosys reports, and 95,175 flops (1,025,689 cells,
+141,448.4 um2 and 95,033 flops before). Each channel has 500,862 cells and
+69,118.4 um2 by the Yosys report (506,391 cells and 69,892.2 um2 before),
+and the top outside the channels has 12,924 cells (12,907 before). Both
+channels come from one netlist, so the table gives channel 0. Areas in the
+table are cell outlines in the database. The macros of each RAM count in
+its wrapper.
+
+=================================== ======= ====== ========= ============
+Unit (under ``g_pc[0].u_channel``)  Cells   Flops  Area um2  Cells before
+=================================== ======= ====== ========= ============
+``u_sched.u_rdq``                   151,240 10,791 18,324.5  155,864
+``u_sched.u_wrq``                   65,656  3,333  7,674.5   68,481
+``u_bank_state``                    43,016  3,072  4,913.7   43,117
+``u_axi_rd.u_rob``                  42,278  6,741  8,024.2   42,278
+``u_sched.u_hazard``                41,824  5,229  5,469.9   41,909
+``u_retry.u_window``                31,086  5,211  4,272.1   31,129
+``u_retry``                         26,753  258    2,500.4   26,330
+``u_rd_return.u_dec``               24,664  5,330  4,424.4   24,664
+``u_timing``                        11,173  650    1,283.8   11,007
+``u_rd_return``                     10,468  1,717  1,384.6   10,468
+``u_wr_data``                       7,829   1,368  1,164.5   7,560
+``u_axi_wr``                        7,166   1,261  1,007.1   7,166
+``u_refresh``                       6,524   564    751.7     6,172
+``u_wr_data.u_enc``                 6,488   0      978.5     6,359
+``u_sched``                         6,081   246    615.8     6,041
+``u_cmd_issue``                     5,580   274    615.5     4,806
+``u_refresh`` arbiters (2)          4,070   128    408.0     4,070
+pickers of ``u_sched`` (6)          3,506   0      336.0     3,506
+``u_retry`` searches and events     1,623   101    475.2     1,623
+other units                         3,798   453    474.5     3,802
+RAM wrappers with macros            39      34     4,660.6   39
+=================================== ======= ====== ========= ============
+
+The issue stage, whose pick blocks are now registered, grew by 774 cells
+and 70 flops. The refresh manager grew by 352 cells and the retry engine
+by 423. The read and write queues came out 4,624 and 2,825 cells smaller.
 
 The top outside the channels holds ``u_regs`` (3,120 cells, 498 flops),
 its two error logs (3,185 and 3,259 cells, 426 flops each), ``u_phy_seq``
-(1,925 cells, 149 flops) and the two scrubbers (726 cells, 76 flops each).
+(1,963 cells, 149 flops) and the two scrubbers (707 and 681 cells, 76 flops
+each).
 
 Every RAM came out as macros, 90 in all. Per channel these are 9
 ``fakeregfile_64x64`` for the write buffer, 8 ``fakeregfile_128x64`` for
 the reorder buffer, and ``fakeregfile_32x46`` tiles for the merge staging
 RAM (12), the read hold buffer (13) and the retry history (3).
 
-=============================== ==============
-Timing at the slow corner       Value
-=============================== ==============
-worst setup slack               +92.0 ps
-TNS                             0.0 ps
-failing endpoints               0
-worst register-to-register      +129.7 ps
-worst hold slack (ideal clock)  +45.6 ps
-=============================== ==============
+The After grants column is the run in Replay and sequencer grants.
 
-The 2,500 ps target is met before placement, with the 100 ps setup
-uncertainty. The margin is small. The worst path is ``apb_i`` to
-``apb_o`` through the register block (9 levels, +92.0 ps against its 500 ps
-between the two IO budgets). The worst register path starts at the slot
-registers of ``u_cmd_issue`` and runs through ``u_bank_state``,
-``u_timing``, the replay request of ``u_retry`` and the grant of
-``u_cmd_issue`` into the owed marks of ``u_retry.u_window`` (55 levels).
+=============================== ========== ============ ==========
+Timing at the slow corner       This run   After grants Before
+=============================== ========== ============ ==========
+worst setup slack               +92.0 ps   +92.0 ps     +92.0 ps
+TNS                             0.0 ps     0.0 ps       0.0 ps
+failing endpoints               0          0            0
+worst register-to-register      +283.7 ps  +271.0 ps    +129.7 ps
+worst hold slack (ideal clock)  +45.6 ps   not recorded +45.6 ps
+=============================== ========== ============ ==========
+
+``make synth`` still meets the 2,500 ps target before placement, with the
+100 ps setup uncertainty. The worst path is again ``apb_i`` to ``apb_o``
+through the register block (9 levels, +92.0 ps against its 500 ps between
+the two IO budgets).
+
+The worst register-to-register slack went from +271.0 ps to +283.7 ps, but
+that path moved from the sequencer grant to the look-ahead of the retry
+engine, and the worst path ending in ``u_retry`` got worse, from +330.6 ps
+to +283.7 ps. It starts at the slot registers of ``u_cmd_issue`` and runs
+through ``u_bank_state``, ``u_timing``, the replay request of ``u_retry``
+and the grant of ``u_cmd_issue`` into ``chk_valid_q`` of the look-ahead
+(55 levels). Its first gate is an inverter on the slot register's output
+that drives 29 loads and takes 166 ps, one of the nets that the resizer
+has not buffered yet. We have not split the loss between the RTL changes
+(the bank lookup through the slot registers among them) and the spread of
+the flattened mapping from one run to the next.
 
 Worst path ending in each unit of channel 0 that has registers, and the
-units it passes:
+units it passes (``make synth``):
 
-=============================== ========= ==================================================
-Unit                            Slack ps  Route
-=============================== ========= ==================================================
-``u_retry.u_window``            +129.7    issue, bank state, timing, retry, issue, retry, window
-``u_cmd_issue``                 +303.9    issue, sched, rdq, sched, issue
-``u_refresh``                   +335.6    issue, sched, rdq, sched, issue, refresh
-``u_retry``                     +392.3    issue, bank state, timing, retry, issue, retry
-``u_sched.u_wrq``               +593.5    issue, sched, rdq, sched, issue, sched, wrq
-``u_sched``                     +609.8    issue, sched, rdq, sched, issue, sched
-``u_sched.u_rdq``               +642.8    issue, sched, rdq, sched, issue, sched, rdq
-``u_wr_data``                   +658.7    dead pin, read return, write data
-``u_rd_return``                 +941.1    within the unit
-``u_axi_wr.u_aw_queue``         +963.8    port, write front end
-``u_sched.u_hazard``            +990.6    dead pin, read return, sched, hazard
-``u_axi_wr``                    +999.6    port, write front end
-``u_axi_rd.u_rob``              +1,004.5  dead pin, read return, ROB
-``u_axi_rd``                    +1,049.2  port, read front end
-``u_rd_return.u_dec``           +1,081.3  read return, decoder
-``u_retry.u_events``            +1,254.2  regs, retry, window, events
-``u_bank_state``                +1,503.3  issue, bank state
-``u_sched.u_mode``              +1,546.5  wrq, mode
-``u_timing``                    +1,686.2  issue, timing
-``u_dead_pin``                  +1,782.7  within the unit
-``u_enq``                       +1,943.9  ROB, read front end, enqueue
-=============================== ========= ==================================================
+=============================== ========= ========= ==================================================
+Unit                            Slack ps  Before ps Route
+=============================== ========= ========= ==================================================
+``u_retry``                     +283.7    +392.3    issue, bank state, timing, retry, issue, retry
+``u_cmd_issue``                 +333.1    +303.9    issue, sched, rdq, sched, issue
+``u_refresh``                   +404.3    +335.6    issue, sched, rdq, sched, issue, refresh
+``u_sched.u_wrq``               +512.8    +593.5    issue, sched, rdq, sched, issue, sched, wrq
+``u_sched``                     +600.6    +609.8    issue, sched, rdq, sched, issue, sched
+``u_sched.u_rdq``               +610.5    +642.8    issue, sched, rdq, sched, issue, sched, rdq
+``u_wr_data``                   +681.1    +658.7    dead pin, read return, write data
+``u_retry.u_window``            +810.9    +129.7    regs, retry, window
+``u_rd_return``                 +941.1    +941.1    within the unit
+``u_axi_wr.u_aw_queue``         +963.8    +963.8    port, write front end
+``u_axi_wr``                    +999.6    +999.6    port, write front end
+``u_axi_rd.u_rob``              +1,004.4  +1,004.5  dead pin, read return, ROB
+``u_sched.u_hazard``            +1,023.0  +990.6    dead pin, read return, sched, hazard
+``u_axi_rd``                    +1,049.2  +1,049.2  port, read front end
+``u_rd_return.u_dec``           +1,081.3  +1,081.3  read return, decoder
+``u_retry.u_events``            +1,155.9  +1,254.2  window, events
+``u_bank_state``                +1,478.9  +1,503.3  issue, bank state
+``u_sched.u_mode``              +1,510.8  +1,546.5  wrq, mode
+``u_timing``                    +1,711.2  +1,686.2  issue, timing
+``u_dead_pin``                  +1,782.7  +1,782.7  within the unit
+``u_enq``                       +1,943.9  +1,943.9  ROB, read front end, enqueue
+=============================== ========= ========= ==================================================
 
-In the top, the worst paths end in ``u_regs`` (+207.9 ps) and ``u_phy_seq``
-(+273.3 ps). Both start at the slot registers of a channel's
-``u_cmd_issue`` and run through ``u_bank_state``, ``u_timing``,
-``u_retry`` and ``u_cmd_issue`` into the sequencer grant.
+Against the Before column, the paths ending in ``u_retry.u_events``
+(98.3 ps), ``u_sched.u_wrq`` (80.7 ps), ``u_sched.u_mode`` (35.7 ps),
+``u_sched.u_rdq`` (32.3 ps), ``u_bank_state`` (24.4 ps), ``u_sched``
+(9.2 ps) and ``u_axi_rd.u_rob`` (0.1 ps) got worse, besides ``u_retry``.
+Each of them keeps more than 500 ps. The path into ``u_retry.u_window`` now
+starts at the timing registers of ``u_regs``, because the replay grant no
+longer reaches the owed marks (Replay and sequencer grants).
+
+In the top, the worst path ends in ``u_phy_seq`` (+353.3 ps). It starts at
+the slot registers of a channel's ``u_cmd_issue`` and runs through
+``u_bank_state``, ``u_timing``, ``u_retry`` and ``u_cmd_issue`` into the
+sequencer grant. The paths into ``u_regs`` (+691.8 ps) and its error logs
+(+538.6 ps) start at ``apb_i``.
 
 Before placement the delays have no wires, so the layout flow will take
-some of this margin away. The thinnest paths are the replay request of the
-retry engine into its own window and the APB port path.
+some of this margin away. The thinnest paths are the replay request and
+grant into the look-ahead of the retry engine and the APB port path.
 
 First run
 ~~~~~~~~~
@@ -405,10 +442,10 @@ from ``bank_block_i`` and 1,422.9 ps from ``col_block_i``. Added up with
 about 85 ps from clock to flop output, the worst route (slots, ``ok_now``,
 column pick, slot register) comes to about 2,390 ps, which is under 2,500 ps
 by roughly 110 ps before wires and without the cross-unit optimization that
-flattening would give. The run of the whole channel in ``make synth``
-shows the route from the slot registers at +200.3 ps or better, but the
-route that starts at the command window of ``u_retry`` fails (see the
-results above).
+flattening would give. In ``make synth`` on the present RTL the stage-two
+pick from the slot registers through the queues back to them has
++333.1 ps of slack. The worst register path also starts at the slot
+registers but runs through the retry engine (see the results above).
 
 Netlist checks
 --------------
@@ -419,7 +456,7 @@ entries, 32 reorder slots, ``ADDR_W=29``) is also checked as a gate netlist.
 ``syn/small.mk`` (``FLOW_VARIANT=small``, in ``build/small``, which
 ``make pnr`` also uses for its port budgets) and then
 runs two checks on ``results/asap7/ilo_hbmc/small/1_2_yosys.v``. Mapping
-takes about 7 minutes, so ``NETLIST=<path>`` checks an existing netlist
+takes about 9 minutes, so ``NETLIST=<path>`` checks an existing netlist
 instead and skips it. The cells are simulated with the ASAP7 models of the
 flow (``*RVT*.v`` and ``empty.v`` in ``platforms/asap7/verilog/stdcell``),
 except the flops under Verilator (below), and the register-file macros with
@@ -499,22 +536,32 @@ separate from those of ``make test`` and without coverage.
 Results of make netlist-check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist checked here was mapped by the flow step that
-``make netlist-synth`` runs, from the RTL of this release, in the
-``build/small`` of a ``make pnr`` run. It has 10,420 flops with an
-asynchronous reset (``DFFASRHQNx1``), 16,175 without one (``DFFHQx4``) and
-49 register-file macros. ``make netlist-check`` was run with ``NETLIST=``
-pointing at a copy of it and passed.
+The netlist checked here was mapped from the present RTL by the flow's
+synthesis with ``syn/small.mk``, the step that ``make netlist-synth`` runs.
+``make netlist-check`` then found it up to date, wrote only its
+database (34 s) and ran both checks, which passed. The netlist has 10,440
+flops with an asynchronous reset (``DFFASRHQNx1``), 16,175 without one
+(``DFFHQx4``) and 49 register-file macros, against 10,420, 16,175 and 49
+in the netlist checked before.
 
 ================================== ========= =====================================================
 Step                               Result    Figures
 ================================== ========= =====================================================
-``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,528 cycles as on the
-                                             RTL, 14 alerts with 14 replays, 36 link retries,
-                                             8 s of simulation after a 27:04 build at 4.5 GB peak
-``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 34 commands, 0 unknown outputs,
-                                             232 s of simulation
+``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,325 cycles as on the
+                                             RTL, 11 alerts, 10 replay lines, 21 link retries,
+                                             10 s of simulation after a 15:43 build at 4.3 GiB
+                                             peak
+``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 6 cycles of initialization
+                                             request, 34 commands, 0 unknown outputs, 184 s of
+                                             simulation
 ================================== ========= =====================================================
+
+The testbench prints a replay line only for a recovery in which a dropped
+read or write was executed again, which is why there are fewer lines than
+alerts. The netlist checked before, from older RTL, gave 17,528 cycles,
+14 alerts and 36 link retries in ``make netlist-sim`` after a 27:04 build,
+and 232 s in ``make netlist-reset``. Both netlists matched the RTL run of
+their own tree.
 
 Verilator runs the two flop types from ``syn/models/asap7_dff.v``, not from
 the PDK's UDP tables, and the Icarus check keeps the PDK models. Verilator
@@ -534,33 +581,38 @@ assignments, with set winning over reset as in the PDK table. A netlist with
 any other flop type has no model in the Verilator build, so it fails to
 build rather than run on the PDK tables.
 
-The Verilator build of this netlist gives about 800 MB of C++, compiled one
-file at a time at ``-O0`` with two jobs.
+The Verilator build of ``make netlist-sim`` gives about 140 MB of C++ in
+171 files for this netlist,
+compiled one file at a time at ``-O0`` with two jobs. The first netlist
+build, which still used the PDK's flop tables, gave about 800 MB.
 
-The run that the first check uses passes on the RTL of the small build with
-``make tb-run TB_B=small TB_T=random_recovery TB_S=<seed>
-TB_ARGS="+LINK_RATE=0.01 +verilator+rand+reset+2"``:
+The run that the first check uses also passes on the present RTL of the
+small build, with the same figures as on the netlist
+(``make tb-run TB_B=small TB_T=random_recovery TB_S=1
+TB_ARGS="+LINK_RATE=0.01 +verilator+rand+reset+2"``):
 
-==== ======== ======= ============================ ===============
-Seed Cycles   Alerts  ``CNT_LINK_RETRY``           Result
-==== ======== ======= ============================ ===============
-1    17,528   14      36 (36 link errors injected) pass
-2    17,411   10      32 (32 link errors injected) pass
-3    17,316   20      32 (32 link errors injected) pass
-==== ======== ======= ============================ ===============
+==== ======== ============= ==================== ===============
+Seed Cycles   ``CNT_ALERT`` ``CNT_LINK_RETRY``   Result
+==== ======== ============= ==================== ===============
+1    17,325   11            21                   pass
+==== ======== ============= ==================== ===============
+
+Seeds 2 and 3, which passed on the older RTL, were not run again, and the
+number of injected link errors was not recorded for this run.
 
 Replay and sequencer grants
 ---------------------------
 
-After the results above, we took the issue-stage grant out of two groups of
-registers that it reached last in the cycle.
+After the run in the Before columns of Results of make synth, we took the
+issue-stage grant out of two groups of registers that it reached last in
+the cycle.
 
 - The retry window updates the row of a replay in the cycle after the grant,
   from the registered replay flags of the engine, and reads that row through
   a bypass in that cycle (the retry document, Command window). The grant now
-  ends at the pick registers and replay flags of ``u_retry`` (the route shown
-  at +392.3 ps above) and no longer at the owed marks of ``u_retry.u_window``
-  (+129.7 ps).
+  ends at the pick registers and replay flags of ``u_retry`` (the route at
+  +392.3 ps in that run) and no longer at the owed marks of
+  ``u_retry.u_window`` (+129.7 ps).
 - The sequencer withdraws a command in the last cycle of its 16,384-cycle
   grant wait instead of offering it, so the time-out and the status outputs
   to ``u_regs`` are made from registers alone. The grant now reaches only
@@ -605,34 +657,45 @@ order, but in the unit flow it gained 31 ps from ``rty_cmd_i`` to
 ``seq_gnt_o`` and lost 35 to 87 ps on other routes, among them the column
 pick into the slot registers, so it was not kept.
 
-``make synth`` on these changes took 54 minutes and still meets 2,500 ps
+``make synth`` on these changes took 54 minutes and still met 2,500 ps
 before placement (worst setup slack +92.0 ps on the APB port path, no
 failing endpoint). The worst register-to-register slack went from +129.7 ps
-to +271.0 ps:
+to +271.0 ps. The Present column is ``make synth`` on the present RTL
+(Results of make synth), whose end register in ``u_retry`` is
+``chk_valid_q``:
 
-=============================== ========= ========= ==========================
-Worst path ending in            Before    After     End register
-=============================== ========= ========= ==========================
-``u_retry.u_window``            +129.7 ps +875.2 ps ``count_q``, from ``u_regs``
-``u_regs``                      +207.9 ps +691.8 ps ``mr_table_o``, from APB
-``u_phy_seq``                   +273.3 ps +271.0 ps ``step_q``
-``u_cmd_issue``                 +303.9 ps +307.1 ps ``slots_q``
-``u_refresh``                   +335.6 ps +338.8 ps ``ref_gnt_q``
-``u_retry``                     +392.3 ps +330.6 ps ``chk_bank_q``
-=============================== ========= ========= ==========================
+=============================== ========= ========= ========= ==========================
+Worst path ending in            Before    After     Present   End register
+=============================== ========= ========= ========= ==========================
+``u_retry.u_window``            +129.7 ps +875.2 ps +810.9 ps ``count_q``, from ``u_regs``
+``u_regs``                      +207.9 ps +691.8 ps +691.8 ps ``mr_table_o``, from APB
+``u_phy_seq``                   +273.3 ps +271.0 ps +353.3 ps ``step_q``
+``u_cmd_issue``                 +303.9 ps +307.1 ps +333.1 ps ``slots_q``
+``u_refresh``                   +335.6 ps +338.8 ps +404.3 ps ``ref_gnt_q``
+``u_retry``                     +392.3 ps +330.6 ps +283.7 ps ``chk_bank_q``
+=============================== ========= ========= ========= ==========================
 
-The sequencer grant still reaches ``step_q``, ``mr_index_q``, ``wait_q``
-and ``refs_left_q`` late (+271.0 to +298.4 ps). In ``u_retry`` the grant now
-ends worst at the look-ahead registers (``chk_*_q``, ``far_valid_q`` and
-``scanned_q``, +330.6 to +341.8 ps) through ``far_gnt``, and at the pick
-registers at +431.6 ps. These paths are still short of the +350 ps that we
-aim at before placement.
+In the run after the grant changes the sequencer grant still reached
+``step_q``, ``mr_index_q``, ``wait_q`` and ``refs_left_q`` late (from
++271.0 to +298.4 ps). In ``u_retry`` the grant ended worst at the
+look-ahead registers (``chk_*_q``, ``far_valid_q`` and ``scanned_q``, from
++330.6 to +341.8 ps) through ``far_gnt``, and at the pick registers at
++431.6 ps.
+
+In ``make synth`` on the present RTL the same four sequencer registers are
+at +353.3 to +369.8 ps, so they now meet the +350 ps that we aim at before
+placement. The retry engine got worse. Its look-ahead registers
+(``chk_*_q``, ``far_*`` and ``scanned_q``) are at +283.7 to +310.8 ps and
+its pick registers (``cur_*_q`` and ``next_valid_q``) from +387.2 ps, so
+the look-ahead is now 66.3 ps short of +350 ps.
 
 The layout of the small build (the layout document, Wire loss) has since
 measured what wires and the clock tree take from such paths. After global
 routing the retry engine's worst flop-to-flop endpoints lost a median of
 769.7 ps and the scheduler's 354.2 ps (``make pnr-grt-ilo_retry`` and
 ``make pnr-grt-ilo_sched``), while the units that were routed lost
-16.7 to 243.6 ps (``make pnr-<unit>``). Every path above, from +271.0 ps
-up, is below the loss of both large units, so the margin before placement
-is not enough, and a second round of pipelining was not made.
+16.7 to 243.6 ps (``make pnr-<unit>``). In ``make synth`` on the present
+RTL the worst register paths through the retry engine (from +283.7 to
++407.5 ps) and the stage-two pick through the scheduler (+333.1 ps) are
+still below the median loss of the unit they pass, so the margin before
+placement is not enough, and a second round of pipelining was not made.
