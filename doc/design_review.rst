@@ -346,8 +346,8 @@ unit testbench.
      - high, clock
      - The window updates a replayed row in the next cycle through a bypass,
        and the sequencer withdraws a command in the last cycle of its wait
-       (+271.0 ps). Not enough against the measured loss, which is listed as
-       a known issue.
+       (+271.0 ps then, +283.7 ps on the present RTL). Not enough against
+       the measured loss, which is listed as a known issue.
      - ``make synth``, ``make pnr-grt-ilo_retry``, ``make pnr-grt-ilo_sched``,
        retry proofs, recovery tests, ``make model``
    * - The synthesized small build stops taking W beats at about cycle 4,250

@@ -393,8 +393,8 @@ from after 334 ps in the retry engine and 217 ps in the scheduler, against
 over such deep trees is one candidate, and the long broadcast nets of the
 48-row window and of the entry arrays are another. Neither was measured.
 Either way, the worst flop-to-flop paths of the large build before
-placement (+271.0 ps on the sequencer grant, +307.1 ps on the stage-two
-pick and +330.6 ps into the retry engine's look-ahead, from ``make synth``)
+placement (+283.7 ps into the retry engine's look-ahead, +333.1 ps on the
+stage-two pick and +353.3 ps on the sequencer grant, from ``make synth``)
 are below both losses, so the large build cannot be shown to
 keep 400 MHz after layout.
 
