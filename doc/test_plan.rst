@@ -343,6 +343,12 @@ Test                         Stimulus                                           
                              one row and one of another row in bank A, one access to    rule gives, owed commands of all
                              bank B and up to three more, reads and writes in an order  three kinds (row hit, bank closed,
                              from the seed, the first RD or WR of the batch fails       bank open on another row)
+``alert_clear_chain``        ``ALERT_FATAL`` 0 (set while quiesced): a RD fails among   every clearing write within 256
+                             16 reads and four writes, then the next 50 to 64 clearing  cycles of its alert, the one after
+                             writes from the seed, then nothing fails                   the last failure gets through,
+                                                                                        every transaction OKAY,
+                                                                                        ``CNT_ALERT`` one per alert, no PC
+                                                                                        fatal
 ``random_recovery``          random traffic with command-parity faults at 0.15 % per    both kinds injected,
                              command and write-parity faults at 1 % per write for       ``CNT_WPE_REPLAY``, no PC fatal
                              15,000 cycles
@@ -397,6 +403,31 @@ slot. The test prints each such replay with the cycles left to the data slot,
 and fails when no round reaches the case. With ``ALERT_LAT`` 16 a replay comes at
 most one cycle before the data slot of its dropped read, so the sweep ends at
 the edge of the case.
+
+``alert_clear_chain`` runs a long chain of restarts. With
+``CTRL.ALERT_FATAL`` at 0 the limit is off, so no number of failing clearing
+writes may make the PC fatal, and the recovery must complete with the first
+clearing write that gets through. The test follows the chain at the PHY.
+After every alert it expects the next clearing write, and after every failing
+one its alert. The specification bounds the first replay at 64 cycles after
+an alert with the test timing set, and the clearing write goes ahead of that
+replay, so we allow four times that (256 cycles) per restart. When a clearing
+write is missing for longer, the test ends at once with a FAIL that gives the
+alert, the cycle by which the write was due and the cycle of the check. A
+hang therefore ends the run within a few thousand cycles, long before the
+stall watchdog. ``+CHAIN_FAILS=<n>`` replaces the number of failures drawn
+from the seed.
+
+On the design as it stands the chain stops once the failing clearing writes
+and the owed reads and writes together reach 48, which matches the rows of
+the command window (retry engine document, Known limits). In ``make tb-run TB_B=small
+TB_T=alert_clear_chain TB_S=1`` the seed draws 57 failures and seven commands
+are owed. Alert 42, on the 41st failing clearing write, is on the PHY at
+cycle 2227, and no clearing write has followed by cycle 2484. The PC is not
+fatal and the reads stay open. With ``+CHAIN_FAILS=40`` the same run passes.
+With eight commands owed (small build seed 2, large build seed 1) 39
+failures pass and 40 hang. All four runs are listed in ``TB_KNOWN_FAIL``,
+and the test has no named cover point while it only fails.
 
 The time from the alert on ``phy_alert_i`` to the first replayed read or
 write on the PHY is printed as ``PERF alert_replay`` (and

@@ -39,7 +39,7 @@ TB_RECOVERY := $(foreach t,alert_read alert_write alert_refresh alert_window ale
                  alert_replayed alert_recovery alert_edge alert_reset fatal wpe_resend wpe_exhaust \
                  alert_ref_writes alert_ref_before_clear alert_ref_open_bank hazard_retire_same_cycle \
                  alert_lat_long alert_link_same_cycle alert_refresh_owed alert_rd_late alert_refab \
-                 alert_replay_tight, \
+                 alert_replay_tight alert_clear_chain, \
                  large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
                $(foreach s,1 2 3,large:random_recovery:$(s) small:random_recovery:$(s))
 TB_RECOVERY += $(foreach s,1 2,large:alert_wpe_replay:$(s) small:alert_wpe_replay:$(s))
@@ -69,7 +69,9 @@ TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 sma
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
+TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2 \
+                 large:alert_clear_chain:1 large:alert_clear_chain:2 \
+                 small:alert_clear_chain:1 small:alert_clear_chain:2
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

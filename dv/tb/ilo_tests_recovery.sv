@@ -1505,6 +1505,143 @@ task automatic test_alert_refab();
   recovery_finish("alert_replay_refab");
 endtask
 
+// Clearing writes and alerts at the PHY, for the chain test
+int unsigned     chain_alerts[NUM_PC];
+int unsigned     chain_clears[NUM_PC];
+longint unsigned chain_alert_at[NUM_PC];
+longint unsigned chain_clear_at[NUM_PC];
+int unsigned     chain_alert_base[NUM_PC];
+int unsigned     chain_clear_base[NUM_PC];
+
+always @(posedge clk) begin : chain_monitor
+  for (int p = 0; p < NUM_PC; p++) begin
+    phy_cmd_t mnt;
+    mnt = phy_cmd[p][SLOT_MNT];
+    if (rst_n && mnt.valid && mnt.cmd == CMD_MRW && mnt.mr_addr == MR_CLEAR_ADDR && mnt.mr_data == MR_CLEAR_DATA) begin
+      chain_clears[p]++;
+      chain_clear_at[p] = cycle;
+    end
+    if (rst_n && phy_alert[p].valid) begin
+      chain_alerts[p]++;
+      chain_alert_at[p] = cycle;
+    end
+  end
+end
+
+// State of the PC when the chain stops, then the end of the test
+task automatic chain_stop(int unsigned pc, string text);
+  logic [31:0] status;
+  int unsigned alerts;
+  string       state = "out of its error state";
+  int unsigned pending;
+  tb_error(text);
+  apb.read_ok(REG_STATUS, status);
+  log_count(pc, LOG_ALERT, alerts);
+  if (stk_in_error(pc)) state = "in its error state";
+  pending = (pc == 0) ? u_stack0.faults_pending() : u_stack1.faults_pending();
+  $display("PC%0d: %0d alerts and %0d clearing writes on the PHY since the fault, CNT_ALERT %0d, STATUS 0x%08h, %0d commands owed, stack %s, %0d faults still armed",
+           pc, chain_alerts[pc] - chain_alert_base[pc], chain_clears[pc] - chain_clear_base[pc], alerts, status,
+           stk_owed(pc), state, pending);
+  report_open();
+  test_end(1);
+endtask
+
+// CTRL.ALERT_FATAL 0, a RD fails command parity and then the next `fails`
+// clearing writes in a row (50 to 64 from the seed, +CHAIN_FAILS=<n> to
+// override). With the limit off the PC must not turn fatal and the clearing
+// write after the last failure must get the recovery through.
+//
+// The specification bounds the first replay at 64 cycles after an alert with
+// the test timing set, and the clearing write goes ahead of it, so every
+// restart owes a clearing write within 64 cycles of its alert. We allow four
+// times that before calling the channel hung, which keeps a full chain of 65
+// restarts under the stall limit of the watchdog.
+task automatic test_alert_clear_chain();
+  localparam int unsigned LINES = 16;
+  localparam int unsigned RESTART_LIMIT = 4 * ALERT_TARGET;
+  timing_cfg_t     timing = test_timing();
+  int unsigned     p = rng.range(0, NUM_PC - 1);
+  int unsigned     fails = rng.range(50, 64);
+  longint unsigned base = 64'h0400_0000 + 64'h1_0000 * rng.range(0, 255);
+  longint unsigned lines[$];
+  longint unsigned fresh[$];
+  ilo_axi_txn      traffic[$];
+  logic [31:0]     value;
+  int unsigned     count;
+
+  void'($value$plusargs("CHAIN_FAILS=%d", fails));
+  $display("PC%0d: a RD fails, then %0d clearing writes in a row", p, fails);
+  recovery_start();
+
+  // Limit off, written while quiesced
+  apb.write_ok(REG_CTRL, ctrl_fatal(1'b0, 8, 8));
+  write_quiesced(REG_CTRL, ctrl_fatal(1'b0, 8, 0));
+  apb.write_ok(REG_CTRL, ctrl_fatal(1'b1, 8, 0));
+  apb.read_ok(REG_CTRL, value);
+  require(value[11:8] == 4'd0, "CTRL.ALERT_FATAL reads 0");
+
+  for (int i = 0; i < LINES; i++) begin
+    lines.push_back(base + 64'h40 * (2 * i));
+    fresh.push_back(base + 64'h40 * (2 * i + 1));
+  end
+  write_lines(p, lines);
+
+  // Reads with a few writes among them; one of the first reads fails
+  chain_alert_base[p] = chain_alerts[p];
+  chain_clear_base[p] = chain_clears[p];
+  stk_fault(p, SLOT_COL, int'(CMD_RD), rng.range(0, 3));
+  repeat (fails) stk_clear_fault(p);
+  foreach (lines[i]) begin
+    traffic.push_back(line_read(axi_id_t'(i % 8), lines[i]));
+    if (i % 4 == 3) traffic.push_back(line_write(axi_id_t'(9), fresh[i / 4]));
+  end
+  foreach (traffic[i]) axi[p].push(traffic[i]);
+
+  for (int waited = 0; chain_alerts[p] == chain_alert_base[p] && waited < 4000; waited++) @(posedge clk);
+  if (chain_alerts[p] == chain_alert_base[p]) chain_stop(p, $sformatf("PC%0d: the fault on a RD never hit", p));
+
+  // Clearing write k follows alert k. The first `fails` of them fail.
+  for (int unsigned k = 1; k <= fails + 1; k++) begin
+    longint unsigned alert_at = chain_alert_at[p];
+    longint unsigned due = alert_at + RESTART_LIMIT;
+    while (chain_clears[p] - chain_clear_base[p] < k && cycle <= due) @(posedge clk);
+    if (chain_clears[p] - chain_clear_base[p] < k) begin
+      if (k == fails + 1)
+        chain_stop(p, $sformatf("PC%0d: clearing write after the link recovered (alert %0d of %0d @%0d): expected by cycle %0d, none seen by cycle %0d",
+                                p, k, fails + 1, alert_at, due, cycle));
+      else
+        chain_stop(p, $sformatf("PC%0d: clearing write %0d after alert %0d @%0d: expected by cycle %0d, none seen by cycle %0d",
+                                p, k, k, alert_at, due, cycle));
+    end
+    if (k > fails) break;
+    due = chain_clear_at[p] + longint'(timing.alert_lat) + 8;
+    while (chain_alerts[p] - chain_alert_base[p] < k + 1 && cycle <= due) @(posedge clk);
+    if (chain_alerts[p] - chain_alert_base[p] < k + 1)
+      chain_stop(p, $sformatf("PC%0d: alert on clearing write %0d @%0d: expected by cycle %0d, none seen by cycle %0d",
+                              p, k, chain_clear_at[p], due, cycle));
+  end
+  $display("PC%0d: %0d alerts, clearing write %0d @%0d went through", p, chain_alerts[p] - chain_alert_base[p],
+           chain_clears[p] - chain_clear_base[p], chain_clear_at[p]);
+
+  // Every owed command replayed, every transaction answered OKAY
+  foreach (traffic[i]) begin
+    wait_done(traffic[i], 3000, "transaction owed through the chain");
+    if (traffic[i].done && traffic[i].slverr_beats != 0)
+      tb_error($sformatf("PC%0d: %s answered SLVERR, expected OKAY", p, traffic[i].describe()));
+  end
+  read_back(p, base, 2 * LINES, 1);
+  wait_idle();
+
+  apb.read_ok(REG_STATUS, value);
+  require(!value[STATUS_FATAL+p], "the PC is not fatal with ALERT_FATAL 0");
+  log_count(p, LOG_FATAL, count);
+  require(count == 0, "CNT_FATAL stays 0");
+  log_count(p, LOG_ALERT, count);
+  $display("PC%0d: CNT_ALERT %0d, expected %0d", p, count, fails + 1);
+  require(count == fails + 1, "CNT_ALERT counts the RD and every failing clearing write");
+  recovery_finish("");
+endtask
+
 `ILO_TEST("alert_read", test_alert_kind(CMD_RD))
 `ILO_TEST("alert_write", test_alert_kind(CMD_WR))
 `ILO_TEST("alert_refresh", test_alert_kind(CMD_REFPB))
@@ -1527,6 +1664,7 @@ endtask
 `ILO_TEST("alert_link_same_cycle", test_alert_link_same_cycle())
 `ILO_TEST("alert_refresh_owed", test_alert_refresh_owed())
 `ILO_TEST("alert_refab", test_alert_refab())
+`ILO_TEST("alert_clear_chain", test_alert_clear_chain())
 
 // Counterexample of the cycle model: write W and read R, in banks of two bank
 // groups, are dropped by an alert on W's WR. The recovery replays W, opens R's
