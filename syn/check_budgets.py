@@ -53,13 +53,14 @@ def margin(corner, now, budget):
     return budget - now if corner == "WC" else now - budget
 
 
-def guarded(corner, value):
+def guarded(corner, value, guard=True):
     """The derived delay moved by the guard toward the tight side, then
     rounded outward to the grid."""
     tenths = round(value * 10)
+    margin = GUARD[corner] if guard else 0
     if corner == "WC":
-        return -(-(tenths + GUARD[corner]) // STEP) * STEP // 10
-    return (tenths - GUARD[corner]) // STEP * STEP // 10
+        return -(-(tenths + margin) // STEP) * STEP // 10
+    return (tenths - margin) // STEP * STEP // 10
 
 
 def compare(unit, corner, fresh_dir, budget_dir=COMMITTED):
@@ -114,6 +115,10 @@ def write(args):
     guard band. Units whose committed budgets still hold keep them, so their
     layout records stay current."""
     COMMITTED.mkdir(exist_ok=True)
+    block_ports = {}
+    for spec in args.block_ports.split():
+        unit, _, ports = spec.partition(":")
+        block_ports[unit] = set(ports.split(","))
     for unit in args.units:
         broken = args.all
         for corner in CORNERS:
@@ -127,11 +132,16 @@ def write(args):
 
         for corner, limit in CORNERS.items():
             fresh, command = read_budgets(Path(args.fresh) / f"{unit}.{corner}.sdc", corner)
+            unguarded = block_ports.get(unit, set())
             lines = [HEADER, f"# {limit} port budgets of {unit} from the whole small build, "
                              f"{GUARD[corner] / 10:g} ps guard toward the tight side on a {STEP / 10:g} ps grid"]
+            if unguarded:
+                lines.append(f"# no guard on the block's own pins: {' '.join(sorted(unguarded))}")
             lines += [f"ilo_untimed {direction} {{{name}}}"
                       for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is None]
-            lines += [f"{command} {direction} {limit} {guarded(corner, fresh[(direction, name)])} {{{name}}}"
+            lines += [f"{command} {direction} {limit} "
+                      f"{guarded(corner, fresh[(direction, name)], name.partition('[')[0] not in unguarded)} "
+                      f"{{{name}}}"
                       for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is not None]
             (COMMITTED / f"{unit}.{corner}.sdc").write_text("\n".join(lines) + "\n")
         print(f"{unit:16} written")
@@ -144,6 +154,8 @@ def main():
     parser.add_argument("--fresh", required=True, help="budgets derived from the present RTL")
     parser.add_argument("--budgets", default=COMMITTED, help="committed budgets (check only)")
     parser.add_argument("--all", action="store_true", help="write every unit, broken or not")
+    parser.add_argument("--block-ports", default="",
+                        help="unit:port,port ... wired straight to the block's pins, written without a guard")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     return check(args) if args.command == "check" else write(args)

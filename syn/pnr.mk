@@ -25,9 +25,6 @@ PNR_HALO_ilo_wr_data      := 8 8
 # Hold repair to a margin, for a unit whose hold slack after the clock tree
 # fell below zero again once the routes were extracted
 PNR_HOLD_ilo_cmd_issue    := 20
-# Setup repair to a margin, for a unit whose port-to-port path met setup
-# after global routing and lost it in detailed routing
-PNR_SETUP_ilo_regs        := 20
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
 # Instance of each unit in the small build
@@ -67,8 +64,14 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 # units whose budgets no longer hold, or have none, get new files, because
 # new files make their layout records stale. PNR_BUDGETS_ALL=1 writes every
 # unit's files.
+# Ports wired straight to the block's own pins. Their budgets are the
+# block's IO budgets, which no other unit moves, and a guard on both ends of
+# the APB read path would count twice against a path the block fixes.
+PNR_BLOCK_PORTS := ilo_regs:apb_i,apb_o
+
 pnr-budgets: $(PNR_BUDGETS)
-	python3 syn/check_budgets.py write --fresh $(PNR_DIR)/budgets $(if $(filter 1,$(PNR_BUDGETS_ALL)),--all) $(PNR_UNITS)
+	python3 syn/check_budgets.py write --fresh $(PNR_DIR)/budgets $(if $(filter 1,$(PNR_BUDGETS_ALL)),--all) \
+	  --block-ports "$(PNR_BLOCK_PORTS)" $(PNR_UNITS)
 
 pnr-budget-check: $(PNR_BUDGETS)
 	python3 syn/check_budgets.py check --fresh $(PNR_DIR)/budgets $(PNR_UNITS)
@@ -83,7 +86,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 pnr_settings    = $(strip util $(or $(PNR_UTIL_$(1)),default) halo $(or $(PNR_HALO_$(1)),default) \
-                    $(if $(PNR_HOLD_$(1)),hold $(PNR_HOLD_$(1))) $(if $(PNR_SETUP_$(1)),setup $(PNR_SETUP_$(1))))
+                    $(if $(PNR_HOLD_$(1)),hold $(PNR_HOLD_$(1))))
 pnr_record_args = --params "$(call pnr_params,$(1))" --settings "$(call pnr_settings,$(1))"
 pnr_record_spec = $(1):$(subst $(space),$(comma),$(strip $(call pnr_params,$(1)))):$(subst $(space),$(comma),$(call pnr_settings,$(1)))
 
@@ -106,7 +109,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_BUDGETS)
 	status=0; \
 	$(PNR_MAKE) PNR_UNIT=$* PNR_PARAMS="$(call pnr_params,$*)" PNR_UTILIZATION=$(PNR_UTIL_$*) \
 	  PNR_HALO="$(PNR_HALO_$*)" $(if $(PNR_HOLD_$*),HOLD_SLACK_MARGIN=$(PNR_HOLD_$*)) \
-	  $(if $(PNR_SETUP_$*),SETUP_SLACK_MARGIN=$(PNR_SETUP_$*)) \
 	  $(PNR_DIR)/logs/asap7/$*/small/6_report.log || status=$$?; \
 	for stage in synth final; do \
 	  test $$status -eq 0 || break; \

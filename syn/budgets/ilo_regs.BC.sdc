@@ -1,5 +1,6 @@
 # Written by syn/check_budgets.py for make pnr-budgets. Do not edit.
 # -min port budgets of ilo_regs from the whole small build, 0 ps guard toward the tight side on a 5 ps grid
+# no guard on the block's own pins: apb_i apb_o
 ilo_untimed input {apb_i[0]}
 ilo_untimed input {apb_i[1]}
 ilo_untimed input {apb_i[2]}
