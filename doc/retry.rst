@@ -397,8 +397,16 @@ Known limits
   row drains only as fast as new rows come in. Confirmations are then later
   than the horizon, by up to the 36 usable rows.
 - The reserve of 12 rows covers 12 restarts while an owed row holds the
-  window. With ``CTRL.ALERT_FATAL`` above 12 a longer chain of failing
-  clearing writes waits for rows.
+  window. A longer chain of failing clearing writes, which only
+  ``CTRL.ALERT_FATAL`` of 0 or above 12 allows, hangs the channel. Each
+  clearing write takes a row behind the owed rows, which cannot retire
+  before their replay, so once the owed rows and the failed clearing writes
+  fill the 48 rows the engine waits in ``CLEAR`` for a row that never frees
+  and sends no further clearing write, even when the link works again. The
+  top-level test ``alert_clear_chain`` (fatal limit off, 50 to 64 failing
+  clearing writes in a row) stops at the 41st or 42nd clearing write with 7
+  or 8 owed commands on both builds and is a known failure. With the reset
+  value of 8 the channel turns fatal first.
 - The engine has one request per cycle at the issue stage, so a replay that
   needs an activate costs two cycles of the retry source. A window of owed
   commands to closed banks therefore replays at about half the column rate.
