@@ -146,9 +146,19 @@ the 512 bits of the merged line straight from ``wr_line_data_i`` to
 34 ps and stopped at the resizer's buffer limit (``RSZ-0060``) after 110
 hold buffers. A setup guard costs logic depth, which the RTL can give back,
 while a hold miss between units is mended with delay cells where the units
-meet, so we keep the guard for setup only. On a feed-through the setup guard
-also counts twice, and the APB path of ``ilo_regs`` from ``apb_i`` to
-``apb_o`` carries 50 ps more than in the block (Results).
+meet, so we keep the guard for setup only.
+
+The setup guard is for the neighbours of a unit, whose timing moves with
+their RTL. Ports wired straight to the block's own pins have no neighbour in
+the block, and their budgets are the block's IO budgets of
+``constraint.sdc``, so ``PNR_BLOCK_PORTS`` in ``syn/pnr.mk`` names them and
+their max budgets are only rounded. Only the APB ports of ``ilo_regs`` are
+named. The APB read path runs from ``apb_i`` to ``apb_o`` through the unit,
+so the guard counted twice on it, and with 54 ps more than the block asks
+the unit missed setup after routing by 5.0 ps at WC, and by 8.2 ps in a
+second run with setup repair to a 20 ps margin. The same path has +92.0 ps
+in ``make synth``. The other units' block-facing ports keep the guard,
+because none of them carries a path from a block input to a block output.
 
 ``make pnr-budget-check`` (``syn/check_budgets.py check``) derives the
 budgets of the present RTL again, without the guard, and compares every
@@ -197,7 +207,14 @@ clock pin                ``clk_i`` alone in the middle of the left edge,
                          no other pin within 1 um (``syn/pnr_pins.tcl``)
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
+hold repair margin       20 ps for ``ilo_cmd_issue`` (``PNR_HOLD_`` in
+                         ``syn/pnr.mk``), 0 for the others
 ======================== =================================================
+
+The issue stage met hold after its clock tree and then missed it by 3.3 ps
+at BC after routing, on a slot output (``slots_o[28]``, with the hold
+budgets that still had a guard), because the extracted routes were faster
+than the estimate. It now repairs hold to a 20 ps margin.
 
 The write data path holds 21 macros (9 ``fakeregfile_64x64`` of the write
 buffer and 12 ``fakeregfile_32x46`` of the merge RAM) and only 2,234 um2 of
