@@ -157,8 +157,8 @@ named. The APB read path runs from ``apb_i`` to ``apb_o`` through the unit,
 so the guard counted twice on it, and with 54 ps more than the block asks
 the unit missed setup after routing by 5.0 ps at WC, and by 8.2 ps in a
 second run with setup repair to a 20 ps margin. The same path has +92.0 ps
-in ``make synth``. The other units' block-facing ports keep the guard,
-because none of them carries a path from a block input to a block output.
+in ``make synth``. The block-facing ports of the other units keep the
+guard, and every other unit laid out so far has passed with it.
 
 ``make pnr-budget-check`` (``syn/check_budgets.py check``) derives the
 budgets of the present RTL again, without the guard, and compares every
