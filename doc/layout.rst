@@ -285,12 +285,14 @@ Results
 -------
 
 The results are the committed records in ``syn/pnr_records``. Each was
-written by ``make pnr-<unit>`` from one clone of the repository on the
-8-core machine with 24 GB. ``ilo_dead_pin`` is the only unit laid out
-against the committed budgets so far. Its record is current
-(``python3 syn/pnr_record.py check`` against the present inputs) and
-passing. ``make pnr`` as a whole has not been run, and it would not pass,
-because every other unit has a stale record or none.
+written by ``make pnr-<unit>`` against the committed budgets of the present
+RTL, from one clone of the repository on the 8-core machine with 24 GB.
+Every record below is current (``python3 syn/pnr_record.py check`` against
+the present inputs) and passing, and ``make pnr-budget-check`` passes. The
+units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
+at a time, and for the later ones beside ``make synth``, a top-level
+regression or a CI run. ``make pnr`` as a whole has not been run, and it
+would not pass, because four units have no record.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -298,80 +300,76 @@ of the 50 worst flop-to-flop endpoints before placement, read again on the
 same endpoints after routing (median and worst). Instances include the fill
 and tap cells.
 
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
-                                                              before   after    median worst
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-``ilo_dead_pin``  801       +483.3   +782.9   +36.7   +21.9   +1,804.8 +1,772.6 27.7   53.6  0
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
+                                                               before   after    median worst
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_axi_rd``     51,184    +513.1   +679.6   +62.8   +23.6   +1,342.9 +798.5   252.9  434.4 0
+``ilo_bank_state`` 27,751    +259.6   +562.1   +90.7   +40.2   +1,765.0 +1,703.2 58.4   73.3  0
+``ilo_axi_wr``     24,166    +545.0   +820.1   +83.0   +18.9   +1,653.9 +1,092.0 313.1  556.0 0
+``ilo_regs``       18,054    +13.8    +201.5   +54.2   +13.2   +1,743.9 +1,424.4 127.3  224.6 0
+``ilo_cmd_issue``  9,933     +122.5   +504.4   +70.4   +16.7   +1,685.3 +1,518.1 139.4  197.5 0
+``ilo_timing``     9,636     +307.7   +375.9   +57.9   +46.4   +1,832.5 +1,759.2 65.0   73.9  0
+``ilo_refresh``    6,527     +506.7   +540.1   +66.4   +37.0   +1,679.8 +1,492.8 108.9  188.2 0
+``ilo_phy_seq``    3,880     +323.5   +492.4   +67.0   +30.9   +1,853.2 +1,626.4 151.9  244.9 0
+``ilo_scrub``      2,025     +779.1   +910.9   +84.5   +38.3   +1,742.7 +1,668.9 70.0   129.0 0
+``ilo_enq``        1,770     +613.4   +762.6   +22.6   +16.1   +2,122.6 +2,105.2 17.4   17.4  0
+``ilo_dead_pin``   801       +483.3   +782.9   +61.7   +47.8   +1,804.8 +1,772.6 27.7   53.6  0
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
 
-Every net of ``ilo_dead_pin`` is routed with no router DRC violation, and
-setup and hold are met at both corners. Its worst setup path runs from
-``obs_i`` to ``mark_next_o`` and its worst hold path from ``cfg_i`` to
-``mark_next_o``. Both go from port to port, so each carries the guard band
-of two ports.
+Every net of these units is routed, the router left no DRC violation, and
+setup and hold are met at both corners. The worst setup slack is +13.8 ps
+at WC in ``ilo_regs``, on the APB path from ``apb_i`` to ``apb_o``, and the
+worst hold slack +13.2 ps at BC, also in ``ilo_regs``. Against the records
+before the contract, the worst setup slack at WC fell by 8 to 105 ps
+(``ilo_cmd_issue`` +227.1 to +122.5 ps, ``ilo_scrub`` +803.7 to +779.1 ps),
+from the guard and from the budgets of the present RTL together. ``ilo_axi_rd``, ``ilo_axi_wr`` and ``ilo_bank_state`` had no
+passing record before. The layout of ``ilo_axi_rd`` finished for the first
+time, in 31 minutes beside a CI run. Its router had been stopped by the
+out-of-memory killer at 6 GB beside top-level builds, and by hand in its
+first iteration, in earlier sessions.
 
-The records of the other units were made against the budgets before the
-contract, which were derived afresh for every run and had no guard band.
-Their hash covered those files, so under the present hash they are stale,
-and ``make pnr`` lays these units out again. Their figures are those of the
-earlier runs, with up to three units and a CI run beside them, and none of
-them has been repeated under the contract.
+Four units were tried under the contract before they passed:
 
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-Unit              Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
-                                                              before   after    median worst
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-``ilo_timing``    9,753     +376.2   +457.6   +62.6   +46.8   +1,832.5 +1,741.1 66.9   79.6  0
-``ilo_regs``      17,994    +21.5    +218.0   +59.4   +12.3   +1,743.9 +1,400.4 112.2  252.2 0
-``ilo_refresh``   6,463     +551.0   +584.3   +66.5   +37.0   +1,679.8 +1,491.4 112.6  189.6 0
-``ilo_cmd_issue`` 9,790     +227.1   +549.5   +75.3   +10.0   +1,685.3 +1,565.0 119.5  141.8 0
-``ilo_phy_seq``   3,822     +373.9   +542.2   +70.0   +30.7   +1,853.2 +1,631.4 163.2  239.9 0
-``ilo_scrub``     2,017     +803.7   +937.1   +85.6   +38.9   +1,742.7 +1,667.0 70.5   130.8 0
-``ilo_enq``       1,759     +675.0   +820.9   +27.6   +21.0   +2,122.6 +2,106.7 15.9   15.9  0
-================= ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+- ``ilo_cmd_issue`` missed hold by 3.3 ps at BC with the first committed
+  budgets, whose hold budgets still had the 25 ps guard, and passed with
+  hold repair to a 20 ps margin (Flow settings).
+- ``ilo_enq`` stopped in its clock-tree step at the resizer's buffer limit
+  with the same budgets, and passed once the hold budgets had no guard
+  (Budgets).
+- ``ilo_regs`` missed setup by 5.0 ps at WC, and by 8.2 ps with setup repair
+  to a 20 ps margin, with the guard on its APB ports, and passed without it
+  (Budgets).
+- ``ilo_dead_pin`` passed with the first committed budgets too (+483.3 ps
+  setup, +21.9 ps hold at BC), and was laid out again because its hold
+  budgets changed.
 
-In those runs every net was routed, the router left no DRC violation, and
-setup and hold were met at both corners. The worst setup slack was
-+21.5 ps at WC in ``ilo_regs``, on the APB port path from ``apb_i`` to
-``apb_o`` that is also the worst path of ``make synth``, and the worst hold
-slack +10.0 ps at BC in ``ilo_cmd_issue``. ``ilo_cmd_issue`` has
-flop-to-flop paths of its own, because its pick blocks are registered. Note
-that the APB path goes from port to port, and the committed budgets of
-those two ports are together at least 50 ps tighter than before, which is
-more than the +21.5 ps it had.
+These units have no record on the present RTL:
 
-These units had no passing record before the contract either:
+- ``ilo_sched``, ``ilo_retry`` and ``ilo_rd_return``: not run under the
+  contract. Their routers need the machine to themselves.
+- ``ilo_wr_data``: not run under the contract. With 8 um macro halos at
+  15 % utilization the macro placer and the clock tree passed (no
+  ``DPL-0036``) on the RTL before the last changes, and the router reached
+  its second iteration with 1,932 violations left, at 13.5 GB. It was
+  stopped by hand to free memory for a CI run.
 
-- ``ilo_axi_wr`` and ``ilo_bank_state``: not run on the present RTL.
-- ``ilo_axi_rd``: on the present RTL it reached detailed routing and was
-  stopped by hand in its first iteration with 2,093 violations left at
-  60 %, to leave the machine to a CI run. Its committed record says so
-  (failing, flow stopped). On the RTL before the last
-  changes its router had been stopped by the out-of-memory killer at 6 GB,
-  with top-level builds beside it.
-- ``ilo_wr_data``: with 8 um macro halos at 15 % utilization the macro
-  placer and the clock tree passed (no ``DPL-0036``) on the RTL before the
-  last changes, and the router reached its second iteration with 1,932
-  violations left, at 13.5 GB. It was stopped by hand to free memory for a
-  CI run, and the RTL changed after it, so it left no current record.
-- ``ilo_sched``, ``ilo_retry`` and ``ilo_rd_return``: not run on the
-  present RTL.
-
-Earlier runs on older RTL, whose records would be stale, got no further:
-the out-of-memory killer stopped the retry engine's detailed routing twice
-at 13.4 GB and the read return path's once at 10.5 GB, a third routing of
-the retry engine was cut off in its second iteration with 7,273 violations
-left at 60 %, the read return path's was stopped by hand after 88 minutes
-in its second iteration with 5,068 violations left, and the scheduler's
-after 17 minutes in its first. A detailed routing of the retry engine or
-the read return path therefore needs the machine to itself for longer than
-one working session gives, with no CI run or top-level build beside it.
+Earlier runs on older RTL got no further: the out-of-memory killer stopped
+the retry engine's detailed routing twice at 13.4 GB and the read return
+path's once at 10.5 GB, a third routing of the retry engine was cut off in
+its second iteration with 7,273 violations left at 60 %, the read return
+path's was stopped by hand after 88 minutes in its second iteration with
+5,068 violations left, and the scheduler's after 17 minutes in its first.
+None of these runs had the machine to itself, so none counts as an attempt.
+A detailed routing of the retry engine or the read return path needs the
+machine to itself for longer than one working session gives, with no CI run
+or top-level build beside it.
 
 ``make pnr-grt-<unit>`` times a unit that has reached global routing, with
 parasitics estimated from the routing guides. That is not a pass, but it
 gives the wire loss on the same endpoints. The figures below are from the
-older RTL, before the pick blocks of the issue stage were registered.
+older RTL, before the pick blocks of the issue stage were registered, and
+with the budgets before the contract.
 
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss
@@ -380,7 +378,6 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ``ilo_retry``      56,277    +209.5   +541.7   +66.0   +16.9   +1,075.8 +246.7   769.7  841.4
 ``ilo_rd_return``  37,535    +585.8   +680.8   +49.1   +9.3    +965.7   +819.9   -314.2 289.9
 ``ilo_sched``      32,691    -52.5    +438.9   +79.3   +36.0   +1,490.7 +919.4   354.2  585.7
-``ilo_axi_rd``     20,830    +597.0   +751.9   +70.9   +23.8   +1,342.9 +785.2   355.7  548.5
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ======
 
 On that RTL the scheduler missed setup by 52.5 ps (TNS -1,952.5 ps) on a
@@ -399,9 +396,10 @@ worst flop-to-flop paths, which are not the cross-unit paths that limit the
 large build. For the path kinds that do (the retry engine's replay request
 and look-ahead, the scheduler's stage two and the issue stage), the retry
 engine lost a median of 770 ps and the scheduler 354 ps after global
-routing, against 17 to 244 ps in the units that were routed (Results). The
-AXI read path lost 356 ps. The issue stage has no flop-to-flop path of its
-own to measure.
+routing, against 17 to 313 ps in the units that were routed (Results). The
+AXI read path lost 356 ps after global routing and 253 ps after detailed
+routing. The issue stage lost a median of 139 ps on its own registered pick
+blocks.
 
 We have not found out why the large units lose so much more. In an earlier
 run of these units, the clock reached the flop that the port delays count
