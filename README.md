@@ -130,7 +130,8 @@ when their rows must be opened again (large build, seed 1). Before the
 deeper bank look-ahead of the retry engine the same run gave 38 to 55
 cycles, with outliers of 100 and 173 cycles where a replay waited behind a
 refresh. The issue-stage unit test (`make unit-issue`, run `replay_full`)
-replays 33 owed column commands in 69 cycles (62 before the pick blocks of
+replays 33 owed column commands in 65 cycles (69 before the retry engine
+looked up banks through the slot registers, 62 before the pick blocks of
 the issue stage were registered), and its run `alert_refresh` measures 39
 cycles from the alert to the first replay when the stack is
 refreshing the bank of the oldest owed command (refresh 25 cycles before
@@ -166,26 +167,29 @@ setup uncertainty, before placement; `doc/synthesis.rst`):
 | run time | 1 h 16 min for the channel's mapping, with layouts and a regression beside it | none |
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
-400 MHz, corners WC and BC, port budgets from the timing of the whole small
-build before placement; the scheduler at 16 read and 8 write entries, every
-other unit at full size; `doc/layout.rst`). The build has 220,952 cells, too
-many for one layout on this machine. The results are the records in
-`syn/pnr_records`, each written by `make pnr-<unit>` on the present RTL.
-`make pnr` as a whole has not passed:
+400 MHz, corners WC and BC, against the committed port budgets of
+`syn/budgets`, which `make pnr-budgets` derives from the timing of the
+whole small build before placement with a 25 ps setup guard; the scheduler
+at 16 read and 8 write entries, every other unit at full size;
+`doc/layout.rst`). The build has 220,952 cells, too many for one layout on
+this machine. The results are the records in `syn/pnr_records`, each
+written by `make pnr-<unit>` on the present RTL and budgets.
+`make pnr-budget-check` passes. `make pnr` as a whole has not passed:
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC |
 |---|---|---|---|---|
-| `ilo_timing` | 9,753 | +376.2 / +457.6 | +62.6 / +46.8 | 0 |
-| `ilo_regs` | 17,994 | +21.5 / +218.0 | +59.4 / +12.3 | 0 |
-| `ilo_refresh` | 6,463 | +551.0 / +584.3 | +66.5 / +37.0 | 0 |
-| `ilo_cmd_issue` | 9,790 | +227.1 / +549.5 | +75.3 / +10.0 | 0 |
-| `ilo_phy_seq` | 3,822 | +373.9 / +542.2 | +70.0 / +30.7 | 0 |
-| `ilo_scrub` | 2,017 | +803.7 / +937.1 | +85.6 / +38.9 | 0 |
-| `ilo_enq` | 1,759 | +675.0 / +820.9 | +27.6 / +21.0 | 0 |
-| `ilo_dead_pin` | 795 | +539.8 / +839.9 | +64.7 / +47.7 | 0 |
-| `ilo_axi_rd` | record failing: stopped by hand in detailed routing on the present RTL | | | |
-| `ilo_wr_data` | no current record: floorplan fixed (8 um halos, 15 %), clock tree passed, routing stopped by hand on the RTL before the last changes | | | |
-| `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_axi_wr`, `ilo_bank_state` | no record: not run on the present RTL | | | |
+| `ilo_axi_rd` | 51,184 | +513.1 / +679.6 | +62.8 / +23.6 | 0 |
+| `ilo_bank_state` | 27,751 | +259.6 / +562.1 | +90.7 / +40.2 | 0 |
+| `ilo_axi_wr` | 24,166 | +545.0 / +820.1 | +83.0 / +18.9 | 0 |
+| `ilo_regs` | 18,054 | +13.8 / +201.5 | +54.2 / +13.2 | 0 |
+| `ilo_cmd_issue` | 9,933 | +122.5 / +504.4 | +70.4 / +16.7 | 0 |
+| `ilo_timing` | 9,636 | +307.7 / +375.9 | +57.9 / +46.4 | 0 |
+| `ilo_refresh` | 6,527 | +506.7 / +540.1 | +66.4 / +37.0 | 0 |
+| `ilo_phy_seq` | 3,880 | +323.5 / +492.4 | +67.0 / +30.9 | 0 |
+| `ilo_scrub` | 2,025 | +779.1 / +910.9 | +84.5 / +38.3 | 0 |
+| `ilo_enq` | 1,770 | +613.4 / +762.6 | +22.6 / +16.1 | 0 |
+| `ilo_dead_pin` | 801 | +483.3 / +782.9 | +61.7 / +47.8 | 0 |
+| `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_wr_data` | no record: not run under the committed budgets | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks), on the present RTL: `random_recovery` seed 1 with link errors added
@@ -199,15 +203,24 @@ pass two flops in one edge, which made the earlier netlist run hang.
 
 ## Release
 
-No release is made. Release 1.0 needs `make pnr` to pass, with every unit's
-record current and passing, and seven units have no current, passing record
-(Known issues). The netlist checks (`make netlist-check`) passed on the RTL
-before the pick blocks of the issue stage were registered and the refresh
-manager changed, and were not run on the present RTL. `make model` was run
-on the present tree: `recovery_msg` passes with 1,701,627 states in 46 s and
-`recovery_pipe` with 578,971 states in 27 s. The version register and the
-header already read 1.0 (`ILO_VERSION`), which is the version the first
-release will carry.
+No release is made. Release 1.0 needs two things that the present tree
+does not have:
+
+- `make pnr` must pass, and four units (`ilo_sched`, `ilo_retry`,
+  `ilo_rd_return`, `ilo_wr_data`) have no record yet. Their routers need
+  the machine to themselves.
+- A release has no known hang, and the retry engine hangs after a long
+  chain of failing clearing writes when `CTRL.ALERT_FATAL` is 0 or above 12
+  (`alert_clear_chain`, Known issues). That needs an RTL change, which
+  makes the retry engine's layout budgets and records to be checked again.
+
+What the release also needs has been run on the present RTL: `make synth`
+to its end (2,500 ps met before placement, Measured results), and
+`make netlist-check` (pass). `make model` on the present tree:
+`recovery_msg` passes with 1,701,627 states in 41 s and `recovery_pipe`
+with 578,971 states in 23 s. The version register and the header already
+read 1.0 (`ILO_VERSION`), which is the version the first release will
+carry.
 
 ## Known issues
 
@@ -218,6 +231,19 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
+- `alert_clear_chain` (both builds, seeds 1 and 2), a hang: with
+  `CTRL.ALERT_FATAL` at 0 (no limit) one command fails command parity and
+  then 50 to 64 clearing writes in a row fail too. The retry engine stops
+  sending clearing writes at the 41st or 42nd, so the channel stays in
+  recovery even once the link works again, and the test's watchdog ends it
+  (`make tb-run TB_B=small TB_T=alert_clear_chain TB_S=1`: alert 42 at cycle
+  2227, no clearing write by cycle 2484). Each clearing write takes a row of
+  the 48-row command window behind the owed rows, which cannot retire
+  before their replay, and once owed rows and failed clearing writes fill
+  the window the engine waits for a row that never frees (retry engine
+  document, Known limits). A probe of the replay proof's harness found it
+  first. Chains of 35 pass on both builds. With the reset value of 8 the
+  channel turns fatal first, so only a limit of 0 or above 12 reaches it.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
@@ -241,22 +267,22 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` has not passed as a whole (`doc/layout.rst`, Results).
-  Eight units have a current, passing record. `ilo_axi_rd` has a failing
-  one (stopped by hand in detailed routing to leave the machine to CI), and
-  `ilo_wr_data`, `ilo_sched`, `ilo_retry`, `ilo_rd_return`, `ilo_axi_wr`
-  and `ilo_bank_state` have none on the present RTL.
-  The retry engine's router needs about 13.5 GB and the read return path's
-  about 11 GB, and neither has finished a detailed routing in the time a
-  run has had with the machine to itself. The write data path passed macro
-  placement and its clock tree with 8 um macro halos at 15 % utilization
-  (the earlier `DPL-0036` is gone) and reached detailed routing, whose
-  router took 13.5 GB, on the RTL before the last changes; it was stopped
-  in its second iteration with 1,932 violations left to free memory for CI.
-  The scheduler, whose `block_i` path missed setup by 52.5 ps after global
-  routing on the older RTL, has not been laid out since its pick blocks were
-  registered. Any RTL change moves the whole build's budgets by a few ps on
-  most ports, so every record goes stale with it.
+- `make pnr` has not passed as a whole (`doc/layout.rst`, Results). Eleven
+  units have a current, passing record against the committed budgets.
+  `ilo_sched`, `ilo_retry`, `ilo_rd_return` and `ilo_wr_data` have none:
+  their routers need the machine to themselves, and none of their earlier
+  runs had it. The retry engine's router took about 13.5 GB and the read
+  return path's about 11 GB in earlier runs, and neither finished a detailed
+  routing. The write data path passed macro placement and its clock tree
+  with 8 um macro halos at 15 % utilization and reached detailed routing at
+  13.5 GB, on the RTL before the last changes. The scheduler missed setup by
+  52.5 ps from `block_i` after global routing on older RTL and has not been
+  laid out since its pick blocks were registered.
+- The APB ports of `ilo_regs` have no setup guard in their committed
+  budgets, because they face the block's own pins and the APB read path
+  runs through the unit from `apb_i` to `apb_o`. With the guard the unit
+  missed setup after routing by 5.0 ps, and by 8.2 ps with setup repair to a
+  20 ps margin (`doc/layout.rst`, Budgets).
 - The large build's margin before placement does not cover the wire loss.
   Its worst register-to-register slack is +283.7 ps (into the retry
   engine's look-ahead), the stage-two pick +333.1 ps and the sequencer
@@ -297,7 +323,7 @@ Targets and features:
   the RAM table of the plan. Both come out as `fakeregfile_32x46` tiles in
   `make synth`.
 - Replays to closed banks run at about half the column rate (33 owed column
-  commands in 69 cycles in `make unit-issue`), because the retry engine has
+  commands in 65 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
 - The retry proofs run with every spacing at one cycle, for command-parity
