@@ -95,12 +95,12 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-a `make synth` and up to three unit layouts sharing the machine, took 60.4
-minutes: the test builds with coverage counters, the 310 top-level runs
-(308 pass, 2 known), lint, elab, formal, the coverage unit builds and
-`make test-ram-macro` in one parallel make run, then 8.9 minutes of
+two unit layouts sharing the machine for most of it, took 27.9 minutes: the
+test builds with coverage counters, the 318 top-level runs (312 pass, 6
+known), lint, elab, formal (16 proofs pass, none known), the coverage unit
+builds and `make test-ram-macro` in one parallel make run, then 5 minutes of
 `make mutants` (28 killed or proved equivalent, 2 waived). The longest
-proof, `refresh-debt`, took 736 s.
+proof, `retry-replay`, took 420 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -143,9 +143,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (560 of 565) | at least 90 % |
-| branches (Verilator branch points) | 98.8 % (760 of 769) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 106 of 106 hit | all |
+| lines (Verilator line points) | 99.1 % (563 of 568) | at least 90 % |
+| branches (Verilator branch points) | 98.8 % (762 of 771) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 107 of 107 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
