@@ -394,3 +394,14 @@ unit testbench.
      - ``retry-replay`` proof, ``ret_replay`` in ``formal-sim``, top-level
        ``alert_replay_tight`` (every spacing at one cycle, each replayed
        command checked against its first legal cycle)
+   * - With ``CTRL.ALERT_FATAL`` at 0, a read fails command parity and then
+       every clearing write fails. Each clearing write takes a window row
+       behind the owed rows, which cannot retire before their replay, so
+       after about 41 failures the 48 rows are full, and the engine waits in
+       ``CLEAR`` for a row that never frees. It sends no further clearing
+       write, even once the link works again.
+     - high, hang (only with the fatal limit at 0 or above 12)
+     - None yet. It needs an RTL change in the retry engine, listed as a
+       known issue and a release blocker.
+     - top-level ``alert_clear_chain`` (known failure); the replay proof
+       assumes no failure while the window has no room (``ret_env_room``)
