@@ -541,22 +541,22 @@ Flag                    Set for
 ``cmd_event_o`` (``cmd_event_t``) comes from the retry engine, exactly three
 cycles after the return on the pins that caused it.
 
-================= ============== ==========================================
-Flag              Caused by      Address fields
-================= ============== ==========================================
+================= =============== ==========================================
+Flag              Caused by       Address fields
+================= =============== ==========================================
 ``alert``         ``phy_alert_i`` ``alert_slot`` is the slot of the alert,
-                                 ``alert_addr`` the bank, row and column of
-                                 the command in that slot ``ALERT_LAT``
-                                 cycles earlier (row of a column command:
-                                 the row open in its bank, fields a command
-                                 does not use are zero)
+                                  ``alert_addr`` the bank, row and column of
+                                  the command in that slot ``ALERT_LAT``
+                                  cycles earlier (row of a column command:
+                                  the row open in its bank, fields a command
+                                  does not use are zero)
 ``fatal``         ``phy_alert_i`` set with the ``alert`` of the alert that
-                                 made the PC fatal
+                                  made the PC fatal
 ``wpe_replay``    ``phy_wpe_i``   ``line`` is the line of the blamed write,
-                                 which is resent
+                                  which is resent
 ``wpe_exhausted`` ``phy_wpe_i``   ``line`` as above, the fourth failure of
-                                 that write, which is not resent
-================= ============== ==========================================
+                                  that write, which is not resent
+================= =============== ==========================================
 
 Fields of a flag that is low are zero.
 

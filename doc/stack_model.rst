@@ -259,7 +259,8 @@ Hook                                 Use
                                      older owed one
 ``owed_refresh_count()``             REFPB executed on a bank that an owed read
                                      or write still needs
-``recovery_count()``, ``recovery(i)`` alerts raised and what followed each one
+``recovery_count()``,                alerts raised and what followed each one
+``recovery(i)``
 ``refresh_owed(bank)``               dropped REFPB of a bank (-1: REFAB) not yet
                                      made good
 ``line_reads(addr)``,                executed RD and WR, and dropped RD and WR,
