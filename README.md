@@ -330,7 +330,7 @@ Targets and features:
   alerts only, and the refresh proof with tREFI scaled to 1,024 cycles and
   its environment's bounds scaled with it (`doc/formal.rst`). The replay
   limit of `retry-replay` is proved only while the stack fails no command
-  once the window has no room (next item).
+  once the window has no room (`alert_clear_chain` above).
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
