@@ -291,8 +291,10 @@ Every record below is current (``python3 syn/pnr_record.py check`` against
 the present inputs) and passing, and ``make pnr-budget-check`` passes. The
 units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
 at a time, and for the later ones beside ``make synth``, a top-level
-regression or a CI run. ``make pnr`` as a whole has not been run, and it
-would not pass, because four units have no record.
+regression or a CI run. ``ilo_sched`` ran alone with eight threads, the
+first run of a unit over 30,000 instances with the machine to itself.
+``make pnr`` as a whole has not been run, and it would not pass, because
+three units have no record.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -304,6 +306,7 @@ and tap cells.
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_sched``      73,241    +187.0   +792.5   +67.0   +35.3   +1,506.5 +720.6   388.2  785.9 0
 ``ilo_axi_rd``     51,184    +513.1   +679.6   +62.8   +23.6   +1,342.9 +798.5   252.9  434.4 0
 ``ilo_bank_state`` 27,751    +259.6   +562.1   +90.7   +40.2   +1,765.0 +1,703.2 58.4   73.3  0
 ``ilo_axi_wr``     24,166    +545.0   +820.1   +83.0   +18.9   +1,653.9 +1,092.0 313.1  556.0 0
@@ -323,9 +326,15 @@ at WC in ``ilo_regs``, on the APB path from ``apb_i`` to ``apb_o``, and the
 worst hold slack +13.2 ps at BC, also in ``ilo_regs``. Against the records
 before the contract, the worst setup slack at WC fell by 8 to 105 ps
 (``ilo_cmd_issue`` +227.1 to +122.5 ps, ``ilo_scrub`` +803.7 to +779.1 ps),
-from the guard and from the budgets of the present RTL together. ``ilo_axi_rd``, ``ilo_axi_wr`` and ``ilo_bank_state`` had no
-passing record before. The layout of ``ilo_axi_rd`` finished for the first
-time, in 31 minutes beside a CI run. Its router had been stopped by the
+from the guard and from the budgets of the present RTL together. ``ilo_sched``, ``ilo_axi_rd``, ``ilo_axi_wr`` and ``ilo_bank_state`` had
+no passing record before. The scheduler (reduced to 16 read and 8 write
+entries) went from RTL to its final report in 25 minutes alone, 14 of them
+in detailed routing at a peak of 11.5 GB. Its worst setup path now runs from
+``slots_i`` to ``col_pick_o`` (+187.0 ps), where on the RTL before the pick
+blocks were registered a path from ``block_i`` to ``col_pick_o`` missed by
+52.5 ps after global routing. The
+layout of ``ilo_axi_rd`` finished for the first time, in 31 minutes beside
+a CI run. Its router had been stopped by the
 out-of-memory killer at 6 GB beside top-level builds, and by hand in its
 first iteration, in earlier sessions.
 
@@ -346,7 +355,7 @@ Four units were tried under the contract before they passed:
 
 These units have no record on the present RTL:
 
-- ``ilo_sched``, ``ilo_retry`` and ``ilo_rd_return``: not run under the
+- ``ilo_retry`` and ``ilo_rd_return``: not run to the end under the
   contract. Their routers need the machine to themselves.
 - ``ilo_wr_data``: not run under the contract. With 8 um macro halos at
   15 % utilization the macro placer and the clock tree passed (no
