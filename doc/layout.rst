@@ -405,7 +405,9 @@ worst flop-to-flop paths, which are not the cross-unit paths that limit the
 large build. For the path kinds that do (the retry engine's replay request
 and look-ahead, the scheduler's stage two and the issue stage), the retry
 engine lost a median of 770 ps and the scheduler 354 ps after global
-routing, against 17 to 313 ps in the units that were routed (Results). The
+routing on older RTL, and the scheduler 388 ps after detailed routing on
+the present RTL, against 17 to 313 ps in the other units that were routed
+(Results). The
 AXI read path lost 356 ps after global routing and 253 ps after detailed
 routing. The issue stage lost a median of 139 ps on its own registered pick
 blocks.
