@@ -288,8 +288,10 @@ Targets and features:
   engine's look-ahead), the stage-two pick +333.1 ps and the sequencer
   grant +353.3 ps (`make synth`), while after global routing in the
   small build the retry engine's worst flop-to-flop endpoints lost a median
-  of 769.7 ps and the scheduler's 354.2 ps (`make pnr-grt-ilo_retry`,
-  `make pnr-grt-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
+  of 769.7 ps and the scheduler's 354.2 ps on older RTL
+  (`make pnr-grt-ilo_retry`, `make pnr-grt-ilo_sched`), and the
+  scheduler's 388.2 ps after detailed routing on the present RTL
+  (`make pnr-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
   of changes (the replay grant off the window's owed marks, the sequencer
   grant off its status) raised the worst path from +129.7 ps. A second
   round was not made, and why the large units lose so much was not
