@@ -291,10 +291,10 @@ Every record below is current (``python3 syn/pnr_record.py check`` against
 the present inputs) and passing, and ``make pnr-budget-check`` passes. The
 units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
 at a time, and for the later ones beside ``make synth``, a top-level
-regression or a CI run. ``ilo_sched`` ran alone with eight threads, the
-first run of a unit over 30,000 instances with the machine to itself.
-``make pnr`` as a whole has not been run, and it would not pass, because
-three units have no record.
+regression or a CI run. ``ilo_sched`` and then ``ilo_rd_return`` ran alone
+with eight threads, the first runs of units over 30,000 instances with the
+machine to themselves. ``make pnr`` as a whole has not been run, and it
+would not pass, because two units have no record.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -306,6 +306,7 @@ and tap cells.
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0
 ``ilo_sched``      73,241    +187.0   +792.5   +67.0   +35.3   +1,506.5 +720.6   388.2  785.9 0
 ``ilo_axi_rd``     51,184    +513.1   +679.6   +62.8   +23.6   +1,342.9 +798.5   252.9  434.4 0
 ``ilo_bank_state`` 27,751    +259.6   +562.1   +90.7   +40.2   +1,765.0 +1,703.2 58.4   73.3  0
@@ -326,17 +327,21 @@ at WC in ``ilo_regs``, on the APB path from ``apb_i`` to ``apb_o``, and the
 worst hold slack +13.2 ps at BC, also in ``ilo_regs``. Against the records
 before the contract, the worst setup slack at WC fell by 8 to 105 ps
 (``ilo_cmd_issue`` +227.1 to +122.5 ps, ``ilo_scrub`` +803.7 to +779.1 ps),
-from the guard and from the budgets of the present RTL together. ``ilo_sched``, ``ilo_axi_rd``, ``ilo_axi_wr`` and ``ilo_bank_state`` had
-no passing record before. The scheduler (reduced to 16 read and 8 write
-entries) went from RTL to its final report in 25 minutes alone, 14 of them
-in detailed routing at a peak of 11.5 GB. Its worst setup path now runs from
-``slots_i`` to ``col_pick_o`` (+187.0 ps), where on the RTL before the pick
-blocks were registered a path from ``block_i`` to ``col_pick_o`` missed by
-52.5 ps after global routing. The
-layout of ``ilo_axi_rd`` finished for the first time, in 31 minutes beside
-a CI run. Its router had been stopped by the
-out-of-memory killer at 6 GB beside top-level builds, and by hand in its
-first iteration, in earlier sessions.
+from the guard and from the budgets of the present RTL together.
+
+``ilo_sched``, ``ilo_rd_return``, ``ilo_axi_rd``, ``ilo_axi_wr`` and
+``ilo_bank_state`` had no passing record before. The scheduler (reduced to
+16 read and 8 write entries) went from RTL to its final report in 25
+minutes alone, 14 of them in detailed routing at a peak of 11.5 GB. Its
+worst setup path now runs from ``slots_i`` to ``col_pick_o`` (+187.0 ps),
+where on the RTL before the pick blocks were registered a path from
+``block_i`` to ``col_pick_o`` missed by 52.5 ps after global routing. The
+read return path finished in 28 minutes alone, 15 of them in detailed
+routing at a peak of 14.7 GB, where earlier runs beside other work were
+stopped by the out-of-memory killer at 10.5 GB and by hand after 88
+minutes. ``ilo_axi_rd`` finished in 31 minutes beside a CI run, where its
+router had been stopped by the out-of-memory killer at 6 GB beside
+top-level builds, and by hand in its first iteration, in earlier sessions.
 
 Four units were tried under the contract before they passed:
 
@@ -355,8 +360,8 @@ Four units were tried under the contract before they passed:
 
 These units have no record on the present RTL:
 
-- ``ilo_retry`` and ``ilo_rd_return``: not run to the end under the
-  contract. Their routers need the machine to themselves.
+- ``ilo_retry``: not run under the contract. Its router needs the machine
+  to itself.
 - ``ilo_wr_data``: not run under the contract. With 8 um macro halos at
   15 % utilization the macro placer and the clock tree passed (no
   ``DPL-0036``) on the RTL before the last changes, and the router reached
@@ -370,9 +375,9 @@ its second iteration with 7,273 violations left at 60 %, the read return
 path's was stopped by hand after 88 minutes in its second iteration with
 5,068 violations left, and the scheduler's after 17 minutes in its first.
 None of these runs had the machine to itself, so none counts as an attempt.
-A detailed routing of the retry engine or the read return path needs the
-machine to itself for longer than one working session gives, with no CI run
-or top-level build beside it.
+With the machine to itself the scheduler and the read return path each
+finished in under half an hour, so the retry engine gets the same, with no
+CI run or top-level build beside it.
 
 ``make pnr-grt-<unit>`` times a unit that has reached global routing, with
 parasitics estimated from the routing guides. That is not a pass, but it
