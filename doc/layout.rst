@@ -291,10 +291,11 @@ Every record below is current (``python3 syn/pnr_record.py check`` against
 the present inputs) and passing, and ``make pnr-budget-check`` passes. The
 units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
 at a time, and for the later ones beside ``make synth``, a top-level
-regression or a CI run. ``ilo_sched`` and then ``ilo_rd_return`` ran alone
-with eight threads, the first runs of units over 30,000 instances with the
-machine to themselves. ``make pnr`` as a whole has not been run, and it
-would not pass, because two units have no record.
+regression or a CI run. ``ilo_sched``, ``ilo_rd_return`` and then
+``ilo_wr_data`` ran alone with eight threads, the first runs of units over
+30,000 instances with the machine to themselves. ``make pnr`` as a whole
+has not been run, and it would not pass, because ``ilo_retry`` has no
+record.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -306,6 +307,7 @@ and tap cells.
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+``ilo_wr_data``    135,230   +497.0   +777.0   +50.2   +11.2   +1,314.0 +1,067.6 -402.4 189.1 0
 ``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0
 ``ilo_sched``      73,241    +187.0   +792.5   +67.0   +35.3   +1,506.5 +720.6   388.2  785.9 0
 ``ilo_axi_rd``     51,184    +513.1   +679.6   +62.8   +23.6   +1,342.9 +798.5   252.9  434.4 0
@@ -324,13 +326,16 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 Every net of these units is routed, the router left no DRC violation, and
 setup and hold are met at both corners. The worst setup slack is +13.8 ps
 at WC in ``ilo_regs``, on the APB path from ``apb_i`` to ``apb_o``, and the
-worst hold slack +13.2 ps at BC, also in ``ilo_regs``. Against the records
+worst hold slack +11.2 ps at BC, in ``ilo_wr_data``. Against the records
 before the contract, the worst setup slack at WC fell by 8 to 105 ps
 (``ilo_cmd_issue`` +227.1 to +122.5 ps, ``ilo_scrub`` +803.7 to +779.1 ps),
 from the guard and from the budgets of the present RTL together.
 
-``ilo_sched``, ``ilo_rd_return``, ``ilo_axi_rd``, ``ilo_axi_wr`` and
-``ilo_bank_state`` had no passing record before. The scheduler (reduced to
+``ilo_sched``, ``ilo_rd_return``, ``ilo_wr_data``, ``ilo_axi_rd``,
+``ilo_axi_wr`` and ``ilo_bank_state`` had no passing record before. The
+write data path, at 15 % utilization with 8 um macro halos, finished in 20
+minutes alone, 10 of them in detailed routing at a peak of 18.6 GB, with
+its worst hold slack of all units (+11.2 ps at BC). The scheduler (reduced to
 16 read and 8 write entries) went from RTL to its final report in 25
 minutes alone, 14 of them in detailed routing at a peak of 11.5 GB. Its
 worst setup path now runs from ``slots_i`` to ``col_pick_o`` (+187.0 ps),
@@ -362,11 +367,6 @@ These units have no record on the present RTL:
 
 - ``ilo_retry``: not run under the contract. Its router needs the machine
   to itself.
-- ``ilo_wr_data``: not run under the contract. With 8 um macro halos at
-  15 % utilization the macro placer and the clock tree passed (no
-  ``DPL-0036``) on the RTL before the last changes, and the router reached
-  its second iteration with 1,932 violations left, at 13.5 GB. It was
-  stopped by hand to free memory for a CI run.
 
 Earlier runs on older RTL got no further: the out-of-memory killer stopped
 the retry engine's detailed routing twice at 13.4 GB and the read return

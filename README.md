@@ -178,6 +178,7 @@ written by `make pnr-<unit>` on the present RTL and budgets.
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC |
 |---|---|---|---|---|
+| `ilo_wr_data` | 135,230 | +497.0 / +777.0 | +50.2 / +11.2 | 0 |
 | `ilo_rd_return` | 95,705 | +566.8 / +668.8 | +45.2 / +13.8 | 0 |
 | `ilo_sched` | 73,241 | +187.0 / +792.5 | +67.0 / +35.3 | 0 |
 | `ilo_axi_rd` | 51,184 | +513.1 / +679.6 | +62.8 / +23.6 | 0 |
@@ -191,7 +192,7 @@ written by `make pnr-<unit>` on the present RTL and budgets.
 | `ilo_scrub` | 2,025 | +779.1 / +910.9 | +84.5 / +38.3 | 0 |
 | `ilo_enq` | 1,770 | +613.4 / +762.6 | +22.6 / +16.1 | 0 |
 | `ilo_dead_pin` | 801 | +483.3 / +782.9 | +61.7 / +47.8 | 0 |
-| `ilo_retry`, `ilo_wr_data` | no record: not run to the end under the committed budgets | | | |
+| `ilo_retry` | no record: not run under the committed budgets | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks), on the present RTL: `random_recovery` seed 1 with link errors added
@@ -208,8 +209,7 @@ pass two flops in one edge, which made the earlier netlist run hang.
 No release is made. Release 1.0 needs two things that the present tree
 does not have:
 
-- `make pnr` must pass, and two units (`ilo_retry`, `ilo_wr_data`) have
-  no record yet. Their routers need
+- `make pnr` must pass, and `ilo_retry` has no record yet. Their routers need
   the machine to themselves.
 - A release has no known hang, and the retry engine hangs after a long
   chain of failing clearing writes when `CTRL.ALERT_FATAL` is 0 or above 12
@@ -270,14 +270,12 @@ Failing tests:
 Targets and features:
 
 - `make pnr` has not passed as a whole (`doc/layout.rst`, Results).
-  Thirteen units have a current, passing record against the committed
-  budgets, among them the scheduler and the read return path, laid out in
-  25 and 28 minutes with the machine to themselves. `ilo_retry` and
-  `ilo_wr_data` have none: their routers need the machine to themselves,
-  and none of their earlier runs had it. The retry engine's router took
-  about 13.5 GB in earlier runs and never finished a detailed routing. The write data path passed macro placement and its clock tree
-  with 8 um macro halos at 15 % utilization and reached detailed routing at
-  13.5 GB, on the RTL before the last changes.
+  Fourteen units have a current, passing record against the committed
+  budgets, among them the scheduler, the read return path and the write
+  data path, laid out in 25, 28 and 20 minutes with the machine to
+  themselves. `ilo_retry` has none: its router needs the machine to itself,
+  none of its earlier runs had it, and it took about 13.5 GB in them
+  without finishing a detailed routing.
 - The APB ports of `ilo_regs` have no setup guard in their committed
   budgets, because they face the block's own pins and the APB read path
   runs through the unit from `apb_i` to `apb_o`. With the guard the unit
