@@ -363,10 +363,8 @@ Four units were tried under the contract before they passed:
   setup, +21.9 ps hold at BC), and was laid out again because its hold
   budgets changed.
 
-These units have no record on the present RTL:
-
-- ``ilo_retry``: not run under the contract. Its router needs the machine
-  to itself.
+``ilo_retry`` has no record on the present RTL. It was not run under the
+contract, because its router needs the machine to itself.
 
 Earlier runs on older RTL got no further: the out-of-memory killer stopped
 the retry engine's detailed routing twice at 13.4 GB and the read return

@@ -209,8 +209,8 @@ pass two flops in one edge, which made the earlier netlist run hang.
 No release is made. Release 1.0 needs two things that the present tree
 does not have:
 
-- `make pnr` must pass, and `ilo_retry` has no record yet. Their routers need
-  the machine to themselves.
+- `make pnr` must pass, and `ilo_retry` has no record yet. Its router
+  needs the machine to itself.
 - A release has no known hang, and the retry engine hangs after a long
   chain of failing clearing writes when `CTRL.ALERT_FATAL` is 0 or above 12
   (`alert_clear_chain`, Known issues). That needs an RTL change, which
