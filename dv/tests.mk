@@ -66,12 +66,22 @@ TB_TESTS   += $(foreach t,addr_map burst256 sched_order,large:$(t):1 large:$(t):
 # Register state across a reset, and recovery with the queues held full
 TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
 
+# Fatal errors, alert timing and resets; refresh rules; scheduler and data path
+TB_FATAL   :=
+TB_REFRESH :=
+TB_SCHED   :=
+TB_KNOWN_FATAL   :=
+TB_KNOWN_REFRESH :=
+TB_KNOWN_SCHED   :=
+TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
+
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2 \
                  large:alert_clear_chain:1 large:alert_clear_chain:2 \
                  small:alert_clear_chain:1 small:alert_clear_chain:2
+TB_KNOWN_FAIL += $(TB_KNOWN_FATAL) $(TB_KNOWN_REFRESH) $(TB_KNOWN_SCHED)
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

@@ -144,6 +144,7 @@ module ilo_retry_fv
       .bank_open_i     (bank_open),
       .bank_row_i      (bank_row),
       .phy_alert_i     (alert_q),
+      .alert_enable_i  (1'b1),
       .phy_wpe_i       (1'b0),
       .wr_confirm_o    (wr_confirm),
       .win_room_o      (win_room),

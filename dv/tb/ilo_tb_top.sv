@@ -410,6 +410,9 @@ module ilo_tb_top
   `include "ilo_tests_cover.sv"
   `include "ilo_tests_feature.sv"
   `include "ilo_tests_release.sv"
+  `include "ilo_tests_fatal.sv"
+  `include "ilo_tests_refresh.sv"
+  `include "ilo_tests_sched.sv"
 
   // Caught link errors on top of any test (+LINK_RATE=<rate per read>), and
   // the error-log counts of alerts and link retries once the test body ends

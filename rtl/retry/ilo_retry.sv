@@ -26,6 +26,7 @@ module ilo_retry
     input  logic           [NumBanks-1:0] bank_open_i,
     input  row_t           [NumBanks-1:0] bank_row_i,
     input  phy_alert_t                    phy_alert_i,
+    input  logic                          alert_enable_i,
     input  logic                          phy_wpe_i,
     output wr_confirm_t                   wr_confirm_o,
     output logic                          win_room_o,
@@ -104,7 +105,7 @@ module ilo_retry
       alert_q <= '0;
       wpe_q   <= 1'b0;
     end else begin
-      alert_q <= phy_alert_i;
+      alert_q <= alert_enable_i ? phy_alert_i : '0;
       wpe_q   <= phy_wpe_i;
     end
   end

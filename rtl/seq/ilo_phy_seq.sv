@@ -41,6 +41,8 @@ module ilo_phy_seq
     output logic                      rd_delay_valid_o,
     output logic     [RD_DELAY_W-1:0] rd_delay_o,
     output logic                      init_done_o,
+    output logic     [    NUM_PC-1:0] pc_cleared_o,
+    output logic     [    NUM_PC-1:0] pc_refresh_on_o,
     output logic                      busy_o,
     output logic                      train_busy_o,
 
@@ -515,6 +517,8 @@ module ilo_phy_seq
   assign rd_delay_o = delay_q[0];
   assign seq_timeout_o = grant_timeout;
   assign init_done_o = init_done_q;
+  assign pc_cleared_o = '1;
+  assign pc_refresh_on_o = {NUM_PC{init_done_q}};
   assign busy_o = state_q != SEQ_READY;
   assign train_busy_o = state_q inside {SEQ_TRAIN_CLOSE, SEQ_TRAIN_WAIT, SEQ_TRAIN_HOLD,
                                         SEQ_TRAIN_REQ, SEQ_ALIGN};

@@ -21,6 +21,8 @@ module ilo_channel
     input  timing_cfg_t    timing_i,
     input  sched_cfg_t     sched_cfg_i,
     input  logic           init_done_i,
+    input  logic           pc_cleared_i,
+    input  logic           pc_refresh_on_i,
     input  logic           ref_hold_i,
 
     // AXI4 slave
@@ -404,7 +406,7 @@ module ilo_channel
       .refpb_legal_i   (refpb_legal),
       .prea_legal_i    (prea_legal),
       .refab_legal_i   (refab_legal),
-      .init_done_i     (init_done_i),
+      .init_done_i     (pc_refresh_on_i),
       .hold_i          (seq_ref_hold_i),
       .ref_hold_i      (ref_hold_i),
       .recovery_block_i(recovery_block),
@@ -529,6 +531,7 @@ module ilo_channel
       .bank_open_i      (bank_open),
       .bank_row_i       (bank_row),
       .phy_alert_i      (phy_alert_i),
+      .alert_enable_i   (pc_cleared_i),
       .phy_wpe_i        (phy_wpe_i),
       .wr_confirm_o     (wr_confirm),
       .win_room_o       (win_room),

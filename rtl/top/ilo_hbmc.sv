@@ -105,6 +105,8 @@ module ilo_hbmc
   logic                               rd_delay_valid;
   logic          [      RdDelayW-1:0] rd_delay;
   logic                               init_done;
+  logic          [        NUM_PC-1:0] pc_cleared;
+  logic          [        NUM_PC-1:0] pc_refresh_on;
   logic                               seq_all_busy;
   logic                               train_busy;
 
@@ -180,6 +182,8 @@ module ilo_hbmc
       .rd_delay_valid_o(rd_delay_valid),
       .rd_delay_o      (rd_delay),
       .init_done_o     (init_done),
+      .pc_cleared_o    (pc_cleared),
+      .pc_refresh_on_o (pc_refresh_on),
       .busy_o          (seq_all_busy),
       .train_busy_o    (train_busy),
       .seq_cmd_o       (seq_cmd),
@@ -228,6 +232,8 @@ module ilo_hbmc
         .timing_i         (timing),
         .sched_cfg_i      (sched_cfg),
         .init_done_i      (init_done),
+        .pc_cleared_i     (pc_cleared[pc]),
+        .pc_refresh_on_i  (pc_refresh_on[pc]),
         .ref_hold_i       (ref_hold),
         .aw_valid_i       (axi_aw_valid_i[pc]),
         .aw_ready_o       (axi_aw_ready_o[pc]),

@@ -235,6 +235,7 @@ module tb_issue
       .bank_open_i      (bank_open),
       .bank_row_i       (bank_row),
       .phy_alert_i      (phy_alert),
+      .alert_enable_i   (1'b1),
       .phy_wpe_i        (phy_wpe),
       .wr_confirm_o     (wr_confirm),
       .win_room_o       (win_room),

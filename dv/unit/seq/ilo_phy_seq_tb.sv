@@ -74,6 +74,8 @@ module ilo_phy_seq_tb;
       .rd_delay_valid_o(rd_delay_valid),
       .rd_delay_o      (rd_delay),
       .init_done_o     (init_done),
+      .pc_cleared_o    (),
+      .pc_refresh_on_o (),
       .busy_o          (busy),
       .train_busy_o    (train_busy),
       .seq_cmd_o       (seq_cmd),

@@ -1,0 +1,1 @@
+// Top-level tests, included into ilo_tb_top
