@@ -556,6 +556,82 @@ requirements give none.
 fields that the command does not carry (the row of a RD or WR among them) at
 zero, as the register description gives them.
 
+Fatal state, training and reset
+-------------------------------
+
+These tests take a PC to the fatal state, or put an alert next to a
+retraining or a reset. The fatal tests keep a list of the bursts they issue.
+Once the fatal alert is on ``phy_alert_i`` (cycle A), every burst whose AW or
+AR was taken must be answered within 2,000 cycles, and a burst still open then
+ends the run at once with a FAIL line that gives its handshake cycle, the W
+or R beats it got and A. A B sent in cycle A or earlier must be OKAY, and a B
+sent after A + 4 must be SLVERR. The specification gives no cycle in which
+the PC acts on the alert, so we leave those four cycles free. In these tests
+the scoreboard takes a SLVERR B (``fatal_bresp``) and does not count that
+write as performed, because it may or may not have reached the stack.
+Bursts that were never taken are removed from the master, since a fatal PC
+takes no new work. A design assertion that fires ends the run with a
+non-zero exit status, so the two ``fatal_assert`` tests fail on it without a
+check of their own.
+
+======================= ========================================================== ===================================
+Test                    Stimulus                                                   Required
+======================= ========================================================== ===================================
+``fatal_writes``        ``ALERT_FATAL`` 1: twelve 16-beat full-line INCR writes,   every taken AW answered once in AW
+                        W offered in 30 % of cycles, B always ready, and any       order with all its W beats taken, B
+                        command failing 20 to 200 cycles in (from the seed)        OKAY up to A and SLVERR after A +
+                                                                                   4, at least one burst open at A
+``fatal_link_count``    ``ALERT_FATAL`` 1 (odd seeds) or 2 (even seeds): 40        every read answered once, SLVERR
+                        single-line reads with no gaps, the first RD fails, then   after the fatal error,
+                        every clearing write until the PC is fatal, no link error  ``CNT_LINK_RETRY`` and
+                                                                                   ``CNT_LINK_EXHAUSTED`` 0,
+                                                                                   ``PC_INT_STATUS.LINK_RETRY``
+                                                                                   clear, ``CNT_ALERT`` equal to
+                                                                                   ``ALERT_FATAL``
+``fatal_assert_replay`` ``ALERT_FATAL`` 2: 24 full-line writes over three banks,   no design assertion fires, every
+                        the third to ninth WR fails, then the replay of the last   write answered as in
+                        owed write                                                 ``fatal_writes``
+``fatal_assert_enq``    ``ALERT_FATAL`` 1, scrubber at an interval of 16: 160      reads open at A, no design
+                        bursts, every fourth an 8- to 16-line read and the rest    assertion fires, every taken burst
+                        random with narrow partial writes, any command failing     answered
+                        100 to 400 cycles in
+``train_alert_seq``     ``CTRL.ENABLE`` clear, ``ALERT_FATAL`` 0, ``T_REFI`` of    a REFPB failing between the
+                        24 cycles per bank, the PHY acknowledging in the cycle     ``CMD.RETRAIN`` write and the
+                        after the request, up to 12 retrainings each written 0 to  request in at least one round,
+                        23 cycles before a refresh falls due, and the next REFPB   only the clearing write and then
+                        of one PC fails in each                                    the PREA after every alert, each
+                                                                                   alone in its cycle, every
+                                                                                   retraining ends with
+                                                                                   ``TRAIN_DONE``, no time-out and
+                                                                                   ``PHY_RD_DELAY`` kept, traffic
+                                                                                   afterwards
+``reset_alert_init``    a column command fails under random traffic, ``rst_ni``    the clearing write alone is the
+                        falls 0 to 4 cycles later for 1 or 2 cycles, and           first command on every PC, no
+                        ``ALERT_LAT`` (set while quiesced) puts the alert 3 to 8   earlier than ``INIT_SETTLE + 3``
+                        cycles after ``rst_ni`` rises                              cycles after ``phy_init_done_i``,
+                                                                                   the reset sequence of
+                                                                                   ``alert_reset``, traffic afterwards
+======================= ========================================================== ===================================
+
+In ``train_alert_seq`` a monitor follows every alert at the PHY. From the
+second cycle after it, the only commands allowed are the clearing write and
+then the precharge-all, each alone in its cycle, because the stack executes
+the slots of a cycle in order and would drop anything beside them. A command
+in the cycle right after the alert was granted before the alert could be
+seen, so it is printed as a ``NOTE``. The stack model checks the rest: a
+dropped alignment ACT followed by the alignment RD is a RD to a closed bank.
+An alert that comes from the fall of the request on may fail the alignment
+(registers, Retraining), so ``ALIGN_FAIL`` is accepted only in those rounds.
+``PHY_RD_DELAY`` stays 0 in every round, because the stack keeps its delay.
+
+``reset_alert_init`` sets ``ALERT_LAT`` to the sum of the three draws plus
+one, so that the alert comes the drawn number of cycles after ``rst_ni``
+rises. The reset puts ``LATENCY`` back to its reset value, so the stack
+models take the test timing set again once the alert is out. The
+specification does not say whether such an alert counts in ``CNT_ALERT``,
+so the test clears the error log once initialization is done and checks only
+the order of the commands.
+
 Performance
 -----------
 

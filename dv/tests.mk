@@ -67,10 +67,11 @@ TB_TESTS   += $(foreach t,addr_map burst256 sched_order,large:$(t):1 large:$(t):
 TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
 
 # Fatal errors, alert timing and resets; refresh rules; scheduler and data path
-TB_FATAL   :=
+TB_FATAL   := $(foreach t,fatal_writes fatal_link_count fatal_assert_replay fatal_assert_enq train_alert_seq \
+                reset_alert_init,large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
 TB_REFRESH :=
 TB_SCHED   :=
-TB_KNOWN_FATAL   :=
+TB_KNOWN_FATAL   := $(TB_FATAL)
 TB_KNOWN_REFRESH :=
 TB_KNOWN_SCHED   :=
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)

@@ -45,6 +45,10 @@ class ilo_scoreboard;
   // After a fatal error any outstanding read may end in SLVERR with zero data
   bit              fatal_slverr = 0;
   int unsigned     cov_fatal_slverr = 0;
+  // After a fatal error a write whose B was still owed may end in SLVERR. Its
+  // data may or may not have reached the stack, so it is not committed.
+  bit              fatal_bresp = 0;
+  int unsigned     cov_fatal_bresp = 0;
   int unsigned     reads_done = 0;
   int unsigned     writes_done = 0;
   int unsigned     read_visits = 0;
@@ -228,8 +232,13 @@ class ilo_scoreboard;
       end
     end
     if (txn.w_beats != txn.beats() || txn.w_end >= cycle) error($sformatf("B before the last W beat: %s", txn.describe()));
-    if (b.resp != RESP_OKAY) error($sformatf("BRESP %s for %s", b.resp.name(), txn.describe()));
-    foreach (txn.visits[i]) begin
+    if (b.resp == RESP_SLVERR && fatal_bresp) begin
+      txn.slverr_beats = 1;
+      cov_fatal_bresp++;
+    end else if (b.resp != RESP_OKAY) begin
+      error($sformatf("BRESP %s for %s", b.resp.name(), txn.describe()));
+    end
+    if (txn.slverr_beats == 0) foreach (txn.visits[i]) begin
       ilo_ref_step_t s;
       s.op    = REF_COMMIT;
       s.line  = txn.visits[i].line;
