@@ -594,6 +594,81 @@ after the refresh ended. The test draws reads until it has eight without a
 refresh (at most 24), and it fails if the worst of the eight misses the
 target.
 
+Refresh
+-------
+
+The refresh tests hold the controller to the refresh limit of the stack rules
+in the cases where something else holds refresh back (a training request, a
+PC whose initialization is stuck), and to the bounds that refresh itself must
+not break: the idle read latency, the first replay after an alert and a
+locked write with nothing outstanding. On top of the stack's own
+``REF_LATE`` check, the tests that are about the limit sample the stack's
+debt of every bank in every cycle and fail when one owes more than
+``REF_POSTPONE + 1``.
+
+===================== ========================================================== ===================================
+Test                  Stimulus                                                   Required
+===================== ========================================================== ===================================
+``train_postpone1``   ``REF_POSTPONE`` 1 (odd seeds) or 2 (even seeds) and       time-outs and late acknowledges
+                      ``CTRL.ENABLE`` clear: 16 retrainings whose acknowledge    both seen, no bank of either stack
+                      comes in the last quarter of the request or never, up to   above ``REF_POSTPONE + 1``
+                      one ``T_REFI`` apart
+``idle_ar_refresh``   idle channel, no valid gaps or stalls, one read at a time  both banks and every offset on
+                      to a closed bank, its AR 0 to 4 cycles before the next     every PC, every read within 26
+                      REFPB of its stack ID, to that refresh's bank and to       cycles (12 + ``t_rcd`` + ``RL``)
+                      another bank of the stack ID
+``alert_wpe_refresh`` large build, three rounds per PC: full-line writes         first replay within 64 cycles of
+                      streaming over two pages of one bank group until both      every alert, every replayed column
+                      banks are past their refresh slot, then a WR fails write   command to an open row in its first
+                      parity, the next WR command parity and the first clearing  legal cycle, one of them right
+                      write too                                                  after a replayed resend
+``init_stuck_pc``     large build: PC0's link fails every command from one MRW   the sequencer has ended, PC1's
+                      of the mode-register table on (drawn from the seed),       debt within ``REF_POSTPONE + 1``
+                      every clearing write included, with ``REF_POSTPONE`` 2     until 12 ``T_REFI`` after that
+                      (odd seeds) or 8 (even seeds)
+``lock_postpone1``    ``CTRL.ENABLE`` clear and ``REF_POSTPONE`` 1, a REFPB      no write refused
+                      every 15 cycles with ``ALERT_LAT`` 25 (odd seeds) or every
+                      24 cycles with ``ALERT_LAT`` 23 to 31 (even seeds, the
+                      reset ``T_REFI`` on the large build), then eight writes
+                      of ``TIMING0`` with its own value
+===================== ========================================================== ===================================
+
+``idle_ar_refresh`` needs the time of a refresh that has not happened yet.
+It learns the per-bank rotation from the PHY, and takes a bank's next REFPB
+to be its last one plus the spacing of its last two. A correct controller
+may hold that REFPB back for the read, so the offset is taken from the
+predicted cycle and not from the REFPB seen. The test aims the AR with the
+lag from push to handshake of the read before, and draws again when the
+handshake misses its cycle or the read's bank turns out to be refreshing.
+Each read is measured like ``perf_latency``, from the AR handshake to the
+first R beat.
+
+``alert_wpe_refresh`` keeps two pages of one bank group busy, so that both
+banks stay open past their slot in the rotation and owe a refresh when the
+faults are armed. Writes to one bank group are at least ``t_ccd_l`` apart,
+so the write-parity error of the first WR comes before the alert of the
+second. The replay check uses the PHY monitor of ``alert_replay_tight``. The
+commands from the failing WR up to the first clearing write that got through
+were dropped, and the reads and writes among them are the owed list in window
+order. For each replayed column command whose row was open when the replay
+before it went out, the expected cycle is the first one after that replay in
+which it meets every stack rule against what the stack executed, refreshes
+of the refresh manager included. The write that failed write parity is taken
+from the stack's command log, so the pairs that follow its replayed resend
+can be counted.
+
+In ``init_stuck_pc`` nothing reaches PC0's stack after the failing MRW, so
+that stack gets no refresh limit. The test polls ``STATUS`` every 64 cycles
+until the sequencer has ended its wait (``SEQ_BUSY`` clear, or
+``SEQ_TIMEOUT`` or ``INIT_DONE`` set) and then watches PC1 for 12 more
+intervals. With ``REF_POSTPONE`` 2 an unrefreshed PC1 passes the limit while
+the sequencer still waits, and with 8 only after it has given up.
+
+``lock_postpone1`` follows the register description, Locked registers: with
+``CTRL.ENABLE`` clear and nothing outstanding a locked write is never
+refused, and urgent refreshes during the wait only lengthen it. Each write
+reports its wait and the REFPB issued during it.
+
 Data errors
 -----------
 
@@ -1102,6 +1177,11 @@ Cover point                      Test                         Counts when
 ``cov_train_reset``              ``train_reset``              every access of the first cycle after reset completed
 ``cov_train_timeout``            ``train_timeout``            the time-out and its clearing, no error
 ``cov_train_refresh``            ``train_refresh``            four retrainings in both refresh modes, no error
+``cov_train_postpone1``          ``train_postpone1``          time-outs and late acknowledges both seen
+``cov_idle_ar_refresh``          ``idle_ar_refresh``          AR 0 and 4 cycles before the refresh, both banks
+``cov_alert_wpe_refresh``        ``alert_wpe_refresh``        a replay pair checked after a replayed resend
+``cov_init_stuck_pc``            ``init_stuck_pc``            the sequencer ended with PC0's link failed
+``cov_lock_postpone1``           ``lock_postpone1``           every locked write performed
 ================================ ============================ ==================================================
 
 ``cov_alert_refresh_owed`` is reached by the large-build runs of

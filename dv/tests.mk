@@ -68,7 +68,7 @@ TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 sma
 
 # Fatal errors, alert timing and resets; refresh rules; scheduler and data path
 TB_FATAL   :=
-TB_REFRESH :=
+TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1:$(s)) $(foreach t,idle_ar_refresh lock_postpone1,$(foreach s,1 2,large:$(t):$(s) small:$(t):$(s))) $(foreach t,alert_wpe_refresh init_stuck_pc,large:$(t):1 large:$(t):2)
 TB_SCHED   :=
 TB_KNOWN_FATAL   :=
 TB_KNOWN_REFRESH :=
