@@ -76,6 +76,13 @@ function automatic longint unsigned rotation_next(int unsigned pc, int unsigned 
   return 2 * rotation_last[pc][bank] - rotation_prev[pc][bank];
 endfunction
 
+// A REFPB or REFAB started at or before `at` still runs on the bank
+function automatic bit refresh_at(int unsigned pc, int unsigned bank, longint unsigned at, timing_cfg_t timing);
+  longint unsigned started = rotation_last[pc][bank] <= at ? rotation_last[pc][bank] : rotation_prev[pc][bank];
+  if (started != 0 && started <= at && started + timing.t_rfc_pb > at) return 1;
+  return refab_seen[pc] && refab_cycle[pc] <= at && refab_cycle[pc] + timing.t_rfc_ab > at;
+endfunction
+
 task automatic wait_rotation(int unsigned pc);
   for (int n = 0; n < 3 * 1600 * 4 && !rotation_known(pc); n++) @(posedge clk);
   if (!rotation_known(pc)) tb_error($sformatf("PC%0d: per-bank rotation not seen on the PHY", pc));
@@ -215,7 +222,7 @@ task automatic test_idle_ar_refresh();
             wait_cycles(64);
             continue;
           end
-          if (refresh_left(p, addr, rd.addr_cycle, timing) > 0) begin
+          if (refresh_at(p, read_bank, rd.addr_cycle, timing)) begin
             $display("PC%0d: bank %0d refreshing at the AR handshake, aiming again", p, read_bank);
             wait_cycles(64);
             continue;
@@ -257,15 +264,18 @@ ilo_axi_txn wpe_written[$];
 
 task automatic wpe_stream(int unsigned pc, int unsigned bank_a, int unsigned row_a, int unsigned bank_b,
                           int unsigned row_b);
-  int unsigned column = 0;
+  int unsigned count = 0;
+
+  // Runs of eight columns on each page in turn, so most neighbours on the PHY share a bank
   while (wpe_stream_on) begin
     if (axi[pc].aw_queue.size() < 6) begin
-      bit         page = column % 2;
-      ilo_axi_txn wr = line_write(axi_id_t'(48 + rng.range(0, 7)),
-                                  bank_line(page ? bank_b : bank_a, page ? row_b : row_a, (column / 2) % 16));
+      bit          page = (count / 8) % 2;
+      int unsigned column = count % 8 + 8 * ((count / 16) % 2);
+      ilo_axi_txn  wr = line_write(axi_id_t'(48 + rng.range(0, 7)),
+                                   bank_line(page ? bank_b : bank_a, page ? row_b : row_a, column));
       axi[pc].push(wr);
       wpe_written.push_back(wr);
-      column++;
+      count++;
     end
     @(posedge clk);
   end
@@ -305,7 +315,14 @@ function automatic int unsigned replay_pairs(int unsigned pc, int unsigned round
     return 0;
   end
 
-  for (int i = fail; i < clear; i++) if (log[i].cmd inside {CMD_RD, CMD_WR}) owed.push_back(log[i]);
+  // A dropped resend keeps the window place of its first WR, ahead of the failing command
+  for (int i = fail; i < clear; i++) begin
+    if (!(log[i].cmd inside {CMD_RD, CMD_WR})) continue;
+    if (log[i].cmd == CMD_WR && log[i].bank == resend_bank && log[i].col == resend_col &&
+        resend_cycle < log[fail].cycle)
+      owed.push_front(log[i]);
+    else owed.push_back(log[i]);
+  end
   for (int i = 0; i < log.size(); i++) if (i < fail || i >= clear) history.push_back(log[i]);
 
   for (int i = clear + 1; i < log.size() && next < owed.size(); i++) begin
