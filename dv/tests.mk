@@ -69,10 +69,12 @@ TB_TESTS   += $(foreach t,reset_regs recovery_full,large:$(t):1 large:$(t):2 sma
 # Fatal errors, alert timing and resets; refresh rules; scheduler and data path
 TB_FATAL   :=
 TB_REFRESH :=
-TB_SCHED   :=
+TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
+                large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
+              large:drain_limit_short:1 large:drain_limit_short:2
 TB_KNOWN_FATAL   :=
 TB_KNOWN_REFRESH :=
-TB_KNOWN_SCHED   :=
+TB_KNOWN_SCHED   := $(TB_SCHED)
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still

@@ -1,1 +1,528 @@
-// Top-level tests, included into ilo_tb_top
+// Top-level tests: scheduler limits, long write latency and the dead-pin register
+
+localparam logic [APB_ADDR_W-1:0] SCH_REG_SCHED2 = 12'h048;
+localparam int unsigned SCH_ROW_LSB = 8 + $clog2(NUM_SID);
+
+// Line address of a bank, row and column on stack ID 0 with the hash off
+function automatic longint unsigned sched_line(int unsigned bank_group, int unsigned bank, int unsigned row,
+                                               int unsigned column);
+  return (longint'(row) << SCH_ROW_LSB) | (longint'(bank) << 6) | (longint'(column) << 2) | longint'(bank_group);
+endfunction
+
+// Program a timing set while quiesced and give it to both stacks. The stack
+// model refuses a WPE_LAT at or below WL, although the controller allows it.
+// No write fails parity in these tests, so the stack never raises phy_wpe_i
+// and we give it WL + 1 instead.
+task automatic sched_program(timing_cfg_t timing);
+  timing_cfg_t stack_timing = timing;
+  logic [APB_ADDR_W-1:0] regs[7] = '{REG_TIMING0, REG_TIMING1, REG_TIMING2, REG_TIMING3, REG_TIMING4,
+                                     REG_TIMING5, REG_LATENCY};
+  logic [31:0] value;
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  wait_idle();
+  foreach (regs[i]) write_quiesced(regs[i], timing_word(timing, i));
+  if (stack_timing.wpe_lat <= stack_timing.wl) stack_timing.wpe_lat = stack_timing.wl + 1;
+  for (int p = 0; p < NUM_PC; p++) stack_setup(p, stack_timing, 8);
+  foreach (regs[i]) begin
+    apb.read_ok(regs[i], value);
+    require(value == timing_word(timing, i), $sformatf("timing register 0x%03h reads back", regs[i]));
+  end
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, 8));
+endtask
+
+// Open bursts answered within a bound, checked every cycle. A burst past
+// the bound ends the test at once, so that a starved request shows as a
+// FAIL line long before the watchdog.
+ilo_axi_txn  sched_watch_list[NUM_PC][$];
+int unsigned sched_watch_bound = 0;
+
+always @(posedge clk) begin : sched_watch
+  if (sched_watch_bound != 0 && !finished) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      for (int i = sched_watch_list[p].size() - 1; i >= 0; i--) begin
+        ilo_axi_txn txn;
+        txn = sched_watch_list[p][i];
+        if (txn.done) sched_watch_list[p].delete(i);
+        else if (txn.accepted && cycle - txn.addr_cycle > sched_watch_bound) begin
+          tb_error($sformatf("PC%0d: %s accepted at %0d not answered within %0d cycles", p, txn.describe(),
+                             txn.addr_cycle, sched_watch_bound));
+          report_open();
+          test_end(1);
+        end
+      end
+    end
+  end
+end
+
+// Long write latency
+
+// A write's data leaves the buffer WL cycles after its WR, long after the
+// entry could be confirmed when ALERT_LAT and WPE_LAT are short. 400
+// requests on 8 lines keep the buffer entries turning over, and the stack
+// must end with the last write of every line, encoded as written.
+line_data_t  sched_last[NUM_PC][8];
+int unsigned sched_running = 0;
+
+task automatic long_wl_traffic(int unsigned pc, longint unsigned base);
+  ilo_axi_txn  open[$];
+  bit          written[8];
+  int unsigned writes = 0;
+
+  foreach (written[i]) written[i] = 0;
+  for (int unsigned n = 0; n < 400; n++) begin
+    int unsigned     slot = rng.range(0, 7);
+    longint unsigned addr = (base + slot) * LINE_BYTES;
+    ilo_axi_txn      txn;
+
+    while (open.size() >= 24) begin
+      @(posedge clk);
+      for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
+    end
+    if (rng.chance(80)) begin
+      txn = line_write(axi_id_t'(rng.range(0, 15)), addr);
+      sched_last[pc][slot] = txn.data[0];
+      written[slot] = 1;
+      writes++;
+    end else begin
+      txn = line_read(axi_id_t'(16 + rng.range(0, 15)), addr);
+    end
+    axi[pc].push(txn);
+    open.push_back(txn);
+    if (rng.chance(30)) wait_cycles(rng.range(1, 3));
+  end
+  while (open.size() != 0) begin
+    @(posedge clk);
+    for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
+  end
+
+  // Lines never written keep what the stack held before
+  foreach (written[i]) begin
+    check_t check;
+    if (!written[i]) void'(stack_peek(pc, base + i, sched_last[pc][i], check));
+  end
+  require(writes > 250, "most of the 400 requests are writes");
+  sched_running--;
+endtask
+
+// Wait until the PC reports idle (STATUS.IDLE), then for the last write data
+task automatic sched_wait_pc_idle(int unsigned pc);
+  logic [31:0] status;
+  for (int tries = 0; tries < 500; tries++) begin
+    apb.read_ok(REG_STATUS, status);
+    if (status[16+pc]) break;
+    wait_cycles(8);
+  end
+  require(status[16+pc], "STATUS.IDLE of the PC sets");
+  wait_cycles(40);
+endtask
+
+task automatic long_wl_check(int unsigned pc, longint unsigned base);
+  sched_wait_pc_idle(pc);
+  for (int unsigned i = 0; i < 8; i++) begin
+    line_data_t data;
+    check_t     check;
+    line_data_t expect_data = sched_last[pc][i];
+    check_t     expect_check = '0;
+    ilo_axi_txn rd;
+    ilo_rs_ref::encode(expect_data, expect_check);
+    void'(stack_peek(pc, base + i, data, check));
+    if (data != sched_last[pc][i] || check != expect_check)
+      tb_error($sformatf("PC%0d: line 0x%0h in the stack is not its last write (data %s, check bits %s)", pc,
+                         base + i, data == sched_last[pc][i] ? "match" : "differ", check == expect_check ? "match" : "differ"));
+    rd = line_read(axi_id_t'(40 + i), (base + i) * LINE_BYTES);
+    axi[pc].push(rd);
+  end
+  wait_idle();
+endtask
+
+task automatic test_long_wl();
+  timing_cfg_t timing = test_timing();
+  int unsigned wl[2];
+  int unsigned alert_lat[2];
+  int unsigned wpe_lat[2];
+
+  // One set from the seed, then the set of the reported failure
+  wl[0]        = rng.range(20, 31);
+  alert_lat[0] = rng.range(1, 6);
+  wpe_lat[0]   = rng.range(1, 6);
+  wl[1]        = 21;
+  alert_lat[1] = 4;
+  wpe_lat[1]   = 3;
+
+  wait_init();
+  for (int round = 0; round < 2; round++) begin
+    longint unsigned base[NUM_PC];
+
+    timing.wl        = lat_t'(wl[round]);
+    timing.alert_lat = lat_t'(alert_lat[round]);
+    timing.wpe_lat   = lat_t'(wpe_lat[round]);
+    $display("round %0d: WL %0d ALERT_LAT %0d WPE_LAT %0d", round, wl[round], alert_lat[round], wpe_lat[round]);
+    sched_program(timing);
+
+    for (int p = 0; p < NUM_PC; p++) begin
+      base[p] = sched_line(0, rng.range(0, 3), rng.range(256, 4095), rng.range(0, 7) * 2) & ~longint'(7);
+      axi[p].set_shape(rng.range(0, 10), rng.range(0, 10));
+    end
+    sched_running = NUM_PC;
+    for (int p = 0; p < NUM_PC; p++) begin
+      automatic int unsigned   pc = p;
+      automatic longint unsigned start = base[p];
+      fork
+        long_wl_traffic(pc, start);
+      join_none
+    end
+    wait (sched_running == 0);
+    for (int p = 0; p < NUM_PC; p++) long_wl_check(p, base[p]);
+  end
+  cov_long_wl: cover (tb_errors == 0);
+endtask
+
+// Short t_ras
+
+// t_ras below t_rcd is legal. Reads and writes meet on a few rows of a few
+// banks with low age limits, so aged entries to different rows of one bank
+// compete for it. Every burst must be answered within the bound.
+localparam int unsigned SCH_TRAS_REQUESTS = 1500;
+int unsigned sched_banks[3];
+int unsigned sched_rows[4];
+
+task automatic tras_short_traffic(int unsigned pc);
+  ilo_axi_txn open[$];
+  for (int unsigned n = 0; n < SCH_TRAS_REQUESTS; n++) begin
+    int unsigned     bank = sched_banks[rng.range(0, 2)];
+    longint unsigned line = sched_line(bank % 4, bank / 4, sched_rows[rng.range(0, 3)], rng.range(0, 15));
+    ilo_axi_txn      txn;
+    while (open.size() >= 32) begin
+      @(posedge clk);
+      for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
+    end
+    if (rng.chance(50)) txn = line_write(axi_id_t'(rng.range(0, 31)), line * LINE_BYTES);
+    else txn = line_read(axi_id_t'(32 + rng.range(0, 31)), line * LINE_BYTES);
+    axi[pc].push(txn);
+    open.push_back(txn);
+    sched_watch_list[pc].push_back(txn);
+    if (rng.chance(20)) wait_cycles(rng.range(1, 8));
+  end
+  sched_running--;
+endtask
+
+task automatic test_tras_short();
+  localparam int unsigned BOUND = 3000;
+  timing_cfg_t timing = test_timing();
+  int unsigned rd_age = seed == 1 ? 32 : rng.range(8, 64);
+  int unsigned wr_age = seed == 1 ? 32 : rng.range(8, 64);
+
+  timing.t_rcd = timer_t'(seed == 1 ? 9 : rng.range(8, 16));
+  timing.t_ras = timer_t'(seed == 1 ? 2 : rng.range(1, 3));
+  foreach (sched_banks[i]) sched_banks[i] = rng.range(0, 15);
+  foreach (sched_rows[i]) sched_rows[i] = rng.range(1, 4095);
+  $display("t_rcd %0d t_ras %0d RD_AGE_LIMIT %0d WR_AGE_LIMIT %0d banks %0d %0d %0d", timing.t_rcd, timing.t_ras,
+           rd_age, wr_age, sched_banks[0], sched_banks[1], sched_banks[2]);
+
+  wait_init();
+  sched_program(timing);
+  apb.write_ok(REG_SCHED1, {6'd0, 10'(wr_age), 6'd0, 10'(rd_age)});
+  sched_watch_bound = BOUND;
+
+  sched_running = NUM_PC;
+  for (int p = 0; p < NUM_PC; p++) begin
+    automatic int unsigned pc = p;
+    axi[pc].set_shape(rng.range(0, 10), rng.range(0, 10));
+    fork
+      tras_short_traffic(pc);
+    join_none
+  end
+  wait (sched_running == 0);
+  wait_idle();
+  for (int p = 0; p < NUM_PC; p++) begin
+    $display("PC%0d: %0d reads and %0d writes done, ACT %0d PRE %0d", p, sb[p].reads_done, sb[p].writes_done,
+             commands(p, CMD_ACT), commands(p, CMD_PRE));
+    require(sb[p].reads_done + sb[p].writes_done == SCH_TRAS_REQUESTS, "every request answered");
+  end
+  sched_watch_bound = 0;
+  cov_tras_short: cover (tb_errors == 0);
+endtask
+
+// Dead-pin register
+
+// A line that reads with an error on pin `pin` of codeword 0 while the pin
+// sits at `level`, so every try of its read is a pin read of that level
+task automatic sched_pin_lines(int unsigned pc, longint unsigned addr[$], int unsigned pin, bit level);
+  int unsigned target = commands(pc, CMD_WR) + addr.size();
+  foreach (addr[i]) axi[pc].push(pin_line_write(1, addr[i], pin, level, 8'h01));
+  wait_idle();
+  wait_written(pc, target, 2000);
+  wait_cycles(40);
+endtask
+
+// A write of THRESHOLD alone (pstrb 0x8) rewrites the mark unchanged, which
+// neither sets nor clears it, so the run of 8 survives and the next pin read
+// marks the pin under the lowered threshold
+task automatic test_dead_pin_threshold();
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned       pin = rng.range(0, RS_K - 1);
+    bit                level = rng.chance(50);
+    int unsigned       threshold = rng.range(5, 8);
+    longint unsigned   base = 64'h0A00_0000 + 64'h1000 * rng.range(0, 1023);
+    longint unsigned   addr[$];
+    ilo_dead_pin_reg_t mark;
+    ilo_axi_txn        rd;
+    logic [31:0]       value;
+    bit                slverr;
+
+    for (int i = 0; i < 3; i++) addr.push_back(base + 64'h40 * (4 * i + 1));
+    dead_pin_write(p, 1'b0, 0, 1'b0, 20);
+    sched_pin_lines(p, addr, pin, level);
+    apb.write_ok(errlog_reg(p, DERR_PC_INT_STATUS), 32'hFFFF_FFFF);
+    errlog_clear(p);
+    stick_pin(p, pin, level);
+    $display("PC%0d: pin %0d stuck at %0d on the link, THRESHOLD 20 then %0d", p, pin, level, threshold);
+
+    // Two reads of four tries each: a run of 8
+    for (int i = 0; i < 2; i++) read_alone(p, axi_id_t'(2 + i), addr[i], rd);
+    begin
+      ilo_errlog_t log;
+      errlog_read(p, log);
+      require(log.link_retry == 6 && log.link_exhausted == 2, "two reads of four tries each");
+    end
+    dead_pin_read(p, mark);
+    require(!mark.valid && mark.threshold == 20, "no mark after a run of 8 under THRESHOLD 20");
+
+    apb.write_strb(errlog_reg(p, DERR_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, threshold), 4'b1000, slverr);
+    require(!slverr, "THRESHOLD-only write accepted");
+    sb[p].dead_threshold = threshold;
+    dead_pin_read(p, mark);
+    require(!mark.valid && mark.threshold == threshold, "THRESHOLD written, mark unchanged");
+
+    read_alone(p, 4, addr[2], rd);
+    dead_pin_read(p, mark);
+    apb.read_ok(errlog_reg(p, DERR_PC_INT_STATUS), value);
+    $display("PC%0d: after the third read DEAD_PIN valid %0d pin %0d level %0d threshold %0d, PC_INT_STATUS 0x%03h",
+             p, mark.valid, mark.pin, mark.level, mark.threshold, value);
+    require(mark.valid && mark.pin == pin && mark.level == level && mark.threshold == threshold,
+            "the run of 8 marks the pin on its next pin read under the lowered THRESHOLD");
+    require(value[PC_INT_DEAD_PIN], "PC_INT_STATUS.DEAD_PIN set by the hardware mark");
+    cov_dead_pin_threshold: cover (mark.valid && value[PC_INT_DEAD_PIN]);
+
+    unstick_pin(p, pin);
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+endtask
+
+// Read data and APB access phases of DEAD_PIN, by cycle
+longint unsigned sched_rdata_cycle[NUM_PC];
+longint unsigned sched_dp_write_cycle = 0;
+longint unsigned sched_dp_read_setup = 0;
+bit              sched_rdata_seen[NUM_PC];
+
+always @(posedge clk) begin : sched_dead_pin_watch
+  apb_req_t req;
+  req = u_apb_if.req;
+  for (int p = 0; p < NUM_PC; p++) begin
+    if (phy_rdata[p].valid) begin
+      sched_rdata_cycle[p] = cycle;
+      sched_rdata_seen[p]  = 1;
+    end
+  end
+  if (req.psel && req.penable && req.pwrite && req.paddr[6:0] == DERR_DEAD_PIN[6:0] && req.paddr >= REG_PC_BASE)
+    sched_dp_write_cycle = cycle;
+  if (req.psel && !req.penable && !req.pwrite && req.paddr[6:0] == DERR_DEAD_PIN[6:0] && req.paddr >= REG_PC_BASE)
+    sched_dp_read_setup = cycle;
+end
+
+// One read corrected on `pin` alone with good parity, a pin read that
+// completes a run of one. An APB access of DEAD_PIN (a write of `word`, or
+// a read when `write` is clear) starts `offset` cycles after the read data
+// is on the PHY. Returns the cycle of the access phase (write) or of the
+// setup phase (read), relative to the read data.
+task automatic sched_pin_race(int unsigned pc, longint unsigned addr, int unsigned pin, bit write,
+                              logic [31:0] word, int unsigned offset, output int relative,
+                              output logic [31:0] read_value);
+  line_data_t flip = '0;
+  ilo_axi_txn rd;
+  bit         slverr;
+  logic [31:0] unused;
+
+  // Clear the mark (which restarts the run) and the interrupt
+  apb.write_ok(errlog_reg(pc, DERR_DEAD_PIN), dead_pin_word(1'b0, 0, 1'b0, 1));
+  apb.write_ok(errlog_reg(pc, DERR_PC_INT_STATUS), 32'(1) << PC_INT_DEAD_PIN);
+  wait_cycles(4);
+
+  // The stored symbol is level ^ 0x01, so the flip brings it to the level
+  flip[8*pin+:8] = 8'h01;
+  if (pc == 0) u_stack0.link_error_mask(flip, '0, 1'b0);
+  else u_stack1.link_error_mask(flip, '0, 1'b0);
+  sched_rdata_seen[pc] = 0;
+  rd = line_read(7, addr);
+  axi[pc].push(rd);
+  wait (sched_rdata_seen[pc]);
+  repeat (offset) @(posedge clk);
+  if (write) apb.transfer(1'b1, errlog_reg(pc, DERR_DEAD_PIN), word, 4'hF, unused, slverr);
+  else apb.transfer(1'b0, errlog_reg(pc, DERR_DEAD_PIN), '0, 4'h0, read_value, slverr);
+  if (slverr) tb_error("DEAD_PIN access answered PSLVERR");
+  relative = write ? int'(sched_dp_write_cycle - sched_rdata_cycle[pc]) :
+                     int'(sched_dp_read_setup - sched_rdata_cycle[pc]);
+  wait_done(rd, 2000, "pin read");
+  wait_cycles(30);
+endtask
+
+// A software mark written around the cycle in which a run of one completes.
+// A read shows the state the register held in its setup cycle, so a run that
+// completes in cycle X shows from reads set up in X + 1 on, and a write whose
+// access phase is in X meets the run in its cycle: the write decides and no
+// interrupt is raised. An earlier write keeps the run from counting, a later
+// one replaces the hardware mark after its interrupt.
+task automatic test_dead_pin_write_race();
+  wait_init();
+  for (int p = 0; p < NUM_PC; p++) begin
+    int unsigned       pin = rng.range(0, RS_K - 1);
+    bit                level = rng.chance(50);
+    int unsigned       other = (pin + 1 + rng.range(0, NUM_PINS - 2)) % NUM_PINS;
+    bit                other_level = rng.chance(50);
+    longint unsigned   addr = 64'h0B00_0000 + 64'h40 * rng.range(0, 65535);
+    longint unsigned   one[$] = '{addr};
+    logic [31:0]       word = dead_pin_word(1'b1, other, other_level, 1);
+    int                first_shown = -1;
+    int                earliest = -1;
+    int                relative;
+    logic [31:0]       value;
+    int unsigned       early = 0;
+    int unsigned       boundary = 0;
+    int unsigned       late = 0;
+
+    sched_pin_lines(p, one, pin, level);
+    $display("PC%0d: run on pin %0d level %0d, software mark of pin %0d level %0d", p, pin, level, other,
+             other_level);
+
+    // First read setup cycle, after the read data, that shows the hardware mark
+    for (int unsigned offset = 0; offset < 24 && first_shown < 0; offset++) begin
+      sched_pin_race(p, addr, pin, 1'b0, '0, offset, relative, value);
+      if (offset == 0) earliest = relative;
+      if (value[16]) begin
+        first_shown = relative;
+        require(value[5:0] == pin && value[8] == level, "hardware mark of the corrected pin");
+      end
+    end
+    $display("PC%0d: the hardware mark shows in reads set up %0d cycles after the read data", p, first_shown);
+    require(first_shown > earliest, "the run of one marks the pin, later than the earliest read");
+    if (first_shown <= earliest) continue;
+
+    // Writes with their access phase from 4 cycles before the boundary to 3 after it
+    for (int unsigned offset = 0; offset < 24; offset++) begin
+      ilo_dead_pin_reg_t mark;
+      int                from_run;
+      sched_pin_race(p, addr, pin, 1'b1, word, offset, relative, value);
+      from_run = relative - (first_shown - 1);
+      if (from_run < -4) continue;
+      if (from_run > 3) break;
+      dead_pin_read(p, mark);
+      apb.read_ok(errlog_reg(p, DERR_PC_INT_STATUS), value);
+      $display("PC%0d: write access %0d cycles after the read data (%0d from the run): mark pin %0d level %0d valid %0d, DEAD_PIN interrupt %0d",
+               p, relative, from_run, mark.pin, mark.level, mark.valid, value[PC_INT_DEAD_PIN]);
+      require(mark.valid && mark.pin == other && mark.level == other_level && mark.threshold == 1,
+              $sformatf("the written mark stays (write %0d cycles from the run)", from_run));
+      require(value[PC_INT_DEAD_PIN] == (from_run > 0),
+              $sformatf("DEAD_PIN interrupt only when the run completed before the write (write %0d cycles from the run)",
+                        from_run));
+      if (from_run < 0) early++;
+      else if (from_run == 0) boundary++;
+      else late++;
+    end
+    require(early > 0 && boundary == 1 && late > 0, "writes before, in and after the cycle of the run");
+    cov_dead_pin_write_race: cover (boundary == 1 && tb_errors == 0);
+    dead_pin_write(p, 1'b0, 0, 1'b0, 8);
+  end
+endtask
+
+// Short drain limit
+
+// Four-line reads kept outstanding on one page, and one write with a read of
+// its line behind it. The write turns urgent after WR_AGE_LIMIT (32); the
+// read turn under way then ends within DRAIN_LIMIT, and the drain needs the
+// read-to-write turnaround, a row switch and at most one per-bank refresh
+// of the bank (t_rfc_pb 64). 400 cycles cover that with room to spare,
+// whatever the DRAIN_LIMIT, and the read of the line gets 100 more.
+bit              sched_stream_on = 0;
+longint unsigned sched_stream_page[NUM_PC];
+
+task automatic drain_read_stream(int unsigned pc);
+  while (sched_stream_on) begin
+    @(posedge clk);
+    while (axi[pc].ar_queue.size() < 4)
+      axi[pc].push(make_burst(1'b0, axi_id_t'(rng.range(0, 31)),
+                              (sched_stream_page[pc] + 4 * rng.range(0, 15)) * LINE_BYTES, 3, 6, BURST_INCR));
+  end
+endtask
+
+task automatic test_drain_limit_short();
+  localparam int unsigned BOUND = 400;
+  int unsigned limits[4] = '{0, 6, 0, 0};
+
+  limits[2] = seed % 2 == 1 ? 1 : 2;
+  limits[3] = seed % 2 == 1 ? 2 : 1;
+  wait_init();
+  apb.write_ok(REG_SCHED1, {6'd0, 10'd32, 6'd0, 10'd256});
+  col_log_on = 1;
+  foreach (limits[k]) begin
+    for (int p = 0; p < NUM_PC; p++) begin
+      int unsigned     page_row = rng.range(1, 4095);
+      longint unsigned page = sched_line(0, 0, page_row, 0);
+      longint unsigned line = sched_line(rng.range(0, 3), 1, rng.range(1, 4095), rng.range(0, 15));
+      ilo_axi_txn      wr = line_write(60, line * LINE_BYTES);
+      ilo_axi_txn      rd = line_read(61, line * LINE_BYTES);
+      int unsigned     from;
+      longint          wr_cycle = -1;
+
+      apb.write_ok(SCH_REG_SCHED2, 32'(limits[k]));
+      axi[p].set_shape(0, 0);
+      axi[p].max_reads = 24;
+      sched_stream_page[p] = page;
+      sched_stream_on      = 1;
+      begin
+        automatic int unsigned pc = p;
+        fork
+          drain_read_stream(pc);
+        join_none
+      end
+      wait_cycles(300);
+
+      from = col_log[p].size();
+      axi[p].push(wr);
+      while (!wr.accepted) @(posedge clk);
+      wait_cycles(10);
+      axi[p].push(rd);
+      while (!rd.accepted) @(posedge clk);
+      for (int waited = 0; waited < BOUND + 100 && !(rd.done && wr_cycle >= 0); waited++) begin
+        @(posedge clk);
+        if (wr_cycle < 0) begin
+          for (int unsigned i = from; i < col_log[p].size(); i++)
+            if (col_hits(p, i, line * LINE_BYTES, CMD_WR)) wr_cycle = longint'(col_log[p][i].cycle);
+        end
+      end
+      $display("PC%0d DRAIN_LIMIT %0d: AW at %0d, WR %s, AR at %0d, read %s", p, limits[k], wr.addr_cycle,
+               wr_cycle >= 0 ? $sformatf("at %0d", wr_cycle) : "not issued", rd.addr_cycle,
+               rd.done ? $sformatf("done at %0d", rd.done_cycle) : "not answered");
+      require(wr_cycle >= 0 && wr_cycle - longint'(wr.addr_cycle) <= BOUND,
+              $sformatf("write on the PHY within %0d cycles of its AW (DRAIN_LIMIT %0d)", BOUND, limits[k]));
+      require(rd.done && rd.done_cycle - rd.addr_cycle <= BOUND + 100,
+              $sformatf("read of the written line within %0d cycles (DRAIN_LIMIT %0d)", BOUND + 100, limits[k]));
+      sched_stream_on = 0;
+      if (!rd.done) begin
+        report_open();
+        test_end(1);
+      end
+      wait_idle();
+      axi[p].max_reads = 64;
+    end
+  end
+  col_log_on = 0;
+  apb.write_ok(SCH_REG_SCHED2, 32'd256);
+  cov_drain_limit_short: cover (tb_errors == 0);
+endtask
+
+`ILO_TEST("long_wl", test_long_wl())
+`ILO_TEST("tras_short", test_tras_short())
+`ILO_TEST("dead_pin_threshold", test_dead_pin_threshold())
+`ILO_TEST("dead_pin_write_race", test_dead_pin_write_race())
+`ILO_TEST("drain_limit_short", test_drain_limit_short())
