@@ -778,6 +778,48 @@ uncorrectable and multi-pin copies leave the run alone. In ``random_errors`` the
 inside the stack, where reads are corrected on it without parity failures,
 and in ``random_errors_link`` it is stuck on the link.
 
+Scheduler limits and the dead-pin register
+------------------------------------------
+
+These tests take legal register values at the edge of their range and check
+that nothing is lost, corrupted or starved. ``drain_limit_short`` runs on the
+large build only, the others on both builds. Each runs on seeds 1 and 2.
+
+======================== ============================================== ========================================
+Test                     Stimulus                                       Checked
+======================== ============================================== ========================================
+``long_wl``              ``WL`` 20 to 31, ``ALERT_LAT`` and ``WPE_LAT``  every read allowed by the model, and the
+                         1 to 6 from the seed, then ``WL`` 21,           stack holds the last write of each line
+                         ``WPE_LAT`` 3, ``ALERT_LAT`` 4; each time 400    with its own check symbols
+                         requests on 8 lines, 80 % full-line writes,
+                         at most 24 outstanding
+``tras_short``           ``t_rcd`` 8 to 16, ``t_ras`` 1 to 3 (9 and 2    every burst answered within 3,000 cycles
+                         on seed 1), age limits 8 to 64; 1,500 full-line of its address handshake, all answered
+                         reads and writes on four rows of three banks
+``dead_pin_threshold``   ``THRESHOLD`` 20, a pin stuck on the link, two   no mark after the two reads; after the
+                         reads of four tries, ``THRESHOLD`` 5 to 8        third the pin and level are marked and
+                         written with ``pstrb`` 0x8, a third read         ``PC_INT_STATUS.DEAD_PIN`` is set
+``dead_pin_write_race``  ``THRESHOLD`` 1, one read corrected on one pin   the written mark after every attempt,
+                         with good parity; a software mark of another     ``PC_INT_STATUS.DEAD_PIN`` set only
+                         pin written with its access phase swept from     when the write came after the cycle
+                         four cycles before the run's cycle to three      of the run, one attempt in that cycle
+                         after it
+``drain_limit_short``    ``WR_AGE_LIMIT`` 32, ``DRAIN_LIMIT`` 0, 6, 1     the WR within 400 cycles of its AW and
+                         and 2; 24 four-line reads kept outstanding on    the read within 500 of its AR, for
+                         one page, a full-line write to a line of         every ``DRAIN_LIMIT``
+                         another bank and a read of it 10 cycles later
+======================== ============================================== ========================================
+
+The stack model refuses a ``WPE_LAT`` at or below ``WL``, which the controller
+allows. No write fails parity in ``long_wl``, so the stack is given
+``WL + 1`` and never raises ``phy_wpe_i``.
+
+``dead_pin_write_race`` first finds the cycle of the run. It repeats the
+read with a ``DEAD_PIN`` read set up one cycle later each time, and the
+first setup cycle whose read shows the hardware mark is one after the cycle
+in which the run completed, because a read returns what the register held
+in its setup cycle.
+
 Random initial state
 --------------------
 
@@ -1102,6 +1144,11 @@ Cover point                      Test                         Counts when
 ``cov_train_reset``              ``train_reset``              every access of the first cycle after reset completed
 ``cov_train_timeout``            ``train_timeout``            the time-out and its clearing, no error
 ``cov_train_refresh``            ``train_refresh``            four retrainings in both refresh modes, no error
+``cov_long_wl``                  ``long_wl``                  both latency sets, no error
+``cov_tras_short``               ``tras_short``               every burst within the bound, no error
+``cov_dead_pin_threshold``       ``dead_pin_threshold``       the mark and its interrupt after the third read
+``cov_dead_pin_write_race``      ``dead_pin_write_race``      one write in the cycle of the run, no error
+``cov_drain_limit_short``        ``drain_limit_short``        every ``DRAIN_LIMIT`` within the bounds
 ================================ ============================ ==================================================
 
 ``cov_alert_refresh_owed`` is reached by the large-build runs of
