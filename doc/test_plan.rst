@@ -794,8 +794,9 @@ Test                     Stimulus                                       Checked
                          requests on 8 lines, 80 % full-line writes,
                          at most 24 outstanding
 ``tras_short``           ``t_rcd`` 8 to 16, ``t_ras`` 1 to 3 (9 and 2    every burst answered within 3,000 cycles
-                         on seed 1), age limits 8 to 64; 1,500 full-line of its address handshake, all answered
-                         reads and writes on four rows of three banks
+                         on seed 1), age limits 8 to 64, then 1,500      of its address handshake, all answered
+                         full-line reads and writes on four rows of
+                         three banks
 ``dead_pin_threshold``   ``THRESHOLD`` 20, a pin stuck on the link, two   no mark after the two reads; after the
                          reads of four tries, ``THRESHOLD`` 5 to 8        third the pin and level are marked and
                          written with ``pstrb`` 0x8, a third read         ``PC_INT_STATUS.DEAD_PIN`` is set
