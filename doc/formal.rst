@@ -63,14 +63,19 @@ Proof                Properties                Engine   Depth     Result    Time
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      316 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      356 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      354 s
-``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded PASS      424 s
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      854 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      761 s
+``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded undecided 1,200 s
                      ranking
 ==================== ========================= ======== ========= ========= ======
 
 The ``refresh-debt`` time is from a run of that proof on its own (see
-Refresh manager below). The whole-target time that follows is from the run
+Refresh manager below). The three retry rows are from one ``make -j3`` run
+of their rules on the present harness and RTL, on a machine with a load of
+about 30, where the induction step of ``retry-replay`` reached the 20-minute
+limit. A second run of it alone, with a 40-minute limit, was stopped there
+too while the machine had no free memory, so ``retry-replay`` has not been
+decided on the present RTL. The whole-target time that follows is from the run
 before it was proved, which took 2 minutes 19 seconds of wall time. The shared read of
 the retry engine takes about 35 seconds before its three proofs start, and
 each of them then spends about 35 seconds preparing its own netlist. The
@@ -434,8 +439,9 @@ Property        Statement
 =============== ==============================================================
 
 Every spacing is set to one cycle and the alert and write-parity latencies
-to one cycle, so that a whole recovery is short. Write parity, refreshes and
-the fatal limit are off.
+to one cycle, so that a whole recovery is short. ``wl`` is 2, its least
+legal value, so a write's horizon in the window is one cycle longer than a
+read's. Write parity, refreshes and the fatal limit are off.
 
 ``ret_once`` and ``ret_order`` are proved unbounded, by k-induction at depth
 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
@@ -463,8 +469,8 @@ Invariant            Statement
 ``ret_inv_window``   the valid rows fill the ring from the head (head, tail
                      and count agree), every part and owed mark sits in a
                      valid row, column parts hold reads or writes to banks 0
-                     and 1, and maintenance parts hold clearing writes and are
-                     never owed
+                     and 1, and there are no maintenance parts (the clearing
+                     write, the only maintenance command here, takes no row)
 ``ret_inv_rows``     each followed command has at most one row, the older
                      command's row is nearer the head, and a command on the
                      PHY for the first time has no row yet
@@ -474,8 +480,8 @@ Invariant            Statement
                      An alert on its way covers it only if the stack dropped
                      it. It runs at most once and is never owed after it ran.
                      Its row is live (not yet past the horizon) for three
-                     cycles after it was on the PHY, and the age of a live row
-                     is exactly that time
+                     cycles after it was on the PHY, four for a write, and
+                     the age of a live row is exactly that time
 ``ret_inv_pick``     the current replay pick is an owed column row, the
                      oldest owed row whenever the engine is idle or
                      replaying, and a replay on the PHY comes from a valid row
@@ -593,8 +599,9 @@ Invariant            Statement
                      owed entries are among the last three picks, every later
                      pick is owed too or is on the PHY for the first time,
                      and their rows are in the order of their picks. A live
-                     row was on the PHY one to three cycles ago, or is now as
-                     a replay, and a column row holds a one-bit row. The
+                     row was on the PHY one to three cycles ago (four for a
+                     write), or is now as a replay, and a column row holds a
+                     one-bit row. The
                      first marked command, while owed, is its list entry
 ``ret_rank_phase``   the stack's alert register is valid exactly at W = 0 and
                      the engine's at W = 1 and never later, the engine is in
@@ -603,9 +610,8 @@ Invariant            Statement
                      the PHY. From W = 4 on neither the stack nor the window
                      drops commands, and the engine replays while anything
                      is owed. From W = 3 on it has a current pick exactly when
-                     a row is owed. Until W = 3 the window holds at most 36 +
-                     W rows. Before the first failure nothing is owed or on
-                     its way
+                     a row is owed. Before the first failure nothing is owed
+                     or on its way
 ``ret_rank_limit``   while the first marked command is owed: until W = 3 the
                      limit is at least 5 plus the cost of the owed list from
                      closed banks, and from W = 4 on W plus the cost of the
@@ -625,26 +631,10 @@ earlier ones leave. Until W = 3 more commands may still be dropped, and the
 limit is taken again with them, or commands may still run, which only lowers
 the cost. A new failure starts the count again.
 
-For this proof only, the stack fails no command while the window reports no
-room (``win_room_o`` low, 36 rows or more; assumption ``ret_env_room``,
-which the sby file removes from the other two tasks). Without it the limit
-does not hold. The clearing write of every restarted recovery takes a window
-row behind the owed rows, which cannot retire before them, so a long chain
-of failing clearing writes fills the window, and the engine then waits in its
-clear state for a free row that never comes. The retry engine document
-gives this as a known limit (the reserve of 12 rows covers 12 restarts while
-an owed row holds the window, and with ``CTRL.ALERT_FATAL`` above 12 a
-longer chain of failing clearing writes waits for rows), but the wait has
-no end, because the rows that it waits for are behind the owed row. A directed
-Verilator run of the harness, outside ``make formal``, shows it: the marked
-read fails in cycle 2 and the next 45 clearing writes fail, the last in
-cycle 182, which fills the 48 rows. The next clearing write is due in cycle
-186 and was not sent by cycle 2000. With 44 failing clearing writes the read
-is replayed. The harness starts a recovery with about four rows in the
-window, so more than 30 restarts in a row come before the assumption
-removes anything. It keeps every case kind (failures in any slot and any
-phase, restarts in the clear, precharge-all and replay states, every bank
-and row pattern) and leaves out only failures once the window is that full.
+The stack may fail any command at any time, also while the window has no
+room. The clearing write takes no window row, so a chain of failing
+clearing writes of any length leaves the window as it found it, and the
+engine sends the next clearing write three cycles after each alert.
 
 The proof took these attempts. Each time is the wall time of one run beside
 at most two others. The bounded runs are of the harness before the ranking
@@ -701,8 +691,7 @@ the PHY in half the cases, a clearing write fails now and then while it is
 owed, and the retry harness alone is reset every 400 cycles or so, so that
 ``ret_replay`` checks 24 replays of the marked command with seed 1. Since
 the engine's fix ``ret_replay`` passes there, as do the invariants of the
-replay limit, and the retry stimulus fails no command while the window has
-no room, as ``ret_env_room`` requires. ``FV_SIM_KNOWN`` of
+replay limit. ``FV_SIM_KNOWN`` of
 ``dv/formal/formal.mk`` lists assertions that fail on the design as it
 stands, so that the run goes on past them and reports their count. It is
 empty at present, and any failing assertion fails the target.
@@ -712,9 +701,7 @@ What is not proved
 
 The scheduler queues and pickers, the issue stage, the data paths and the
 channel as a whole are not proved. The retry engine is proved only for
-command-parity alerts and with every spacing at one cycle, and its replay
-limit only while the stack fails no command when the window has no room, so
-the endless wait of a full window is not covered (see Replay limit). Their
+command-parity alerts and with every spacing at one cycle. Their
 ordering and loss rules are checked by the scoreboard of the top-level tests
 and, for the recovery protocol, by the Murphi models (recovery model
 document).

@@ -29,14 +29,29 @@ Module                   Contents
 Command window
 --------------
 
-The window holds one row for every cycle with a command in slot 2 or slot 3.
-A row has two parts, the column part and the maintenance part, and each part
-has its own stamp (a 6-bit cycle count), owed mark and a flag that is set
-once the part is past the horizon of ``max(alert_lat, wpe_lat) + 2`` cycles.
-The column part also keeps the open row of its bank, taken from the bank
-state when the command went out, and the whole column tag. Rows retire in
-order once both parts are past the horizon and neither is owed, and a
-retiring write is confirmed in the next cycle.
+The window holds one row for every cycle with a command in slot 2 or slot 3,
+except the clearing write. A row has two parts, the column part and the
+maintenance part, and each part has its own stamp (a 6-bit cycle count),
+owed mark and a flag that is set once the part is past its horizon. The
+horizon is ``max(alert_lat, wpe_lat) + 2`` cycles, and for a write
+``max(alert_lat, wpe_lat, wl) + 2``. The column part also keeps the open row
+of its bank, taken from the bank state when the command went out, and the
+whole column tag. Rows retire in order once both parts are past their
+horizon and neither is owed, and a retiring write is confirmed in the next
+cycle.
+
+A write's confirmation frees its buffer entry, and the write data path reads
+the entry ``wl - 2`` cycles after every send of the write (first send,
+resend or replay). The write horizon keeps the confirmation at least five
+cycles after that read, so a newer write cannot refill the entry first. For
+example, with ``wl`` 21 and both error latencies at 4, a write sent in
+cycle 100 has its data read in cycle 119 and is confirmed no earlier than
+cycle 124. With the error horizon alone it would have been confirmed in
+cycle 107.
+
+Clearing writes take no row because nothing is ever owed for them. The
+stack's error state ends with the clearing write, and an alert on it marks
+the later rows by their age, as for any other command.
 
 A part keeps only the command fields that its slot uses (command, bank,
 column and parity for slot 2, command, bank, mode register and parity for
@@ -61,10 +76,11 @@ the registered replay flags of the engine (``rep_col_q``, ``rep_mnt_q``,
 ``rep_ptr_q``), and not the owed marks and stamps of all 48 rows.
 
 ``win_room`` tells the other sources to stop sending column and maintenance
-commands once 36 of the 48 rows are in use. The last 12 rows are kept for the
-clearing writes of the engine, which must get out even while an owed row at
-the head holds the window. Replays need no room, so the issue stage does not
-ask the engine for it.
+commands once 36 of the 48 rows are in use, which covers the longest
+horizon at one command per cycle. The flag is registered, so a grant in
+flight can still take a row after it falls. The engine's own commands need
+no room, because replays keep their rows and the clearing write, the
+precharges and the activates take none.
 
 Alert recovery
 --------------
@@ -171,6 +187,21 @@ looks up in the hazard table of the scheduler by write entry. The resend
 count is kept per row and is separate from the link-retry count of the
 scheduler.
 
+Alerts before initialization
+----------------------------
+
+An alert can arrive just after a reset, for a command that the stack failed
+before it. ``alert_enable_i`` comes from the sequencer and is set once the
+initialization clearing write of the pseudo-channel is on the PHY. Until
+then ``phy_alert_i`` is not registered, so the alert starts no recovery, is
+not counted toward ``CTRL.ALERT_FATAL``, raises no ``cmd_event_o`` and
+reads no slot history. The error log sees only ``cmd_event_o``, so it
+counts nothing either. The clearing write of the initialization ends the
+stack's error state that the alert stood for. Besides the sequencer, which
+checks its alignment read against the alert, only the issue stage looks at
+the pins directly, and there the alert only holds back a refresh grant of
+that cycle, while the refresh manager does not yet run.
+
 Events
 ------
 
@@ -197,14 +228,25 @@ it by itself, because it saw the same read entry issued again while the old
 tag was still in its tag line. Otherwise the missing beat is a link failure.
 A read is never both.
 
+This holds after a fatal error too. Nothing is replayed then, but the owed
+marks of reads stay for 63 cycles from the fatal alert, longer than any
+decision point (at most 39 cycles after the read), so a read that the
+stack dropped still leaves no result instead of counting as a link failure.
+Reads that reach the PHY while the stack is still dropping, in the few
+cycles before the pickers stop, are marked the same way. The marks are
+cleared together when the 63 cycles are over.
+
 Fatal state
 -----------
 
 Alerts are counted from the first one until the engine has been back in
 ``IDLE`` for one horizon. The alert that brings the count to
 ``CTRL.ALERT_FATAL`` (0 turns the limit off) makes the channel fatal. The
-engine then drops every owed read, write and mode-register write, stops
-confirming writes, and goes through ``CLEAR`` and ``PREA`` to ``HALT``. It
+engine then drops every owed write and mode-register write, and every owed
+read once its decision point has passed (see Missing read data). From the
+cycle of that alert no write is confirmed, so every write entry is
+abandoned, also one whose row retires in that cycle. The engine goes through
+``CLEAR`` and ``PREA`` to ``HALT``. It
 repeats the clearing write once per refresh tick (``t_refi >> log2`` of the
 bank count) and returns dropped refreshes as before, so the refresh manager
 keeps the stack refreshed. The channel closes its AXI ports,
@@ -222,6 +264,8 @@ Port                 Dir   Purpose
 ``bank_row_i``
 ``phy_alert_i``,     in    returns of the stack, registered here
 ``phy_wpe_i``
+``alert_enable_i``   in    alerts are taken only while it is high (the
+                           initialization clearing write is out)
 ``busy_o``           out   holds the pickers during a recovery
 ``fatal_o``          out   the channel is fatal until reset
 ``cmd_event_o``      out   alert, wpe_replay, wpe_exhausted and fatal events
@@ -397,17 +441,12 @@ Known limits
 - The window retires one row per cycle, so a backlog built up behind an owed
   row drains only as fast as new rows come in. Confirmations are then later
   than the horizon, by up to the 36 usable rows.
-- The reserve of 12 rows covers 12 restarts while an owed row holds the
-  window. A longer chain of failing clearing writes, which only
-  ``CTRL.ALERT_FATAL`` of 0 or above 12 allows, hangs the channel. Each
-  clearing write takes a row behind the owed rows, which cannot retire
-  before their replay, so once the owed rows and the failed clearing writes
-  fill the 48 rows the engine waits in ``CLEAR`` for a row that never frees
-  and sends no further clearing write, even when the link works again. The
-  top-level test ``alert_clear_chain`` (fatal limit off, 50 to 64 failing
-  clearing writes in a row) stops at the 41st or 42nd clearing write with 7
-  or 8 owed commands on both builds and is a known failure. With the reset
-  value of 8 the channel turns fatal first.
+- The other sources get 36 rows, and at most one or two more fill while
+  the room flag catches up, so the window has about ten rows that are never
+  used. They are kept because the layouts and synthesis figures are of the
+  48-row window.
+- A long write latency keeps writes longer in the window. With ``wl`` 31 a
+  write holds its row and its buffer entry for 33 cycles.
 - The engine has one request per cycle at the issue stage, so a replay that
   needs an activate costs two cycles of the retry source. A window of owed
   commands to closed banks therefore replays at about half the column rate.

@@ -346,8 +346,6 @@ module ilo_fv_sim
       rty_fail_slot = 2'(SLOT_MNT);
       rty_fail      = 1'b1;
     end
-    // The stack fails no command while the window has no room
-    if (!u_retry.win_room) rty_fail = 1'b0;
     rty_watch_first  = ($urandom % 8 == 0);
     rty_watch_second = ($urandom % 4 == 0);
     rty_rst_n        = ($urandom % 400 != 0);

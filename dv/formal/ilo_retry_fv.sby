@@ -21,9 +21,6 @@ read_rtlil ilo_retry_fv.il
 once: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_once ilo_retry_fv/ret_inv_* %u %d
 order: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_order ilo_retry_fv/ret_inv_* %u %d
 replay: chformal -assert -remove ilo_retry_fv/c:* ilo_retry_fv/ret_replay ilo_retry_fv/ret_inv_* ilo_retry_fv/ret_rank_* %u %u %d
-# Only the replay limit needs the stack to hold its failures while the
-# window has no room, so the other tasks keep the environment without it
-~replay: chformal -assume -remove ilo_retry_fv/ret_env_room
 
 # The netlist is read and prepared once by make formal for every task
 [files]

@@ -341,9 +341,6 @@ module ilo_retry_fv
   ret_env_fail: assume property (@(posedge clk_i) disable iff (!rst_ni)
                                 (!fail_i || slots_q[fail_slot_i].valid));
 
-  // and none while the window has no room (see the replay limit)
-  ret_env_room: assume property (@(posedge clk_i) disable iff (!rst_ni) (!fail_i || win_room));
-
   // Two picker column commands, the first issued before the second
   logic col_pick;
 
@@ -602,9 +599,8 @@ module ilo_retry_fv
       if (col_valid[i] && !(u_dut.u_window.rows_q[i].col_cmd.cmd inside {CMD_RD, CMD_WR}
                             && u_dut.u_window.rows_q[i].col_cmd.bank[BANK_W-1:1] == '0))
         window_ok = 1'b0;
-      if (u_dut.u_window.mnt_valid_q[i]
-          && !is_clear(mnt_command(u_dut.u_window.rows_q[i].mnt_cmd)))
-        window_ok = 1'b0;
+      // Clearing writes, the only maintenance commands here, take no row
+      if (u_dut.u_window.mnt_valid_q[i]) window_ok = 1'b0;
       if (row_valid[i] && col_valid[i]) begin
         for (int unsigned m = 0; m < 2; m++) begin
           if (u_dut.u_window.rows_q[i].col_tag.rd.rob == rob_tag_t'(m + 1)) begin
@@ -640,8 +636,13 @@ module ilo_retry_fv
   logic [1:0] covered;
   logic [1:0] owed_bad;
 
+  // Reads are live for three cycles and writes for four, which is WL plus
+  // the margin of the window
+  logic [1:0][AgeW-1:0] live_age;
+
   always_comb begin
     for (int unsigned m = 0; m < 2; m++) begin
+      live_age[m] = (u_dut.u_window.rows_q[row[m]].col_cmd.cmd == CMD_WR) ? AgeW'(4) : AgeW'(3);
       // An alert on its way covers the command's last cycle on the PHY
       covered[m] = seen_q[m] && ((alert_q.valid && age_q[m] == AgeW'(1)
                                   && alert_q.slot <= 2'(SLOT_COL))
@@ -655,7 +656,7 @@ module ilo_retry_fv
                     || (!seen_q[m] && (owed[m] || runs[m] != '0 || here[m]))
                     || (seen_q[m] && 32'(chosen_q) < m + 1)
                     // A live row's age is the time since the command was last on the PHY
-                    || (here[m] && !replaying[m] && live[m] != (age_q[m] <= AgeW'(3)))
+                    || (here[m] && !replaying[m] && live[m] != (age_q[m] <= live_age[m]))
                     || (live[m] && !replaying[m] && row_age[m] != stamp_t'(age_q[m]))
                     || (replaying[m] && (row_age[m] != '0 || !live[m]));
     end
@@ -793,9 +794,11 @@ module ilo_retry_fv
       stamp_t           age;
       e = u_dut.u_window.rows_q[i].col_tag.rd.entry[ListW-1:0];
       age = now - u_dut.u_window.rows_q[i].col_stamp;
-      // A live row was on the PHY one to three cycles ago, or is now as a replay
+      // A live row was on the PHY one to three cycles ago (four for a
+      // write), or is now as a replay
       if (row_valid[i] && col_valid[i] && !col_old[i] && !row_replaying[i]
-          && !(age >= stamp_t'(1) && age <= stamp_t'(3)))
+          && !(age >= stamp_t'(1)
+               && age <= ((u_dut.u_window.rows_q[i].col_cmd.cmd == CMD_WR) ? stamp_t'(4) : stamp_t'(3))))
         list_ok = 1'b0;
       if (row_owes[i] && !(list_owed_q[e] && list_ptr_q[e] == ptr_t'(i))) list_ok = 1'b0;
       // Rows of column commands hold the open row of their bank
@@ -830,8 +833,7 @@ module ilo_retry_fv
   // alert in the stack's register in F + 1 and in the engine's in F + 2,
   // the clearing write requested in F + 3, on the PHY in F + 4 with the
   // precharge-all requested, and the precharge-all on the PHY in F + 5 with
-  // the engine replaying. The window has a free row for the clearing write,
-  // because the stack fails no command while the window has no room.
+  // the engine replaying.
   logic phase_ok;
   logic replay_any;
 
@@ -852,8 +854,6 @@ module ilo_retry_fv
       if (fail_wait_q >= WaitW'(4) && list_owed_q != '0 && u_dut.state_q != StateReplay)
         phase_ok = 1'b0;
       if (fail_wait_q >= WaitW'(3) && u_dut.cur_valid_q != replay_any) phase_ok = 1'b0;
-      if (fail_wait_q <= WaitW'(3) && 32'(count) > 32'(fail_wait_q) + WIN_DEPTH - u_dut.u_window.Reserve)
-        phase_ok = 1'b0;
     end else begin
       if (alert_q.valid || u_dut.alert_q.valid || error_q || list_owed_q != '0 || first_owed_q)
         phase_ok = 1'b0;

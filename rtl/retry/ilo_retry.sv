@@ -83,14 +83,20 @@ module ilo_retry
     return out;
   endfunction
 
-  // Horizons in cycles after the command
+  // Horizons in cycles after the command. A write also waits for its data
+  // to be read from the buffer, WL - 2 cycles after it.
   horizon_t horizon;
+  horizon_t write_horizon;
   horizon_t alert_age;
   horizon_t wpe_age;
+  lat_t     error_lat;
+  lat_t     write_lat;
 
-  assign horizon   = ((timing_i.alert_lat > timing_i.wpe_lat) ? HorizonW'(timing_i.alert_lat) :
-                                                                HorizonW'(timing_i.wpe_lat)) +
-                     HorizonW'(Margin);
+  assign error_lat = (timing_i.alert_lat > timing_i.wpe_lat) ? timing_i.alert_lat :
+                                                               timing_i.wpe_lat;
+  assign write_lat = (timing_i.wl > error_lat) ? timing_i.wl : error_lat;
+  assign horizon = HorizonW'(error_lat) + HorizonW'(Margin);
+  assign write_horizon = HorizonW'(write_lat) + HorizonW'(Margin);
   assign alert_age = HorizonW'(timing_i.alert_lat) + 1'b1;
   assign wpe_age = HorizonW'(timing_i.wpe_lat) + 1'b1;
 
@@ -139,7 +145,6 @@ module ilo_retry
   logic     [WIN_DEPTH-1:0] col_owed_q;
   logic     [WIN_DEPTH-1:0] replay_owed;
   ptr_t                     head_q;
-  logic                     win_free;
   logic                     ref_back;
   logic                     wpe_mark;
   logic                     wpe_spent;
@@ -151,41 +156,41 @@ module ilo_retry
       .WIN_DEPTH(WIN_DEPTH),
       .NUM_BANKS(NumBanks)
   ) u_window (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .horizon_i     (horizon),
-      .alert_age_i   (alert_age),
-      .wpe_age_i     (wpe_age),
-      .alert_i       (alert_q),
-      .wpe_i         (wpe_q),
-      .fatal_i       (fatal_q),
-      .fatal_now_i   (fatal_now),
-      .col_cmd_i     (slots_i[SLOT_COL]),
-      .mnt_cmd_i     (slots_i[SLOT_MNT]),
-      .col_row_i     (col_row),
-      .col_issue_i   (col_issue_i),
-      .replayed_col_i(rep_col_q),
-      .replayed_mnt_i(rep_mnt_q),
-      .replayed_ptr_i(rep_ptr_q),
-      .rows_o        (rows_q),
-      .row_valid_o   (row_valid_q),
-      .col_valid_o   (col_valid_q),
-      .col_owed_o    (col_owed_q),
-      .replay_owed_o (replay_owed),
-      .head_o        (head_q),
-      .free_o        (win_free),
-      .ref_back_o    (ref_back),
-      .wpe_mark_o    (wpe_mark),
-      .wpe_spent_o   (wpe_spent),
-      .wpe_write_o   (wpe_write),
-      .room_o        (win_room_o),
-      .empty_o       (win_empty_o),
-      .wr_confirm_o  (wr_confirm_o),
-      .owed_query_i  (owed_query_i),
-      .owed_hit_o    (owed_hit_o),
-      .owed_back_o   (owed_back_o),
-      .ref_cancel_o  (ref_cancel_o),
-      .refab_cancel_o(refab_cancel_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .horizon_i      (horizon),
+      .write_horizon_i(write_horizon),
+      .alert_age_i    (alert_age),
+      .wpe_age_i      (wpe_age),
+      .alert_i        (alert_q),
+      .wpe_i          (wpe_q),
+      .fatal_i        (fatal_q),
+      .fatal_now_i    (fatal_now),
+      .col_cmd_i      (slots_i[SLOT_COL]),
+      .mnt_cmd_i      (slots_i[SLOT_MNT]),
+      .col_row_i      (col_row),
+      .col_issue_i    (col_issue_i),
+      .replayed_col_i (rep_col_q),
+      .replayed_mnt_i (rep_mnt_q),
+      .replayed_ptr_i (rep_ptr_q),
+      .rows_o         (rows_q),
+      .row_valid_o    (row_valid_q),
+      .col_valid_o    (col_valid_q),
+      .col_owed_o     (col_owed_q),
+      .replay_owed_o  (replay_owed),
+      .head_o         (head_q),
+      .ref_back_o     (ref_back),
+      .wpe_mark_o     (wpe_mark),
+      .wpe_spent_o    (wpe_spent),
+      .wpe_write_o    (wpe_write),
+      .room_o         (win_room_o),
+      .empty_o        (win_empty_o),
+      .wr_confirm_o   (wr_confirm_o),
+      .owed_query_i   (owed_query_i),
+      .owed_hit_o     (owed_hit_o),
+      .owed_back_o    (owed_back_o),
+      .ref_cancel_o   (ref_cancel_o),
+      .refab_cancel_o (refab_cancel_o)
   );
 
   // Bank state with the commands now on the PHY. The bank state registers
@@ -510,7 +515,7 @@ module ilo_retry
     req_cmd       = '0;
     case (state_q)
       RTY_CLEAR: begin
-        req_valid       = win_free;
+        req_valid       = 1'b1;
         req_cmd         = make_cmd(CMD_MRW, '0, '0);
         req_cmd.mr_addr = MR_CLEAR_ADDR;
         req_cmd.mr_data = MR_CLEAR_DATA;
@@ -590,7 +595,7 @@ module ilo_retry
       .alert_lat_i(timing_i.alert_lat),
       .slots_i    (slots_i),
       .col_row_i  (col_row),
-      .alert_now_i(phy_alert_i.valid),
+      .alert_now_i(phy_alert_i.valid && alert_enable_i),
       .alert_i    (alert_q),
       .fatal_now_i(fatal_now),
       .wpe_mark_i (wpe_mark),

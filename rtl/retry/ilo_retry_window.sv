@@ -1,8 +1,9 @@
 // Command window of the retry engine. We keep a row for every cycle with a
-// read, write, refresh or mode-register write on the PHY, each part with its
-// own stamp and owed mark. An alert or a write-parity error marks parts owed
-// by their age, a replay takes the stamp of its new cycle on the PHY, and rows
-// retire in order once both parts are past the horizon and neither is owed.
+// read, write, refresh or mode-register write other than the clearing write
+// on the PHY, each part with its own stamp and owed mark. An alert or a
+// write-parity error marks parts owed by their age, a replay takes the stamp
+// of its new cycle on the PHY, and rows retire in order once both parts are
+// past their horizon and neither is owed.
 // A replay updates its row only in its cycle on the PHY, and a bypass shows
 // the row in that cycle as if the grant had already cleared it.
 `include "ilo_assert.svh"
@@ -20,6 +21,7 @@ module ilo_retry_window
     input  logic                        rst_ni,
     // Ages in cycles after the command
     input  logic        [ HorizonW-1:0] horizon_i,
+    input  logic        [ HorizonW-1:0] write_horizon_i,
     input  logic        [ HorizonW-1:0] alert_age_i,
     input  logic        [ HorizonW-1:0] wpe_age_i,
     // Registered error returns and the fatal state of the engine
@@ -43,7 +45,6 @@ module ilo_retry_window
     output logic        [WIN_DEPTH-1:0] col_owed_o,
     output logic        [WIN_DEPTH-1:0] replay_owed_o,
     output logic        [     PtrW-1:0] head_o,
-    output logic                        free_o,
     output logic                        ref_back_o,
     output logic                        wpe_mark_o,
     output logic                        wpe_spent_o,
@@ -61,15 +62,20 @@ module ilo_retry_window
   // Cycles past the later latency: one for the registered error inputs, one spare
   localparam int unsigned Margin = 2;
   localparam int unsigned MaxResends = 3;
-  // Rows kept back from the other sources, for the clearing writes of
-  // restarted recoveries while an owed row holds the window
+  // Rows kept back from the other sources, which get enough for the longest
+  // horizon at one command per cycle. Room is registered, so a grant in
+  // flight may still land once it falls.
   localparam int unsigned Reserve = 12;
+  // Cycles after a fatal error for which dropped reads stay owed. Every
+  // decision point is at most 39 cycles after its read.
+  localparam int unsigned FatalHold = 63;
   localparam int CountW = $clog2(WIN_DEPTH + 1);
   localparam int BankIdxW = $clog2(NUM_BANKS);
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [1:0] resend_t;
+  typedef logic [$clog2(FatalHold+1)-1:0] hold_t;
 
   if (STAMP_W != HorizonW) begin : g_stamp_check
     $error("Stamps must have the width of the horizon");
@@ -110,9 +116,11 @@ module ilo_retry_window
   logic                     ins_mnt;
   logic                     insert;
 
-  // Replayed commands now on the PHY update their own row instead of a new one
+  // Replayed commands now on the PHY update their own row instead of a new
+  // one. Clearing writes take no row, because nothing is ever owed for them,
+  // and a row behind an owed one would stay until its replay.
   assign ins_col = col_cmd_i.valid && !replayed_col_i;
-  assign ins_mnt = mnt_cmd_i.valid && !replayed_mnt_i;
+  assign ins_mnt = mnt_cmd_i.valid && !replayed_mnt_i && !clear_now;
   assign insert  = ins_col || ins_mnt;
 
   // Rows of the replays now on the PHY. The grant is kept away from the
@@ -139,6 +147,15 @@ module ilo_retry_window
   assign col_old  = col_old_q & ~col_replayed;
   assign mnt_old  = mnt_old_q & ~mnt_replayed;
 
+  // After a fatal error nothing is replayed, but the reads that the stack
+  // dropped keep their marks for FatalHold cycles. The read data path then
+  // still takes them as dropped at their decision points, and not as link
+  // failures. The marks are cleared together once the hold runs out.
+  hold_t fatal_hold_q;
+  logic  keep_reads;
+
+  assign keep_reads = fatal_now_i || (fatal_hold_q != '0);
+
   // Ages, horizon flags and error marks per row
   logic [WIN_DEPTH-1:0] col_settled;
   logic [WIN_DEPTH-1:0] mnt_settled;
@@ -159,12 +176,15 @@ module ilo_retry_window
       logic   wpe_hit;
       col_age = col_replayed[i] ? '0 : now_q - rows_q[i].col_stamp;
       mnt_age = mnt_replayed[i] ? '0 : now_q - rows_q[i].mnt_stamp;
-      col_settled[i] = col_old[i] || (col_age >= horizon_i);
+      col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
+
+      // A write stays until its data has left the buffer, so that its entry
+      // cannot be refilled before the read at WL - 2
+      col_settled[i] = col_old[i] || (col_is_rd[i] ? (col_age >= horizon_i) :
+                                                     (col_age >= write_horizon_i));
       mnt_settled[i] = mnt_old[i] || (mnt_age >= horizon_i);
       col_live = row_valid_q[i] && col_valid_q[i] && !col_old[i];
-      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old[i] &&
-          !is_clear(mnt_command(rows_q[i].mnt_cmd));
-      col_is_rd[i] = (rows_q[i].col_cmd.cmd == CMD_RD);
+      mnt_live = row_valid_q[i] && mnt_valid_q[i] && !mnt_old[i];
       mnt_is_ref[i] = is_refresh(mnt_command(rows_q[i].mnt_cmd));
       mnt_is_mrw[i] = (rows_q[i].mnt_cmd.cmd == CMD_MRW);
 
@@ -181,7 +201,7 @@ module ilo_retry_window
 
     // After a fatal error only refreshes are given back, nothing is replayed
     if (fatal_i) begin
-      col_mark = '0;
+      col_mark = keep_reads ? (col_mark & col_is_rd) : '0;
       wpe_mark = '0;
       mnt_mark = mnt_mark & mnt_is_ref;
     end
@@ -222,19 +242,20 @@ module ilo_retry_window
   // Window update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dropping_q  <= 1'b0;
-      row_valid_q <= '0;
-      col_valid_q <= '0;
-      mnt_valid_q <= '0;
-      col_owed_q  <= '0;
-      mnt_owed_q  <= '0;
-      col_old_q   <= '0;
-      mnt_old_q   <= '0;
-      resends_q   <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      count_q     <= '0;
-      now_q       <= '0;
+      dropping_q   <= 1'b0;
+      fatal_hold_q <= '0;
+      row_valid_q  <= '0;
+      col_valid_q  <= '0;
+      mnt_valid_q  <= '0;
+      col_owed_q   <= '0;
+      mnt_owed_q   <= '0;
+      col_old_q    <= '0;
+      mnt_old_q    <= '0;
+      resends_q    <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      now_q        <= '0;
     end else begin
       now_q <= now_q + 1'b1;
 
@@ -250,9 +271,12 @@ module ilo_retry_window
         if (wpe_mark[i]) resends_q[i] <= resends_q[i] + 1'b1;
       end
 
-      // A fatal error drops every owed read, write and mode-register write
+      // A fatal error drops every owed write and mode-register write, and
+      // the owed reads once the hold has run out
+      if (fatal_now_i) fatal_hold_q <= hold_t'(FatalHold);
+      else if (fatal_hold_q != '0) fatal_hold_q <= fatal_hold_q - 1'b1;
       if (fatal_now_i || fatal_i) begin
-        col_owed_q <= '0;
+        col_owed_q <= keep_reads ? ((col_owed | col_mark) & col_is_rd) : '0;
         mnt_owed_q <= (mnt_owed | mnt_mark) & mnt_is_ref;
       end
 
@@ -276,10 +300,9 @@ module ilo_retry_window
         row_valid_q[tail_q] <= 1'b1;
         col_valid_q[tail_q] <= ins_col;
         mnt_valid_q[tail_q] <= ins_mnt;
-        col_owed_q[tail_q] <= ins_col && insert_owed && !fatal_i;
-        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && !clear_now && (!fatal_i || is_refresh(
-            mnt_cmd_i
-        ));
+        col_owed_q[tail_q] <= ins_col && insert_owed &&
+                              (!fatal_i || (keep_reads && (col_cmd_i.cmd == CMD_RD)));
+        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && (!fatal_i || is_refresh(mnt_cmd_i));
         col_old_q[tail_q] <= 1'b0;
         mnt_old_q[tail_q] <= 1'b0;
         resends_q[tail_q] <= '0;
@@ -349,7 +372,8 @@ module ilo_retry_window
       cancel_q       <= '0;
       refab_cancel_q <= 1'b0;
     end else begin
-      confirm_q.valid <= retire && head_write && !fatal_i;
+      // Every write entry is abandoned from the fatal alert on
+      confirm_q.valid <= retire && head_write && !fatal_i && !fatal_now_i;
       confirm_q.entry <= head_entry;
 
       back_q          <= '0;
@@ -379,7 +403,6 @@ module ilo_retry_window
   assign replay_owed_o = row_valid_q & ((col_valid_q & col_owed) |
                                         (mnt_valid_q & mnt_owed & mnt_is_mrw));
   assign head_o = head_q;
-  assign free_o = (count_q < count_t'(WIN_DEPTH));
   assign ref_back_o = ref_back;
   assign wpe_mark_o = (wpe_mark != '0);
   assign wpe_spent_o = (wpe_spent != '0);
@@ -407,6 +430,8 @@ module ilo_retry_window
   `ILO_ASSERT(win_owed_kept, retire |-> !col_owed[head_q] && !mnt_owed[head_q])
   `ILO_ASSERT(win_owed_in_rows, ((col_owed_q | mnt_owed_q) & ~row_valid_q) == '0)
   `ILO_ASSERT(win_no_confirm_when_fatal, fatal_i |-> !confirm_q.valid)
+  `ILO_ASSERT(win_fatal_owes_reads, fatal_i |-> ((col_owed_q & ~col_is_rd) == '0))
+  `ILO_ASSERT(win_fatal_hold_ends, fatal_i && !keep_reads |=> (col_owed_q == '0))
 
   // Replayed commands match the window
   `ILO_ASSERT(
