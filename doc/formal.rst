@@ -287,6 +287,18 @@ engine's precharge-all, and a replay follows. The environment is as follows.
   after the end of the last block, and a replay lasts at most 3 cycles.
 - The retry engine hands back, during a block, only refreshes that were on
   the PHY in the 2 cycles before it.
+- ``hold`` is free, because it stops only non-urgent requests. ``ref_hold``
+  (a locked write's hold) is high only in cycles in which no urgent refresh
+  could wait for it, so the proof covers the hold of non-urgent refreshes
+  and not the waiting of urgent ones.
+
+The last point is a real gap. While a locked write waits, an urgent bank
+whose next tick is at least a quarter rotation away keeps its refresh back,
+and when the hold drops every such bank is urgent at once. Each then has at
+least a quarter of tREFI left, which the arbiter needs to serve up to all
+of them, and that is far beyond the depth of the induction. The top-level
+check of the limit (below) covers that case in ``lock_wait``, ``reg_lock``
+and the refresh tests of the locked-write hold.
 
 tREFI is scaled to 1024 cycles, so a bank is ticked every 64 cycles in
 per-bank mode, and the durations above are scaled down much further than

@@ -262,9 +262,13 @@ build with the test timing set, so each bank is due every 1,536 cycles, a
 little more often than tREFI. In all-bank mode a tick every ``t_refi`` adds
 one to a single count for the channel. Every REFPB in the slot registers pays
 one refresh of its bank, and every REFAB one of every bank and one of the
-channel count, whoever sent it. Counting starts at ``init_done``, because the
-sequencer's catch-up of ``REF_POSTPONE + 1`` all-bank refreshes covers
-whatever the stack owed before.
+channel count, whoever sent it. Counting starts when the sequencer reports
+the PC's own refresh catch-up done (``pc_refresh_on``, wired to the
+manager's ``init_done``), because the catch-up of ``REF_POSTPONE + 1``
+all-bank refreshes covers whatever the stack owed before. Each PC has its
+own level, so a PC whose initialization is stuck does not keep the other
+from refreshing. The level may rise in any cycle. The interval timer and the
+rotation both start at zero, so bank 0 is ticked in the first cycle.
 
 ================ =============================================================
 Count of a bank  Effect
@@ -282,12 +286,42 @@ With ``REF_POSTPONE`` at 0 every due refresh is urgent. All-bank mode works
 the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
+Non-urgent refreshes wait (``hold``) while any of these holds:
+
+- the sequencer runs a command sequence other than a training handshake,
+- the retry engine is busy with a recovery, or asked for a command in the
+  cycle before (a write-parity resend in normal issue),
+- an idle read is on its way, from its AR handshake until its RD is on the
+  PHY. A read is idle here when the front ends and the scheduler hold no
+  other read or write at its handshake.
+
+Urgent refreshes never wait for any of them. The replay case keeps a refresh
+from taking the bank of an owed resend right after the recovery's
+precharge-all, which would put ``t_rfc_pb`` in front of every replay behind
+it. The read case is what the idle-latency figure needs. The handshake cycle
+itself counts, because a refresh granted then reaches the PHY two cycles
+before the read reaches the scheduler. For the same reason ``ilo_channel``
+masks ``ref_block`` to the scheduler while an idle read is on its way, so the
+read may open a bank that owes a non-urgent refresh. The refresh follows
+once the bank closes again.
+
 While a locked register write waits for the channel to drain (``ref_hold``
-from the register block), non-urgent refreshes are held, so ``ilo_channel``
-gives the scheduler no ``ref_block`` in that time. Otherwise a read to a bank
-that owes a refresh could neither activate nor see its refresh, the channel
-would never drain, and software retrying the write would keep the hold up
-for good. Urgent refreshes still claim their banks.
+from the register block), every refresh that can wait is held. That is
+every non-urgent refresh, and also an urgent one whose bank owes no more
+than ``REF_POSTPONE`` and whose next tick is at least ``NUM_BANKS / 4``
+ticks away (in all-bank mode, the interval timer at ``t_refi / 4`` or
+more). Such a bank loses its ``ref_claim`` while held. A bank at the limit
+must be refreshed before its next tick, because the stack's own count of the
+bank may already be one ahead. The quarter rotation is the time left to
+precharge and refresh it once the hold lets it go. Take the large build with
+``t_refi`` 960, a tick every 15 cycles and ``REF_POSTPONE`` 1. Every bank is
+urgent from its tick on, but its next tick is 960 cycles away, so the hold
+keeps it back for up to 720 cycles and the command window can drain. Without
+that the refreshes would enter the window every 15 cycles, each stays
+``max(ALERT_LAT, WPE_LAT) + 2`` cycles, and the window would never be empty.
+``ilo_channel`` gives the scheduler no ``ref_block`` in the hold either.
+Otherwise a read to a bank that owes a refresh could neither activate nor
+see its refresh, and the channel would never drain.
 
 The candidates are registered, arbitrated round robin, and the request
 leaves a second register, one for slot 0 and one for slot 3. Neither
@@ -300,8 +334,9 @@ cycle. Otherwise a bank that owed one refresh could be requested again three
 cycles after its grant. The grant is not used to clear
 the registers in its own cycle, because it arrives late. The issue stage checks
 every request again when it arrives. ``ref_enable`` low stops the ticks and
-every request. ``hold`` stops non-urgent requests, so the sequencer and the
-retry engine keep the bus, and ``recovery_block`` stops every request (no
+every request. ``hold`` stops non-urgent candidates and requests, and
+``ref_hold`` the held requests described above, both already registered
+ones included. ``recovery_block`` stops every request (no
 refresh may issue from an alert until tRP after the recovery precharge-all).
 ``recovery_block`` rises in the cycle after the alert. In the alert cycle
 itself the issue stage drops a granted refresh or refresh precharge at the

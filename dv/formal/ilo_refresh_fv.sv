@@ -436,6 +436,14 @@ module ilo_refresh_fv
                                       (!replay_q || replay_end_i
                                        || replay_run_q < 4'(ReplayLimit - 1)));
 
+  // A locked write's hold comes only while no urgent refresh could wait for
+  // it. Urgent refreshes that do wait, for up to three quarters of a
+  // rotation, are beyond the depth of this proof (see the formal document).
+  ref_env_lock: assume property (@(posedge clk_i) disable iff (!rst_ni)
+                                (!ref_hold_i || ((u_dut.urgent & u_dut.spare) == '0
+                                                 && !(u_dut.urgent_all && u_dut.spare_all)
+                                                 && !(u_dut.ref_urgent_q && u_dut.ref_spare_q))));
+
   // The stack allows one interval beyond the limit for its phase
   ref_debt: assert property (@(posedge clk_i) disable iff (!rst_ni)
                              (debt_q <= $signed({2'b00, limit_q}) + 6'sd1));

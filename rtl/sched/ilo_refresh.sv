@@ -5,7 +5,8 @@
 // activate and is refreshed once closed. At the postponement limit it becomes
 // urgent, the scheduler drops it and we precharge and refresh it ourselves.
 // Counting starts at init_done, because the sequencer's catch-up covers
-// whatever the stack owed before.
+// whatever the stack owed before. While a locked write waits, an urgent bank
+// whose next tick is more than a quarter of tREFI away waits as well.
 `include "ilo_assert.svh"
 
 module ilo_refresh
@@ -166,8 +167,30 @@ module ilo_refresh
   assign due_all    = (owed_all_q != '0);
   assign urgent_all = due_all && (owed_all_q >= limit);
 
+  // Urgent refreshes that may wait for a locked write. A bank at the limit
+  // has until its next tick before the stack may count it over, so we keep
+  // it back only while that tick is at least a quarter of the rotation away
+  // and let it go in time to be precharged and refreshed.
+  localparam int unsigned NearTicks = NumBanks / 4;
+
+  logic [NumBanks-1:0] spare;
+  logic [NumBanks-1:0] claim;
+  logic                spare_all;
+  logic                claim_all;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_far
+    bank_idx_t distance;
+
+    assign distance = bank_idx_t'(b) - rotation_q;
+    assign spare[b] = (distance >= bank_idx_t'(NearTicks)) && (owed_q[b] <= limit);
+    assign claim[b] = urgent[b] && !(ref_hold_i && spare[b]);
+  end
+
+  assign spare_all = (interval_q >= (timing_i.t_refi >> 2)) && (owed_all_q <= limit);
+  assign claim_all = urgent_all && !(ref_hold_i && spare_all);
+
   assign ref_block_o = !enabled ? '0 : per_bank ? due : {NumBanks{due_all}};
-  assign ref_claim_o = !enabled ? '0 : per_bank ? urgent : {NumBanks{urgent_all}};
+  assign ref_claim_o = !enabled ? '0 : per_bank ? claim : {NumBanks{claim_all}};
   assign ref_owed_o  = enabled && (per_bank ? (due != '0) : due_all);
 
   // Candidates, urgent first. An urgent refresh is requested as soon as its
@@ -207,19 +230,19 @@ module ilo_refresh
 
   assign allow_urgent = enabled && !recovery_block_i;
   assign allow_normal = allow_urgent && !hold_i;
-  assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & bank_ready_i &
+  assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & claim & bank_ready_i &
                            ~ref_on_phy;
   assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal_i &
                            ~ref_on_phy;
-  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & urgent & pre_legal_i &
+  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & claim & pre_legal_i &
                            ~pre_on_phy;
   assign pre_normal_cand = {NumBanks{allow_normal && per_bank}} & due & pre_legal_i &
                            ~bank_pending_i & ~pre_on_phy;
 
   // All-bank mode: precharge-all only when urgent and some bank is open
   assign refab_cand = !per_bank && due_all && refab_legal_i && !refab_ev &&
-                      (urgent_all ? allow_urgent : allow_normal);
-  assign prea_cand = !per_bank && urgent_all && allow_urgent && prea_legal_i && !prea_ev &&
+                      (claim_all ? allow_urgent : allow_normal);
+  assign prea_cand = !per_bank && claim_all && allow_urgent && prea_legal_i && !prea_ev &&
                      (pre_legal_i != '0);
 
   // Candidates are registered before the arbiters, and requests after them.
@@ -229,6 +252,7 @@ module ilo_refresh
   // two stages directly.
   logic                    ref_valid_q;
   logic                    ref_urgent_q;
+  logic                    ref_spare_q;
   phy_cmd_t                ref_cmd_q;
   logic                    pre_valid_q;
   logic                    pre_urgent_q;
@@ -240,8 +264,10 @@ module ilo_refresh
   logic     [NumBanks-1:0] ref_normal_cand_q;
   logic     [NumBanks-1:0] pre_urgent_cand_q;
   logic     [NumBanks-1:0] pre_normal_cand_q;
+  logic     [NumBanks-1:0] spare_q;
   logic                    refab_cand_q;
   logic                    refab_urgent_q;
+  logic                    refab_spare_q;
   logic                    prea_cand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,16 +278,20 @@ module ilo_refresh
       ref_normal_cand_q <= '0;
       pre_urgent_cand_q <= '0;
       pre_normal_cand_q <= '0;
+      spare_q           <= '0;
       refab_cand_q      <= 1'b0;
       refab_urgent_q    <= 1'b0;
+      refab_spare_q     <= 1'b0;
       prea_cand_q       <= 1'b0;
     end else begin
       ref_gnt_q         <= ref_gnt_i;
       pre_gnt_q         <= ref_pre_gnt_i;
       ref_urgent_cand_q <= ref_urgent_cand;
       ref_normal_cand_q <= ref_normal_cand;
+      spare_q           <= spare;
       refab_cand_q      <= refab_cand;
-      refab_urgent_q    <= urgent_all;
+      refab_urgent_q    <= claim_all;
+      refab_spare_q     <= spare_all;
       pre_urgent_cand_q <= pre_urgent_cand;
       pre_normal_cand_q <= pre_normal_cand;
       prea_cand_q       <= prea_cand;
@@ -318,6 +348,7 @@ module ilo_refresh
     if (!rst_ni) begin
       ref_valid_q  <= 1'b0;
       ref_urgent_q <= 1'b0;
+      ref_spare_q  <= 1'b0;
       ref_cmd_q    <= '0;
       pre_valid_q  <= 1'b0;
       pre_urgent_q <= 1'b0;
@@ -326,6 +357,7 @@ module ilo_refresh
       if (per_bank) begin
         ref_valid_q  <= ref_pick_valid;
         ref_urgent_q <= ref_cand_urgent;
+        ref_spare_q  <= ((ref_pick_hot & spare_q) != '0);
         ref_cmd_q    <= make_cmd(CMD_REFPB, ref_pick);
         pre_valid_q  <= pre_pick_valid;
         pre_urgent_q <= pre_cand_urgent;
@@ -333,6 +365,7 @@ module ilo_refresh
       end else begin
         ref_valid_q  <= refab_cand_q && !ref_gnt_q;
         ref_urgent_q <= refab_urgent_q;
+        ref_spare_q  <= refab_spare_q;
         ref_cmd_q    <= make_cmd(CMD_REFAB, '0);
         pre_valid_q  <= prea_cand_q && !pre_gnt_q;
         pre_urgent_q <= 1'b1;
@@ -341,14 +374,18 @@ module ilo_refresh
     end
   end
 
-  // Requests already registered when recovery starts are held back too. While
-  // a locked register write waits for the window to drain, a non-urgent
-  // refresh stays registered and goes out as soon as the hold drops.
+  // Requests already registered when a block or hold starts are held back
+  // too. While a locked register write waits for the window to drain, a
+  // refresh with time to spare stays registered and goes out as soon as the
+  // hold drops. The flag is two cycles old, which only lets a bank that has
+  // just come near its tick wait two cycles longer.
   assign ref_valid_o      = ref_valid_q && !ref_gnt_q && !recovery_block_i &&
-                            !(ref_hold_i && !ref_urgent_q);
+                            !(hold_i && !ref_urgent_q) &&
+                            !(ref_hold_i && (!ref_urgent_q || ref_spare_q));
   assign ref_urgent_o = ref_urgent_q;
   assign ref_cmd_o = ref_cmd_q;
-  assign ref_pre_valid_o = pre_valid_q && !pre_gnt_q && !recovery_block_i;
+  assign ref_pre_valid_o = pre_valid_q && !pre_gnt_q && !recovery_block_i &&
+                           !(hold_i && !pre_urgent_q);
   assign ref_pre_urgent_o = pre_urgent_q;
   assign ref_pre_o = pre_cmd_q;
 
