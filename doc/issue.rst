@@ -389,7 +389,10 @@ same for the channel rules. Both assert the equality of the three checks
 described under Timers. ``ilo_refresh`` asserts that no count passes
 ``REF_POSTPONE + 1``, that every refresh request has a refresh owed, that
 its REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its
-own grants, and that it precharges a bank again only after an activate. ``ilo_retry`` asserts that a confirmation is never
+own grants, that it precharges a bank again only after an activate, and
+that nothing but an urgent request that cannot wait leaves it during
+``hold`` or ``ref_hold``. ``ilo_channel`` asserts that no non-urgent refresh
+is granted while an idle read is on its way. ``ilo_retry`` asserts that a confirmation is never
 early and never follows an unhandled error.
 
 Unit testbench

@@ -402,7 +402,9 @@ module ilo_refresh
   `ILO_ASSERT(ref_pre_no_repeat, pre_gnt_q |=> !pre_valid_q)
   `ILO_ASSERT(owed_back_refresh,
               owed_back_i.valid |-> (owed_back_i.cmd inside {CMD_REFPB, CMD_REFAB}))
-  `ILO_ASSERT(ref_hold_urgent_only, ref_hold_i && ref_valid_o |-> ref_urgent_o)
+  `ILO_ASSERT(ref_hold_urgent_only, ref_hold_i && ref_valid_o |-> ref_urgent_o && !ref_spare_q)
+  `ILO_ASSERT(ref_wait_urgent_only, hold_i && ref_valid_o |-> ref_urgent_o)
+  `ILO_ASSERT(ref_pre_wait_urgent_only, hold_i && ref_pre_valid_o |-> ref_pre_urgent_o)
   `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
   `ILO_ASSERT_KNOWN(ref_pre_valid_known, pre_valid_q)
 

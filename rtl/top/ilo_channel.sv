@@ -606,5 +606,6 @@ module ilo_channel
   `ILO_ASSERT_KNOWN(chan_phy_cmd_known, phy_cmd_o)
   `ILO_ASSERT(chan_no_issue_in_hold_from_pickers,
               !(hold && (col_gnt || act_gnt || pre_gnt)))
+  `ILO_ASSERT(chan_idle_read_before_refresh, idle_read_q && ref_gnt |-> ref_urgent)
 
 endmodule
