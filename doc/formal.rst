@@ -374,7 +374,10 @@ of its ``make formal`` rule on its own, and the induction step about 150
 seconds of each. With ``ref_repeat`` added and the tRFCpb rule taken out of
 the environment, one run of the same rule on a more heavily loaded machine
 took 316 seconds (the induction step 313 and the base case 271, side by
-side). It is unbounded and no longer in ``FORMAL_KNOWN``.
+side). It is unbounded and no longer in ``FORMAL_KNOWN``. With the locked-write
+assumption above, one run of the same rule passed in 1,184 seconds on a
+machine with a load average of about 30, close to the rule's 1,200-second
+limit.
 
 The proof took three attempts, and the first two gave no result:
 
