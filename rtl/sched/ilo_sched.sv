@@ -240,6 +240,8 @@ module ilo_sched
   logic [NumBanks-1:0] miss_aged_ok;
   logic [NumBanks-1:0] idle_d;
   logic [NumBanks-1:0] bank_pending_q;
+  logic [NumBanks-1:0] aged_open_q;
+  logic [NumBanks-1:0] aged_open;
 
   assign pend_now = rd_pend_bank | wr_pend_bank;
 
@@ -249,14 +251,17 @@ module ilo_sched
   // eligibility, and only aged entries may activate the bank. A row opened
   // under a claim holds further claims off until its first column command,
   // so the oldest aged entry gets its access and two aged entries to
-  // different rows cannot close each other's row forever.
+  // different rows cannot close each other's row forever. No picker may
+  // precharge such a row before that column command either, from the cycle of
+  // its activate on. With t_ras below t_rcd the claim of the activate cycle
+  // would otherwise let the other aged entry close the row before t_rcd.
   assign drop = claim_q | ref_claim_i;
   assign col_ok_rd = rd_ok_i & ~drop;
   assign col_ok_wr = wr_ok_i & ~drop;
   assign act_ok = act_ok_i & ~ref_block_i & ~drop;
   assign act_aged_ok = act_ok_i & ~ref_block_i & ~ref_claim_i & claim_q;
-  assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~(rd_hit_bank | wr_hit_bank);
-  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q;
+  assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~aged_open & ~(rd_hit_bank | wr_hit_bank);
+  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q & ~aged_open;
 
   // A miss needs an activate or a precharge, whichever its bank's state asks
   // for, so each entry selects one term per bank instead of two
@@ -267,9 +272,6 @@ module ilo_sched
   assign idle_d = idle_expired_i & open_eff & ~pend_now & pre_ok_i & ~ref_claim_i & ~claim_q;
 
   // Rows opened under a claim
-  logic [NumBanks-1:0] aged_open_q;
-  logic [NumBanks-1:0] aged_open;
-
   assign aged_open = aged_open_q | (opening & claim_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -351,6 +353,8 @@ module ilo_sched
   logic      rd_merge_ready;
   logic      wr_ready;
   logic      wr_urgent;
+  logic      rd_class_issued;
+  logic      wr_class_issued;
 
   ilo_sched_rdq #(
       .N        (RdQueue),
@@ -451,6 +455,8 @@ module ilo_sched
       .rd_ready_i   (rd_axi_ready),
       .wr_ready_i   (wr_ready || rd_merge_ready),
       .wr_urgent_i  (wr_urgent),
+      .wr_issued_i  (wr_class_issued),
+      .rd_issued_i  (rd_class_issued),
       .write_mode_o (write_mode)
   );
 
@@ -485,6 +491,10 @@ module ilo_sched
 
   assign rd_col_gnt = col_gnt_i && !use_wr_col;
   assign wr_col_gnt = col_gnt_i && use_wr_col;
+
+  // Column commands by mode class, merge reads with the writes
+  assign rd_class_issued = rd_col_gnt && (rd_col_pick.rd.dest == DEST_AXI);
+  assign wr_class_issued = wr_col_gnt || (rd_col_gnt && (rd_col_pick.rd.dest != DEST_AXI));
 
   // Activate pick: the queue of the current mode first
   always_comb begin

@@ -102,7 +102,8 @@ module ilo_phy_seq
     STEP_RD,
     STEP_REOPEN,
     STEP_WAIT_DATA,
-    STEP_CLOSE
+    STEP_CLOSE,
+    STEP_REDO
   } step_e;
 
   typedef logic [GRANT_WAIT_W-1:0] grant_wait_t;
@@ -149,6 +150,12 @@ module ilo_phy_seq
   grant_wait_t grant_wait_d[NUM_PC];
   logic [WAIT_W-1:0] rd_due_q[NUM_PC];
   logic [WAIT_W-1:0] rd_due_d[NUM_PC];
+  step_e resume_q[NUM_PC];
+  step_e resume_d[NUM_PC];
+  logic [NUM_PC-1:0] cleared_q;
+  logic [NUM_PC-1:0] cleared_d;
+  logic [NUM_PC-1:0] refresh_on_q;
+  logic [NUM_PC-1:0] refresh_on_d;
 
   // Commands, held until granted or abandoned
   logic [NUM_PC-1:0] fire;
@@ -161,7 +168,7 @@ module ilo_phy_seq
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
       case (step_q[pc])
         STEP_CLEAR: seq_cmd_o[pc] = make_cmd(CMD_MRW, MR_CLEAR_ADDR, MR_CLEAR_DATA);
-        STEP_PREA, STEP_CLOSE: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
+        STEP_PREA, STEP_CLOSE, STEP_REDO: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
         STEP_REFAB: seq_cmd_o[pc] = make_cmd(CMD_REFAB, '0, '0);
         STEP_MR_TABLE:
         seq_cmd_o[pc] = make_cmd(CMD_MRW, mr_index_q[pc], mr_table_i[mr_index_q[pc]]);
@@ -210,11 +217,20 @@ module ilo_phy_seq
   // Training may be requested with the acknowledge low, no refresh owed and no read due
   logic rise_ok;
   logic [POSTPONE_W-1:0] train_budget;
+  logic [REFI_W-1:0] first_interval;
   logic budget_spent;
 
   assign rise_ok = !phy_train_ack_i && !(|ref_owed_i) && reads_idle;
-  assign train_budget = (sched_cfg_i.ref_postpone > POSTPONE_W'(32'd2)) ?
+
+  // With one refresh of postponement a whole interval is too long. The stack
+  // counts its intervals on its own phase, so a request of T_REFI plus the
+  // cycles around it can take in two of its boundaries, and a bank it already
+  // owed one refresh at the rise would then owe three. Half an interval leaves
+  // room for the catch-up after the fall.
+  assign train_budget = (sched_cfg_i.ref_postpone > POSTPONE_W'(32'd1)) ?
       sched_cfg_i.ref_postpone - 1'b1 : POSTPONE_W'(32'd1);
+  assign first_interval = (sched_cfg_i.ref_postpone > POSTPONE_W'(32'd1)) ?
+      timing_i.t_refi : timing_i.t_refi >> 1;
   assign budget_spent = refi_q <= REFI_W'(32'd1) && intervals_q <= POSTPONE_W'(32'd1);
 
   // Alignment result: every pseudo-channel saw one delay in range
@@ -235,6 +251,9 @@ module ilo_phy_seq
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
       step_d[pc] = step_q[pc];
       refs_left_d[pc] = refs_left_q[pc];
+      resume_d[pc] = resume_q[pc];
+      cleared_d[pc] = cleared_q[pc];
+      refresh_on_d[pc] = refresh_on_q[pc];
       mr_index_d[pc] = mr_index_q[pc];
       wait_d[pc] = wait_q[pc];
       delay_d[pc] = delay_q[pc];
@@ -242,7 +261,12 @@ module ilo_phy_seq
       align_bad_d[pc] = align_bad_q[pc];
 
       case (step_q[pc])
-        STEP_CLEAR: if (fire[pc]) step_d[pc] = STEP_PREA;
+        STEP_CLEAR: begin
+          if (fire[pc]) begin
+            step_d[pc] = STEP_PREA;
+            if (state_q == SEQ_INIT) cleared_d[pc] = 1'b1;
+          end
+        end
         STEP_PREA: begin
           if (fire[pc]) begin
             if (state_q == SEQ_INIT) begin
@@ -258,6 +282,7 @@ module ilo_phy_seq
           if (fire[pc]) begin
             if (refs_left_q[pc] == '0) begin
               step_d[pc] = STEP_MR_TABLE;
+              refresh_on_d[pc] = 1'b1;
             end else begin
               refs_left_d[pc] = refs_left_q[pc] - 1'b1;
             end
@@ -301,6 +326,7 @@ module ilo_phy_seq
           end
         end
         STEP_CLOSE: if (fire[pc]) step_d[pc] = STEP_DONE;
+        STEP_REDO: if (fire[pc]) step_d[pc] = resume_q[pc];
         STEP_DONE: ;
         default:   ;
       endcase
@@ -309,6 +335,27 @@ module ilo_phy_seq
       if (state_q inside {SEQ_INIT, SEQ_ALIGN} && phy_alert_i[pc].valid &&
           step_q[pc] inside {STEP_ACT, STEP_RD, STEP_REOPEN, STEP_WAIT_DATA}) begin
         align_bad_d[pc] = 1'b1;
+      end
+
+      // Redo after an alert. The stack may have dropped our last commands, the
+      // recovery closes every bank and its replays may open some again, so we
+      // precharge all once the recovery is over and go back to where the
+      // dropped commands began. Dropped mode-register writes and reads are in
+      // the retry window and replayed there, and the issue stage grants us
+      // nothing from the alert to the end of the recovery, so no fire meets
+      // the alert.
+      if (phy_alert_i[pc].valid && step_q[pc] == STEP_REFAB) begin
+        step_d[pc] = STEP_REDO;
+        resume_d[pc] = STEP_REFAB;
+        refs_left_d[pc] = sched_cfg_i.ref_postpone;
+      end
+      if (phy_alert_i[pc].valid && step_q[pc] inside {STEP_MR_TABLE, STEP_MR_SINGLE}) begin
+        step_d[pc] = STEP_REDO;
+        resume_d[pc] = step_q[pc];
+      end
+      if (phy_alert_i[pc].valid && step_q[pc] inside {STEP_ACT, STEP_RD, STEP_REOPEN}) begin
+        step_d[pc] = STEP_REDO;
+        resume_d[pc] = STEP_ACT;
       end
 
       // Phase starts
@@ -429,7 +476,7 @@ module ilo_phy_seq
       SEQ_TRAIN_HOLD: begin
         if (rise_ok) begin
           state_d = SEQ_TRAIN_REQ;
-          refi_d = timing_i.t_refi;
+          refi_d = first_interval;
           intervals_d = train_budget;
         end else begin
           state_d = SEQ_TRAIN_WAIT;
@@ -491,6 +538,9 @@ module ilo_phy_seq
         align_bad_q[pc] <= 1'b0;
         grant_wait_q[pc] <= '0;
         rd_due_q[pc] <= '0;
+        resume_q[pc] <= STEP_DONE;
+        cleared_q[pc] <= 1'b0;
+        refresh_on_q[pc] <= 1'b0;
       end else begin
         step_q[pc] <= step_d[pc];
         refs_left_q[pc] <= refs_left_d[pc];
@@ -501,6 +551,9 @@ module ilo_phy_seq
         align_bad_q[pc] <= align_bad_d[pc];
         grant_wait_q[pc] <= grant_wait_d[pc];
         rd_due_q[pc] <= rd_due_d[pc];
+        resume_q[pc] <= resume_d[pc];
+        cleared_q[pc] <= cleared_d[pc];
+        refresh_on_q[pc] <= refresh_on_d[pc];
       end
     end
   end
@@ -517,8 +570,8 @@ module ilo_phy_seq
   assign rd_delay_o = delay_q[0];
   assign seq_timeout_o = grant_timeout;
   assign init_done_o = init_done_q;
-  assign pc_cleared_o = '1;
-  assign pc_refresh_on_o = {NUM_PC{init_done_q}};
+  assign pc_cleared_o = cleared_q;
+  assign pc_refresh_on_o = refresh_on_q;
   assign busy_o = state_q != SEQ_READY;
   assign train_busy_o = state_q inside {SEQ_TRAIN_CLOSE, SEQ_TRAIN_WAIT, SEQ_TRAIN_HOLD,
                                         SEQ_TRAIN_REQ, SEQ_ALIGN};
@@ -531,14 +584,15 @@ module ilo_phy_seq
   assign ref_hold_o = {NUM_PC{busy_o && !training}};
   assign issue_hold_o = {NUM_PC{state_q inside {SEQ_TRAIN_HOLD, SEQ_TRAIN_REQ}}};
 
-  // Command handshake with the issue stages. Only a time-out or a closed
-  // alignment bank withdraws a command.
+  // Command handshake with the issue stages. Only a time-out, a closed
+  // alignment bank or an alert withdraws a command.
   logic [NUM_PC-1:0] may_withdraw;
   logic [NUM_PC-1:0] waiting;
 
   always_comb begin
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
-      may_withdraw[pc] = grant_timeout || bank0_closed[pc] || (&grant_wait_d[pc]);
+      may_withdraw[pc] = grant_timeout || bank0_closed[pc] || (&grant_wait_d[pc]) ||
+          phy_alert_i[pc].valid;
     end
   end
   assign waiting = seq_valid_o & ~seq_gnt_i & ~may_withdraw;
@@ -550,6 +604,11 @@ module ilo_phy_seq
     `ILO_ASSERT(seq_cmd_known, !$isunknown(seq_valid_o[pc]) && (!seq_valid_o[pc] || !$isunknown(
                 seq_cmd_o[pc])))
     `ILO_ASSERT(no_grant_in_hold, issue_hold_o[pc] |-> !seq_gnt_i[pc])
+    `ILO_ASSERT(cleared_stays, pc_cleared_o[pc] |=> pc_cleared_o[pc])
+    `ILO_ASSERT(refresh_on_stays, pc_refresh_on_o[pc] |=> pc_refresh_on_o[pc])
+    `ILO_ASSERT(refresh_after_clear, pc_refresh_on_o[pc] |-> pc_cleared_o[pc])
+    `ILO_ASSERT(redo_resumes, step_q[pc] == STEP_REDO |->
+                resume_q[pc] inside {STEP_REFAB, STEP_MR_TABLE, STEP_MR_SINGLE, STEP_ACT})
   end
 
   // Bus ownership and PHY handshakes
@@ -578,5 +637,7 @@ module ilo_phy_seq
   `ILO_COVER(alignment_reopened, state_q == SEQ_ALIGN && bank0_closed[0] && step_q[0] == STEP_RD)
   `ILO_COVER(request_retried, state_q == SEQ_TRAIN_HOLD && !rise_ok)
   `ILO_COVER(grant_timed_out, grant_timeout)
+  `ILO_COVER(step_redone, step_q[0] == STEP_REDO && fire[0])
+  `ILO_COVER(refresh_on_before_init_done, pc_refresh_on_o[0] && !init_done_o)
 
 endmodule

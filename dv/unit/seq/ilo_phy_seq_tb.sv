@@ -35,6 +35,8 @@ module ilo_phy_seq_tb;
   logic rd_delay_valid;
   logic [2:0] rd_delay;
   logic init_done;
+  logic [NUM_PC-1:0] pc_cleared;
+  logic [NUM_PC-1:0] pc_refresh_on;
   logic busy;
   logic train_busy;
   phy_cmd_t [NUM_PC-1:0] seq_cmd;
@@ -74,8 +76,8 @@ module ilo_phy_seq_tb;
       .rd_delay_valid_o(rd_delay_valid),
       .rd_delay_o      (rd_delay),
       .init_done_o     (init_done),
-      .pc_cleared_o    (),
-      .pc_refresh_on_o (),
+      .pc_cleared_o    (pc_cleared),
+      .pc_refresh_on_o (pc_refresh_on),
       .busy_o          (busy),
       .train_busy_o    (train_busy),
       .seq_cmd_o       (seq_cmd),
@@ -119,16 +121,24 @@ module ilo_phy_seq_tb;
   endtask
 
   // Issue stage model. The sequencer is granted when the test allows it and
-  // the hold is low. Other sources (a replayed read, a refresh precharge) are
+  // the hold is low, and never in the cycle of an alert or while the test
+  // holds a recovery. Other sources (a replayed read, a refresh precharge) are
   // queued by the test and go out in the first cycle without hold.
   bit grants_on = 1'b1;
   bit random_grants = 1'b1;
+  logic [NUM_PC-1:0] pc_grants = '1;
+  logic [NUM_PC-1:0] recovery = '0;
+  logic [NUM_PC-1:0] alert_now;
   logic [NUM_PC-1:0] grant_roll;
   phy_cmd_t other_queue[NUM_PC][$];
   phy_cmd_t cmd_log[NUM_PC][$];
 
-  assign seq_gnt = seq_valid & ~issue_hold & {NUM_PC{grants_on}} &
-                   (random_grants ? grant_roll : {NUM_PC{1'b1}});
+  for (genvar pc = 0; pc < NUM_PC; pc++) begin : g_alert_now
+    assign alert_now[pc] = phy_alert[pc].valid;
+  end
+
+  assign seq_gnt = seq_valid & ~issue_hold & {NUM_PC{grants_on}} & pc_grants & ~recovery &
+                   ~alert_now & (random_grants ? grant_roll : {NUM_PC{1'b1}});
 
   function automatic int slot_of(cmd_e kind);
     case (kind)
@@ -612,7 +622,12 @@ module ilo_phy_seq_tb;
     clear_logs();
   endtask
 
-  // Budget of max(REF_POSTPONE - 1, 1) intervals
+  // Budget of REF_POSTPONE - 1 intervals, or half an interval for a
+  // postponement of 1 (0 is taken as 1)
+  function automatic longint request_length(int postpone, int refi);
+    return postpone >= 2 ? longint'((postpone - 1) * refi) : longint'(refi / 2);
+  endfunction
+
   task automatic test_request_timeout(int postpone, int refi);
     sched_cfg.ref_postpone = 4'(postpone);
     timing.t_refi = 16'(refi);
@@ -621,7 +636,7 @@ module ilo_phy_seq_tb;
     retrain(20000);
     wait_cycles(2);
     check(end_timeout && !end_fail && !end_written, "request times out");
-    check(fall_cycle - rise_cycle == longint'((postpone > 2 ? postpone - 1 : 1) * refi),
+    check(fall_cycle - rise_cycle == request_length(postpone, refi),
           $sformatf("postpone %0d refi %0d: request held %0d cycles", postpone, refi,
                     fall_cycle - rise_cycle));
     for (int pc = 0; pc < NUM_PC; pc++) check_log(pc, '{align_cmd(CMD_PREA)}, "time-out");
@@ -748,6 +763,180 @@ module ilo_phy_seq_tb;
     clear_logs();
   endtask
 
+  // Per-PC levels: the clearing write and the end of the catch-up of each PC,
+  // seen on the PHY, with the other PC held up in its clearing write
+  longint cleared_at[NUM_PC];
+  longint clear_on_phy[NUM_PC];
+  longint refresh_on_at[NUM_PC];
+  longint last_refab[NUM_PC];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        cleared_at[pc] = -1;
+        clear_on_phy[pc] = -1;
+        refresh_on_at[pc] = -1;
+        last_refab[pc] = -1;
+      end
+    end else begin
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (pc_cleared[pc] && cleared_at[pc] < 0) cleared_at[pc] = cycle;
+        if (pc_refresh_on[pc] && refresh_on_at[pc] < 0) refresh_on_at[pc] = cycle;
+        if (phy_slots[pc][SLOT_MNT].valid && phy_slots[pc][SLOT_MNT].cmd == CMD_MRW &&
+            phy_slots[pc][SLOT_MNT].mr_addr == MR_CLEAR_ADDR && clear_on_phy[pc] < 0) begin
+          clear_on_phy[pc] = cycle;
+        end
+        if (phy_slots[pc][SLOT_MNT].valid && phy_slots[pc][SLOT_MNT].cmd == CMD_REFAB &&
+            refresh_on_at[pc] < 0) begin
+          last_refab[pc] = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic test_pc_levels();
+    for (int stuck = -1; stuck < NUM_PC; stuck++) begin
+      rst_n = 1'b0;
+      wait_cycles(3);
+      clear_logs();
+      if (stuck >= 0) pc_grants[stuck] = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      wait_cycles(5);
+      check(pc_cleared == '0 && pc_refresh_on == '0, "levels low after reset");
+      wait_cycles(1500);
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        if (pc == stuck) begin
+          check(!pc_cleared[pc] && !pc_refresh_on[pc], $sformatf(
+                "PC%0d held in its clearing write has neither level", pc));
+        end else begin
+          check(cleared_at[pc] >= 0 && cleared_at[pc] == clear_on_phy[pc], $sformatf(
+                "PC%0d cleared from %0d, clearing write on the PHY at %0d", pc, cleared_at[pc],
+                clear_on_phy[pc]));
+          check(refresh_on_at[pc] >= 0 && refresh_on_at[pc] == last_refab[pc], $sformatf(
+                "PC%0d refresh on from %0d, last catch-up REFAB at %0d", pc, refresh_on_at[pc],
+                last_refab[pc]));
+        end
+      end
+      if (stuck >= 0) begin
+        check(!init_done, "initialization waits for the held PC");
+        pc_grants[stuck] = 1'b1;
+      end
+      wait_for(init_done, 2000, "initialization ends");
+      check(pc_cleared == '1 && pc_refresh_on == '1, "both levels on every PC after init");
+      for (int pc = 0; pc < NUM_PC; pc++) begin
+        check(refresh_on_at[pc] < cycle, "refresh on before init done");
+      end
+    end
+    clear_logs();
+
+    // A reset drops both levels
+    rst_n = 1'b0;
+    #1;
+    check(pc_cleared == '0 && pc_refresh_on == '0, "levels fall with reset");
+    wait_cycles(3);
+    reset_and_init("init after the level checks");
+  endtask
+
+  // An alert while a step waits: the PC precharges all once the recovery is
+  // over and goes back to where its dropped commands began
+  task automatic alert_in_step(int pc, string step, int hold);
+    while (u_seq.step_q[pc].name() != step) @(negedge clk);
+    phy_alert[pc].valid = 1'b1;
+    recovery[pc] = 1'b1;
+    @(posedge clk);
+    #1;
+    phy_alert[pc].valid = 1'b0;
+    wait_cycles(hold);
+    #1;
+    recovery[pc] = 1'b0;
+  endtask
+
+  task automatic test_alert_redo();
+    phy_cmd_t expected[$];
+    int pc;
+    pc = NUM_PC - 1;
+
+    // In the catch-up, after three REFABs: all nine again after a PREA
+    rst_n = 1'b0;
+    wait_cycles(3);
+    clear_logs();
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_for(init_done, 4000, "init with an alert in the catch-up");
+      end
+      begin
+        while (u_seq.refs_left_q[pc] != 4'd5 || u_seq.step_q[pc].name() != "STEP_REFAB") begin
+          @(negedge clk);
+        end
+        alert_in_step(pc, "STEP_REFAB", 20);
+      end
+    join
+    expected.delete();
+    for (int i = 0; i < 2 + 3; i++) expected.push_back(init_expected(i, 8));
+    expected.push_back(make_cmd(CMD_PREA, 0, 0));
+    for (int i = 2; i < 2 + 8 + 1 + 16 + 3; i++) expected.push_back(init_expected(i, 8));
+    check_log(pc, expected, "alert in the catch-up");
+    check(pc_refresh_on[pc] && refresh_on_at[pc] == last_refab[pc], $sformatf(
+          "refresh on from %0d after the redone catch-up, last REFAB at %0d", refresh_on_at[pc],
+          last_refab[pc]));
+    clear_logs();
+
+    // Between the alignment ACT and RD: PREA, ACT and RD again, and the
+    // alignment fails
+    for (int p = 0; p < NUM_PC; p++) phy_delay[p] = 2;
+    fork
+      retrain(2000);
+      begin
+        while (u_seq.state_q.name() != "SEQ_ALIGN") @(negedge clk);
+        alert_in_step(pc, "STEP_RD", 12);
+      end
+    join
+    check(end_fail && !end_written, "alert before the alignment RD fails the alignment");
+    check_log(pc, '{align_cmd(CMD_PREA), align_cmd(CMD_ACT), align_cmd(CMD_PREA),
+                    align_cmd(CMD_ACT), align_cmd(CMD_RD), align_cmd(CMD_PREA)},
+              "alert between ACT and RD");
+    clear_logs();
+
+    // A mode-register write that waits for its grant: PREA before it again
+    mrw_addr = 4'd6;
+    mrw_data = 8'h33;
+    mrw_pc_mask = '1;
+    fork
+      begin
+        @(negedge clk);
+        mrw_req = 1'b1;
+        wait_for(mrw_done, 400, "MRW with an alert");
+        @(posedge clk);
+        #1;
+        mrw_req = 1'b0;
+      end
+      alert_in_step(pc, "STEP_MR_SINGLE", 30);
+    join
+    check(!seq_timeout, "MRW after an alert ends normally");
+    check_log(pc, '{align_cmd(CMD_PREA), align_cmd(CMD_PREA), make_cmd(CMD_MRW, 6, 'h33)},
+              "alert before the MRW");
+    clear_logs();
+
+    // Nothing is granted while the recovery runs, so a long one still ends
+    // the operation without a time-out
+    fork
+      begin
+        @(negedge clk);
+        mrw_req = 1'b1;
+        wait_for(mrw_done, 3000, "MRW after a long recovery");
+        @(posedge clk);
+        #1;
+        mrw_req = 1'b0;
+      end
+      alert_in_step(0, "STEP_MR_SINGLE", 2000);
+    join
+    check(!seq_timeout, "MRW after a long recovery ends normally");
+    clear_logs();
+  endtask
+
   initial begin
     timing = '0;
     timing.rl = 5'(RL);
@@ -778,6 +967,9 @@ module ilo_phy_seq_tb;
     test_request_timeout(3, 40);
     test_request_timeout(1, 50);
     test_request_timeout(2, 37);
+    for (int postpone = 0; postpone <= 8; postpone++) test_request_timeout(postpone, 61);
+    test_pc_levels();
+    test_alert_redo();
     test_ack_stuck();
     test_grant_timeout();
     test_reset_mid_training();
