@@ -240,6 +240,16 @@ one claims and precharges before the older one's column command, and the
 older one is activated again. The unit test ``aged_pair`` shows the loop when
 the hold-off is removed.
 
+For the same reason no picker precharges a row opened under a claim before
+that first column command, and this holds from the cycle the activate is on
+the PHY. The claim itself is released only in the cycle after, so without the
+mask the other aged entry could pick its precharge in the activate cycle.
+With ``t_ras`` below ``t_rcd`` (for example 2 and 9) that precharge is legal
+before the column command of the entry that activated, and the pair loops as
+above. Idle close and non-urgent refresh precharges already wait for a bank
+with no queued entry. Only an urgent refresh or a recovery may close such a
+row, and the entry then activates again.
+
 An activate and a precharge never target one bank in one cycle, because one
 needs the bank closed and the other open in the same stage-one view, and an
 idle-close precharge needs a bank with no queued entry.
@@ -261,9 +271,11 @@ stay in write mode  while some write or merge read is ready, and until the
                     count is down to ``wr_lo_mark``, an AXI read is ready and
                     no urgent write is queued
 drain limit         after ``drain_limit`` cycles in write mode with an AXI read
-                    ready, read mode returns for a turn
+                    ready, counted from the drain's first write or merge read,
+                    read mode returns for a turn
 read turn           lasts until no AXI read is ready or ``drain_limit`` cycles
-                    have passed with a write waiting
+                    have passed with a write waiting, counted from the turn's
+                    first read
 =================== ===========================================================
 
 The watermarks have hysteresis: the count must reach ``wr_hi_mark`` to start
@@ -278,6 +290,15 @@ other lines. The writes keep the count above ``wr_hi_mark``, so without the
 limit write mode never ends and R1, and with it W and R2, wait forever. With
 the limit R1 gets a read turn after ``drain_limit`` cycles. Then W is urgent
 because R2 waits on it, and it issues in the next drain.
+
+Both counts start at the first column command of their own class, because a
+bus turnaround can be longer than the limit. With ``drain_limit`` of 1 and
+``t_rtw`` of 6, a drain that counted from its start would end before its
+first write could issue, the read turn would take the bus again, and the
+write and every read waiting on it would never be served. The same holds for
+a read turn against ``t_wtr``. The scheduler hands the mode unit the column
+grants of each class (``wr_issued_i`` and ``rd_issued_i``, merge reads with
+the writes), and a register notes that the drain or turn has started.
 
 The count follows the grants one cycle late, and mode changes reach the
 picks through stage one, so a drain overshoots the low mark by the writes

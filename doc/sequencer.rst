@@ -67,6 +67,57 @@ retry engine. That is safe because nothing is issued, so nothing can raise a
 new alert, and a recovery that was running simply resumes after the
 handshake.
 
+Per-PC levels
+-------------
+
+Two levels per PC tell the channel how far that PC's initialization has come.
+Both are registers, low from reset, and stay high until the next reset.
+
+===================== =================================== ===============================
+Output                Set in                              Used by
+===================== =================================== ===============================
+``pc_cleared_o[p]``   the cycle PC ``p``'s initialization  ``ilo_retry`` (``alert_enable``),
+                      clearing write is on the PHY        which takes alerts only while set
+``pc_refresh_on_o[p]`` the cycle the last REFAB of PC      ``ilo_refresh``, which counts
+                      ``p``'s catch-up is on the PHY      owed refreshes from here
+===================== =================================== ===============================
+
+An alert that a reset cut off and that arrives before the clearing write is
+therefore ignored, and the clearing write covers it. The refresh manager of
+a PC starts as soon as that PC has caught up, whatever the other PC or the
+mode-register table does. For example, if PC0 is stuck in its mode-register
+table (every MRW fails and its retry engine turns fatal), PC1 is refreshed
+normally while the sequencer waits and after the initialization is abandoned.
+A PC that never finished its catch-up is never refreshed until reset.
+``init_done_o`` still waits for every PC and still opens the AXI ports.
+
+Alerts during an operation
+--------------------------
+
+The issue stage grants the sequencer nothing from an alert on a PC to the end
+of that PC's recovery. Commands the stack dropped before the alert arrived
+are lost to us, though, and the recovery closes every bank and its replays
+may open some again. So an alert on a PC whose step is one of the following
+sends it to ``STEP_REDO``, a PREA, and then back to the step in
+``resume_q``:
+
+=========================== ============================================
+Step at the alert           Resumes at
+=========================== ============================================
+``STEP_REFAB``              ``STEP_REFAB``, with the whole catch-up again
+``STEP_MR_TABLE``           the same mode register
+``STEP_MR_SINGLE``          ``STEP_MR_SINGLE``
+``STEP_ACT``, ``STEP_RD``,  ``STEP_ACT``
+``STEP_REOPEN``
+=========================== ============================================
+
+Mode-register writes and reads that the stack dropped are in the command
+window and the retry engine replays them, so the table continues at its
+current index and a read on the PHY is not sent again. The alignment read
+never goes to a bank that the recovery closed. In the other steps nothing
+needs redoing: the recovery sends its own clearing write and precharge-all,
+and an alert in the alignment marks the result bad as before.
+
 Reads in flight
 ---------------
 
@@ -81,14 +132,24 @@ recovery replays while the sequencer closes the banks.
 Training budget
 ---------------
 
-The request is held for at most ``B`` intervals of ``T_REFI`` with
-``B = max(REF_POSTPONE - 1, 1)``. Two counters do this without a multiply:
-``refi_q`` counts one interval and ``intervals_q`` the intervals left. With no
-refresh owed at the rise, a bank can fall ``B + 1`` refreshes behind by the
-fall, because the per-bank rotation (``T_REFI >> log2(banks)`` per bank) runs
-a little faster than ``T_REFI``. That is ``REF_POSTPONE`` at most, which is
-where the refresh manager makes a bank urgent, and leaves the interval of
-margin that the stack allows.
+For ``REF_POSTPONE`` of 2 or more the request is held for at most
+``REF_POSTPONE - 1`` intervals of ``T_REFI``. For ``REF_POSTPONE`` of 1 it is
+held for ``T_REFI / 2`` cycles (rounded down), and a value of 0 counts as 1.
+Two counters do this without a multiply: ``refi_q`` counts one interval (the
+first one loaded with the half interval when the postponement is 1) and
+``intervals_q`` the intervals left.
+
+The stack counts its own intervals on its own phase, and at the rise a bank
+may already owe it one refresh, because our rotation has not yet reached the
+bank since the stack's last boundary. A request of ``n`` intervals plus the
+cycles around it (the hold cycle, the refresh pipeline after the fall and the
+catch-up of every bank) can take in ``n + 1`` of the stack's boundaries, so a
+bank owes at most ``n + 2``. For ``REF_POSTPONE - 1`` intervals that is
+``REF_POSTPONE + 1``, which the stack allows. A whole interval for a
+postponement of 1 would allow 3 where the stack allows 2, which is why that
+case gets half an interval. It then takes in one boundary at most as long as
+the catch-up after the fall takes less than half an interval (about 130
+cycles for 64 banks, against 780 with the test timing set).
 
 The wait for the rise has its own limit of 16,384 cycles (``rise_wait_q``),
 so an acknowledge that never drops ends the retraining with a time-out.
@@ -137,9 +198,9 @@ offered, every step is set to ``STEP_DONE`` in the next cycle,
 ``seq_timeout_o`` pulses, and the operation ends as described in the register
 map. We withdraw in that cycle rather than offer the command once more, so
 that the time-out and the status outputs never wait for the grant, which
-arrives late in the cycle from the issue stages. This is the only case in
-which a command is withdrawn without a grant, apart from ``STEP_REOPEN``, and
-the handshake assertion allows exactly these two.
+arrives late in the cycle from the issue stages. Apart from this, a command
+is withdrawn without a grant only by ``STEP_REOPEN`` and by an alert, and the
+handshake assertions allow exactly these cases.
 
 Checks
 ------
@@ -171,7 +232,13 @@ on both builds:
 - the grant time-out in a mode-register write, in alignment and in
   initialization,
 - reset with the request high, then initialization with the acknowledge
-  still high and a retraining after it.
+  still high and a retraining after it,
+- the request length on a time-out for every ``REF_POSTPONE`` from 0 to 8,
+- the two per-PC levels against the clearing write and the last catch-up
+  REFAB on the PHY, with each PC in turn held in its clearing write,
+- the redo after an alert in the catch-up, between the alignment ACT and RD,
+  and before a mode-register write, and a recovery of 2,000 cycles that ends
+  without a time-out.
 
 The top-level tests of retraining (every delay found under traffic, reset in
 mid-training and the training time-out) belong to the maintenance group of

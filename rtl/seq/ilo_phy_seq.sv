@@ -6,7 +6,8 @@
 // drain, hold every issue stage through the training handshake and then
 // measure the delay again. Each pseudo-channel steps
 // through its own commands, which its issue stage grants when legal, and the
-// global state waits for the slowest.
+// global state waits for the slowest. An alert sends a pseudo-channel back
+// through a precharge-all to the step its dropped commands began.
 `include "ilo_assert.svh"
 
 module ilo_phy_seq
