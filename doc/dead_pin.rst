@@ -18,15 +18,19 @@ Ports
 ================ ====== ==================== ==================================
 Port             Dir    Type                 Meaning
 ================ ====== ==================== ==================================
-``cfg_i``        in     ``dead_pin_cfg_t``   ``set`` and ``clear`` are one-cycle
-                                             pulses from a ``DEAD_PIN`` write,
-                                             ``pin``, ``level`` and
-                                             ``threshold`` the register fields
+``cfg_i``        in     ``dead_pin_cfg_t``   ``set`` and ``clear`` are high in
+                                             the access phase of a
+                                             ``DEAD_PIN`` write that changes
+                                             the mark, with the written
+                                             ``pin`` and ``level``.
+                                             ``threshold`` is the register
+                                             field
 ``obs_i``        in     ``pin_obs_t``        one observation per read result
                                              with data, from ``ilo_rd_return``
 ``dead_pin_o``   out    ``dead_pin_t``       the mark, from a register
 ``mark_next_o``  out    ``dead_pin_t``       the value ``dead_pin_o`` takes in
-                                             the next cycle
+                                             the next cycle, leaving out a
+                                             register write
 ``mark_event_o`` out    logic                one cycle, the hardware set the
                                              mark
 ================ ====== ==================== ==================================
@@ -60,7 +64,8 @@ Operation
 
 The unit holds the mark (valid, pin, level) and the run (length, pin,
 level), all reset to zero. In each cycle the first of these that applies
-decides:
+decides, so a register write wins over a run that completes in its cycle
+and no event is raised for that run:
 
 #. ``cfg_i.set`` with ``cfg_i.pin`` below 36 sets the mark to
    ``cfg_i.pin`` and ``cfg_i.level`` and clears the run.
@@ -76,12 +81,33 @@ decides:
 
 The run length is 8 bits wide like the threshold, and it never passes the
 threshold, so it cannot wrap. ``dead_pin_o`` and ``mark_event_o`` come from
-registers and change in the cycle after the observation or pulse.
+registers and change in the cycle after the observation or write.
+
+The error log drives ``set`` and ``clear`` straight from the APB access
+phase, not from a register, because the specification lets a write decide
+against a run that completes in the same cycle. It raises them only for a
+write whose mark differs from ``dead_pin_o`` (a pin of 36 or more counting
+as no mark). A write of ``THRESHOLD`` alone, or any write that gives the
+mark its present value, therefore neither restarts the run nor touches the
+parity choice of the write path. For example, with ``THRESHOLD`` 20 and a
+run of 8 on pin 4, a write of 8 to ``THRESHOLD`` with only byte 3 strobed
+keeps the run, and the next pin read on pin 4 marks it. ``threshold`` is
+registered, so it applies from the cycle after the access phase.
 
 The observation of a read result comes one cycle after the result, so with
 ``dead_pin_o`` the read that follows the completing one back to back would
 still be judged without the mark. The data paths therefore take
-``mark_next_o``, which is ``dead_pin_o`` one cycle early. The read path uses
+``mark_next_o``, which is ``dead_pin_o`` one cycle early for a hardware
+mark. It leaves out a register write, whose ``set`` and ``clear`` come from
+the APB port late in the cycle and would otherwise run on into the read
+path's acceptance term, the worst path of ``ilo_rd_return``. The data paths
+see a written mark from the cycle after the access phase, as the registers
+do. The price is one case: a run that completes in the cycle of a write
+that sets or clears the mark gives its pin to ``mark_next_o`` for that
+cycle, although the write decides the mark. A read result judged in that
+cycle can then be accepted on the run's pin, and write data on the PHY two
+cycles later can leave that pin out of parity. The data are right either
+way, because the decoder corrected the pin. The read path uses
 it in the cycle of the observation, which is the cycle after the completing
 result, as the interface specification requires. The path from the
 observation register through the run compare joins the read path's
@@ -142,6 +168,8 @@ Assertions
 ----------
 
 ``ilo_dead_pin`` asserts that ``set`` and ``clear`` never come together,
+that a cycle with either raises no event, that ``mark_next_o`` is the next
+mark in every cycle without a write,
 that an observation's pin is below 36 when ``single_pin`` is set, that
 ``level_valid`` implies ``single_pin``, that a valid mark always names a pin
 below 36, that a run grows only while below the threshold and that the
@@ -155,7 +183,8 @@ against its own model of the run rules with random observations, register
 pulses and thresholds, including threshold 0 and 1, thresholds written
 without a pulse, pins of 36 and more, and a run that completes in the cycle
 of a register write. It also checks ``mark_next_o`` in every cycle against the
-value the model's mark takes next. Write parity with a marked pin is checked
+value the model's mark takes next, or in a cycle with a pulse the value that
+the run rules alone give. Write parity with a marked pin is checked
 on the write data path against a parity computed in the testbench from the
 pin and beat view of the word, with the pin forced to its level or kept as
 driven by the testbench's own copy of the parity choice, whose stack raises

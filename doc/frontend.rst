@@ -66,9 +66,9 @@ the same cycle, so full-size beats give one line request per cycle and
 consecutive bursts follow each other without a gap.
 
 B is pushed into a 16-entry queue when the last line of a burst is taken by
-the enqueue arbiter. BRESP is always OKAY, also for an exclusive access. AW
-is held back while 16 bursts are open (accepted and not yet answered), so
-the B queue never overflows.
+the enqueue arbiter. BRESP is OKAY, also for an exclusive access, except
+after a fatal error (see Fatal errors). AW is held back while 16 bursts are
+open (accepted and not yet answered), so the B queue never overflows.
 
 Read path
 ---------
@@ -178,13 +178,31 @@ row 1. With hashing on, the same line goes to bank 3 and bank group 1.
 Fatal errors
 ------------
 
-``fatal_i`` (to ``ilo_axi_rd``) answers every open read. While it is high,
-every slot still waiting for its line is marked filled and poisoned, so it
-sends SLVERR beats, and ``rob_wr`` is ignored. Visits of an AR already in
-the splitter still take slots, which are answered the same way, but are not
-offered to the scheduler. ``accept_i`` must be low at the same time. It
-keeps AWREADY, WREADY and ARREADY low, so a write burst that is partly
-accepted stays open until reset.
+``fatal_i`` is the retry engine's fatal state, which holds until reset.
+From its first cycle the front end enqueues nothing more from AXI, but it
+still answers every AW and AR that it had accepted, each exactly once.
+``accept_i`` is low at the same time, so no new AW or AR is taken.
+
+On the read side every slot still waiting for its line is marked filled and
+poisoned, so it sends SLVERR beats, and ``rob_wr`` is ignored. Visits of an
+AR already in the splitter still take slots, which are answered the same
+way in per-ID order, but are not offered to the scheduler.
+
+On the write side WREADY stays open for every burst that was accepted. The
+output register no longer makes a request and is emptied in the cycle after
+each closing beat, so W flows at one beat per cycle. A burst whose last
+line was taken by the enqueue arbiter before the fatal error keeps its OKAY
+B, and that includes a B already waiting in the B queue. Every other burst
+gets one B with SLVERR once its last beat is taken, in AW order behind the
+B already queued. For example, with a burst of 16 full-size beats of which
+13 were taken when the PC turned fatal, the first lines may or may not have
+been written, the last three beats are taken and dropped, and the B is
+SLVERR.
+
+A line request that is waiting when ``fatal_i`` rises is withdrawn in that
+cycle (``rd_line_valid_o`` and ``wr_line_valid_o`` are gated with
+``fatal_i``). This is the one exception to the hold rule of the line
+requests, and the assertions of both sides allow it.
 
 Parameters
 ----------
@@ -208,8 +226,11 @@ Besides the AXI channels (``axi_ax_t``, ``axi_w_t``, ``axi_b_t``,
 =================== ====== ====================================================
 Port                Module Meaning
 =================== ====== ====================================================
-``accept_i``        wr, rd low keeps AWREADY, WREADY and ARREADY low
-``fatal_i``         rd     answer every open read with SLVERR
+``accept_i``        wr, rd low keeps AWREADY and ARREADY low
+``fatal_i``         wr, rd the PC is fatal: nothing more is enqueued, open
+                           reads get SLVERR, open writes take their W and get
+                           SLVERR unless enqueued in full
+``fatal_i``         enq    the same, for the line request assertions only
 ``idle_o``          wr, rd no burst open (wr), no burst or slot in use (rd)
 ``wr_line_*``       wr     write line request (valid, ready, addr, data, strb)
 ``rd_line_*``       rd     read line request (valid, ready, addr, rob)
@@ -227,8 +248,10 @@ signals seen from the other side.
 Assertions
 ----------
 
-Every handshake carries ``ILO_ASSERT_HANDSHAKE`` (AW, W, B, AR, R, both line
-requests, the scrub port). The front end also checks the master's side of
+Every handshake carries ``ILO_ASSERT_HANDSHAKE`` (AW, W, B, AR, R and the
+scrub port). The two line requests carry the same hold and stability check
+with the fatal withdrawal allowed, and no line request is valid while
+``fatal_i`` is high. The front end also checks the master's side of
 AXI (size at most 64 bytes, no reserved burst type, legal WRAP length and
 alignment, WLAST on the counted last beat). The reorder buffer checks that a
 slot is never allocated twice, that data only arrives for an open slot that
@@ -269,7 +292,8 @@ bits per group) and the second set of picks for the late line valid. Its
 worst register path runs from the R output queue count through ``issue``
 and its fan-out to the slot state, and the worst path of the unit is
 ``fatal_i`` to ``rd_line_valid_o``, port to port, where ``fatal_i`` is a
-register in the block. The idle read latency and the order of the beats are
+register in the block. ``ilo_axi_wr`` now has the same gate on
+``wr_line_valid_o``, and it has not been synthesized again with it. The idle read latency and the order of the beats are
 unchanged (``perf_latency`` median 24 and worst 26 cycles, ``perf_stream``
 100.0 %, both in ``make test``).
 
@@ -308,8 +332,13 @@ narrow (including a 256-beat FIXED read), one line per cycle for full-size
 writes and reads and one R beat per cycle, the idle latency figures above,
 one ID reading at every spacing (so that a slot is allocated in the cycle
 its predecessor finishes), R held off until the reorder buffer is full, a
-fatal error with reads outstanding, and a reset under traffic followed by
-traffic. A random part runs 300 bursts each way of every type and size on
+fatal error with reads and writes outstanding, and a reset under traffic
+followed by traffic. In the fatal part W is offered in 30 % of cycles and
+the enqueue port is ready in half of them, and the error comes 60 to 120
+cycles after the writes start. The testbench then checks that nothing more
+is enqueued, that every beat of every accepted burst is taken, and that
+each accepted burst gets one B, OKAY exactly when all of its lines were
+enqueued before the error. A random part runs 300 bursts each way of every type and size on
 four IDs with random valid gaps, backpressure and scrub requests.
 
 .. code-block:: sh

@@ -5,7 +5,8 @@
 // whose bits differ ends the run. Clean reads, corrections on several pins
 // and uncorrectable lines leave it alone. The data paths take the mark's next
 // value, so a hardware mark applies to the read result right after the one
-// that completed the run.
+// that completed the run. A register write in the same cycle as a completing
+// run wins, and raises no event.
 `include "ilo_assert.svh"
 
 module ilo_dead_pin
@@ -37,6 +38,11 @@ module ilo_dead_pin
   logic      event_d;
   logic      event_q;
 
+  // What the detector alone would do this cycle
+  dead_pin_t found_mark;
+  run_t      found_run;
+  logic      found_event;
+
   // Observation that extends or starts a run
   logic      obs_pin_read;
   logic      obs_same;
@@ -48,29 +54,41 @@ module ilo_dead_pin
                     (obs_i.level == run_q.level);
   assign run_next = obs_same ? run_q.length + 1'b1 : run_len_t'(1);
 
+  // Run and hardware mark
   always_comb begin
-    mark_d  = mark_q;
-    run_d   = run_q;
-    event_d = 1'b0;
+    found_mark  = mark_q;
+    found_run   = run_q;
+    found_event = 1'b0;
 
-    if (cfg_i.set && 32'(cfg_i.pin) < NUM_PINS) begin
-      mark_d = '{valid: 1'b1, pin: cfg_i.pin, level: cfg_i.level};
-      run_d  = '0;
-    end else if (cfg_i.set || cfg_i.clear) begin
-      mark_d = '0;
-      run_d  = '0;
-    end else if (mark_q.valid || cfg_i.threshold == '0) begin
-      run_d = '0;
+    if (mark_q.valid || cfg_i.threshold == '0) begin
+      found_run = '0;
     end else if (obs_pin_read) begin
       if (run_next >= cfg_i.threshold) begin
-        mark_d  = '{valid: 1'b1, pin: obs_i.pin, level: obs_i.level};
-        run_d   = '0;
-        event_d = 1'b1;
+        found_mark  = '{valid: 1'b1, pin: obs_i.pin, level: obs_i.level};
+        found_run   = '0;
+        found_event = 1'b1;
       end else begin
-        run_d = '{length: run_next, pin: obs_i.pin, level: obs_i.level};
+        found_run = '{length: run_next, pin: obs_i.pin, level: obs_i.level};
       end
     end else if (obs_i.valid && obs_i.single_pin) begin
-      run_d = '0;
+      found_run = '0;
+    end
+  end
+
+  // Register write
+  always_comb begin
+    mark_d  = found_mark;
+    run_d   = found_run;
+    event_d = found_event;
+
+    if (cfg_i.set && 32'(cfg_i.pin) < NUM_PINS) begin
+      mark_d  = '{valid: 1'b1, pin: cfg_i.pin, level: cfg_i.level};
+      run_d   = '0;
+      event_d = 1'b0;
+    end else if (cfg_i.set || cfg_i.clear) begin
+      mark_d  = '0;
+      run_d   = '0;
+      event_d = 1'b0;
     end
   end
 
@@ -86,8 +104,12 @@ module ilo_dead_pin
     end
   end
 
+  // The early mark for the data paths leaves out the register write, which
+  // comes from the APB port in its access phase and would otherwise run on
+  // into the read path's acceptance term. The data paths take a written mark
+  // one cycle later, through mark_q.
   assign dead_pin_o   = mark_q;
-  assign mark_next_o  = mark_d;
+  assign mark_next_o  = found_mark;
   assign mark_event_o = event_q;
 
   `ILO_ASSERT(dp_set_or_clear, !(cfg_i.set && cfg_i.clear))
@@ -98,6 +120,8 @@ module ilo_dead_pin
   `ILO_ASSERT(dp_run_grows_below_threshold,
               run_d.length <= run_q.length || run_d.length < cfg_i.threshold)
   `ILO_ASSERT(dp_event_marks, !event_q || mark_q.valid)
+  `ILO_ASSERT(dp_no_event_on_write, cfg_i.set || cfg_i.clear |=> !event_q)
+  `ILO_ASSERT(dp_next_is_mark, !(cfg_i.set || cfg_i.clear) |-> mark_next_o == mark_d)
   `ILO_ASSERT_KNOWN(dp_mark_known, dead_pin_o)
   `ILO_ASSERT_KNOWN(dp_event_known, mark_event_o)
   `ILO_ASSERT_KNOWN(dp_cfg_known, {cfg_i.set, cfg_i.clear})

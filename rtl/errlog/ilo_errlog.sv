@@ -130,25 +130,24 @@ module ilo_errlog
   end
 
   // Register state
-  count_t                         count_q        [NumCounters];
-  logic                           ce_valid_q;
-  line_addr_t                     ce_line_q;
-  sym_mask_t                      ce_sym_q;
-  logic                           ue_valid_q;
-  line_addr_t                     ue_line_q;
-  sym_mask_t                      ue_sym_q;
-  logic                           alert_valid_q;
-  dram_addr_t                     alert_addr_q;
-  logic          [           1:0] alert_slot_q;
-  int_vec_t                       int_q;
-  int_vec_t                       int_en_q;
-  logic                           unhandled_q;
-  logic          [ThresholdW-1:0] threshold_q;
-  dead_pin_cfg_t                  dead_pin_cfg_q;
+  count_t                      count_q       [NumCounters];
+  logic                        ce_valid_q;
+  line_addr_t                  ce_line_q;
+  sym_mask_t                   ce_sym_q;
+  logic                        ue_valid_q;
+  line_addr_t                  ue_line_q;
+  sym_mask_t                   ue_sym_q;
+  logic                        alert_valid_q;
+  dram_addr_t                  alert_addr_q;
+  logic       [           1:0] alert_slot_q;
+  int_vec_t                    int_q;
+  int_vec_t                    int_en_q;
+  logic                        unhandled_q;
+  logic       [ThresholdW-1:0] threshold_q;
 
   // Read mux
-  logic          [APB_DATA_W-1:0] alert_word;
-  logic          [APB_DATA_W-1:0] dead_pin_word;
+  logic       [APB_DATA_W-1:0] alert_word;
+  logic       [APB_DATA_W-1:0] dead_pin_word;
 
   always_comb begin
     alert_word                                     = '0;
@@ -202,13 +201,27 @@ module ilo_errlog
     end
   end
 
-  // Every write to DEAD_PIN sets or clears the mark, and a pin that does not
-  // exist clears it
-  logic dead_pin_set;
-  pin_t dead_pin_pin;
+  // Mark written to DEAD_PIN, where a pin that does not exist means no mark.
+  // Only a write that changes the mark sets or clears it, so rewriting the
+  // present mark (a write of THRESHOLD alone, say) leaves the run going.
+  logic      dead_pin_write;
+  logic      dead_pin_change;
+  pin_t      dead_pin_pin;
+  dead_pin_t dead_pin_written;
 
-  assign dead_pin_pin = reg_wdata_i[PIN_W-1:0];
-  assign dead_pin_set = reg_wdata_i[DeadPinValidBit] && (dead_pin_pin < PIN_W'(NUM_PINS));
+  assign dead_pin_write = reg_wr_i && reg_addr_i == RegDeadPin;
+  assign dead_pin_pin   = reg_wdata_i[PIN_W-1:0];
+
+  always_comb begin
+    dead_pin_written = '0;
+    if (reg_wdata_i[DeadPinValidBit] && dead_pin_pin < PIN_W'(NUM_PINS)) begin
+      dead_pin_written.valid = 1'b1;
+      dead_pin_written.pin   = dead_pin_pin;
+      dead_pin_written.level = reg_wdata_i[DeadPinLevelBit];
+    end
+  end
+
+  assign dead_pin_change = dead_pin_write && (dead_pin_written != dead_pin_i);
 
   // Saturating counters, an event in the clearing cycle counts
   for (genvar e = 0; e < NumCounters; e++) begin : g_count
@@ -333,33 +346,30 @@ module ilo_errlog
 
   assign int_pending_o = |(int_q & int_en_q);
 
-  // Dead-pin threshold and the set and clear pulses
+  // Dead-pin threshold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      threshold_q    <= ThresholdReset;
-      dead_pin_cfg_q <= '0;
-    end else begin
-      dead_pin_cfg_q.set   <= 1'b0;
-      dead_pin_cfg_q.clear <= 1'b0;
-      if (reg_wr_i && reg_addr_i == RegDeadPin) begin
-        threshold_q          <= reg_wdata_i[DeadPinThresholdLsb+:ThresholdW];
-        dead_pin_cfg_q.set   <= dead_pin_set;
-        dead_pin_cfg_q.clear <= !dead_pin_set;
-        dead_pin_cfg_q.pin   <= dead_pin_set ? dead_pin_pin : '0;
-        dead_pin_cfg_q.level <= dead_pin_set && reg_wdata_i[DeadPinLevelBit];
-      end
+      threshold_q <= ThresholdReset;
+    end else if (dead_pin_write) begin
+      threshold_q <= reg_wdata_i[DeadPinThresholdLsb+:ThresholdW];
     end
   end
 
-  always_comb begin
-    dead_pin_cfg_o           = dead_pin_cfg_q;
-    dead_pin_cfg_o.threshold = threshold_q;
-  end
+  // The set and clear go out in the access phase, so the detector sees a
+  // write in the same cycle as a run that completes with it and lets the
+  // write win. The detector keeps them off the data paths' early mark.
+  assign dead_pin_cfg_o.set       = dead_pin_change && dead_pin_written.valid;
+  assign dead_pin_cfg_o.clear     = dead_pin_change && !dead_pin_written.valid;
+  assign dead_pin_cfg_o.pin       = dead_pin_written.pin;
+  assign dead_pin_cfg_o.level     = dead_pin_written.level;
+  assign dead_pin_cfg_o.threshold = threshold_q;
 
   // Writes reach us only when the block has accepted them
   `ILO_ASSERT(errlog_write_mapped, reg_wr_i |-> reg_mapped_o && reg_writable_o)
   `ILO_ASSERT_ONEHOT0(errlog_pin_one_action, {dead_pin_cfg_o.set, dead_pin_cfg_o.clear})
   `ILO_ASSERT(errlog_pin_exists, dead_pin_cfg_o.set |-> dead_pin_cfg_o.pin < PIN_W'(NUM_PINS))
+  `ILO_ASSERT(errlog_pin_changes, dead_pin_cfg_o.set |-> dead_pin_written != dead_pin_i)
+  `ILO_ASSERT(errlog_clear_needs_mark, dead_pin_cfg_o.clear |-> dead_pin_i.valid)
   `ILO_ASSERT(errlog_ce_kept, ce_valid_q && !ce_clear |=> ce_valid_q && $stable(ce_line_q))
   `ILO_ASSERT(errlog_alert_row_act, alert_slot_q != 2'(SLOT_ACT) |-> alert_addr_q.row == '0)
   `ILO_ASSERT(errlog_alert_col_rdwr, alert_slot_q != 2'(SLOT_COL) |-> alert_addr_q.col == '0)

@@ -187,6 +187,7 @@ module ilo_axi_rd
   `ILO_ASSERT(rd_line_rob_stable, rd_line_valid_o && !rd_line_ready_i |=> $stable(rd_line_rob_o))
   `ILO_ASSERT_KNOWN(rd_ar_ready_known, ar_ready_o)
   `ILO_ASSERT_KNOWN(rd_line_valid_known, rd_line_valid_o)
+  `ILO_ASSERT(rd_no_line_when_fatal, !(fatal_i && rd_line_valid_o))
   `ILO_ASSERT(rd_closed_when_not_accepting, accept_i || !ar_ready_o)
   `ILO_ASSERT(rd_ar_legal, !ar_fire || ax_legal(ar_i))
 

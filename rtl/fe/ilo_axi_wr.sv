@@ -1,7 +1,9 @@
 // AXI write channels to line requests. Each accepted AW is walked beat by
 // beat, and the beats that fall in one line back to back are merged by strobe
 // into one line request. B is queued in AW order once the last line request of
-// its burst has been taken.
+// its burst has been taken. After a fatal error we still take the W beats of
+// every open burst but enqueue nothing, and a burst not yet enqueued in full
+// gets SLVERR.
 `include "ilo_assert.svh"
 
 module ilo_axi_wr
@@ -14,6 +16,7 @@ module ilo_axi_wr
     input logic clk_i,
     input logic rst_ni,
     input logic accept_i,
+    input logic fatal_i,
 
     // AXI write channels
     input  logic    aw_valid_i,
@@ -139,12 +142,13 @@ module ilo_axi_wr
   axi_id_t                              out_id_d;
   axi_id_t                              out_id_q;
   logic                                 out_free;
+  logic                                 out_leave;
   logic                                 line_fire;
 
   // Responses
   logic                                 b_push;
   logic                                 b_push_ready;
-  axi_id_t                              b_id;
+  axi_b_t                               b_push_data;
   logic                                 b_fire;
   logic        [         OutstandW-1:0] outstanding_d;
   logic        [         OutstandW-1:0] outstanding_q;
@@ -223,8 +227,10 @@ module ilo_axi_wr
   assign next_line = line_addr_t'(next_addr[ADDR_W-1:LINE_OFFSET_W]);
 
   // W is taken only for a known burst, and a beat that closes a visit needs
-  // the output register.
-  assign out_free = !out_valid_q || wr_line_ready_i;
+  // the output register. After a fatal error the register is emptied every
+  // cycle without a request.
+  assign out_leave = out_valid_q && (wr_line_ready_i || fatal_i);
+  assign out_free = !out_valid_q || out_leave;
   // W of a burst already accepted keeps flowing when accept_i drops, so a
   // disabled channel can still complete its open bursts and quiesce
   assign w_ready_o = cur_valid_q && (!visit_end || out_free);
@@ -256,7 +262,7 @@ module ilo_axi_wr
     acc_open_d = acc_open_q;
     acc_data_d = acc_data_q;
     acc_strb_d = acc_strb_q;
-    out_valid_d = out_valid_q && !wr_line_ready_i;
+    out_valid_d = out_valid_q && !out_leave;
     out_line_d = out_line_q;
     out_data_d = out_data_q;
     out_strb_d = out_strb_q;
@@ -311,15 +317,19 @@ module ilo_axi_wr
     out_data_q <= out_data_d;
   end
 
-  assign wr_line_valid_o = out_valid_q;
+  // A request still waiting when the fatal error comes is withdrawn
+  assign wr_line_valid_o = out_valid_q && !fatal_i;
   assign wr_line_addr_o = out_line_q;
   assign wr_line_data_o = out_data_q;
   assign wr_line_strb_o = out_strb_q;
-  assign line_fire = out_valid_q && wr_line_ready_i;
+  assign line_fire = wr_line_valid_o && wr_line_ready_i;
 
   // B in AW order. AW is held back when B_DEPTH bursts are open, so the
-  // B queue always has room for the push.
-  assign b_push = line_fire && out_last_q;
+  // B queue always has room for the push. Only a burst whose last line was
+  // enqueued before the fatal error gets OKAY.
+  assign b_push = out_leave && out_last_q;
+  assign b_push_data.id = out_id_q;
+  assign b_push_data.resp = line_fire ? RESP_OKAY : RESP_SLVERR;
   assign b_fire = b_valid_o && b_ready_i;
 
   always_comb begin
@@ -329,22 +339,20 @@ module ilo_axi_wr
   end
 
   ilo_fifo #(
-      .WIDTH(AXI_ID_W),
+      .WIDTH($bits(axi_b_t)),
       .DEPTH(B_DEPTH)
   ) u_b_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (b_push),
       .in_ready_o (b_push_ready),
-      .in_data_i  (out_id_q),
+      .in_data_i  (b_push_data),
       .out_valid_o(b_valid_o),
       .out_ready_i(b_ready_i),
-      .out_data_o (b_id),
+      .out_data_o (b_o),
       .count_o    (b_count)
   );
 
-  assign b_o.id = b_id;
-  assign b_o.resp = RESP_OKAY;
   assign idle_o = (outstanding_q == '0);
 
   // Every open burst is queued, walked, in the output register or waiting for B
@@ -355,9 +363,11 @@ module ilo_axi_wr
   `ILO_ASSERT_HANDSHAKE(wr_aw_hs, aw_valid_i, aw_ready_o, aw_i)
   `ILO_ASSERT_HANDSHAKE(wr_w_hs, w_valid_i, w_ready_o, w_i)
   `ILO_ASSERT_HANDSHAKE(wr_b_hs, b_valid_o, b_ready_i, b_o)
-  `ILO_ASSERT_HANDSHAKE(wr_line_addr_hs, wr_line_valid_o, wr_line_ready_i, wr_line_addr_o)
-  `ILO_ASSERT_HANDSHAKE(wr_line_data_hs, wr_line_valid_o, wr_line_ready_i, wr_line_data_o)
-  `ILO_ASSERT_HANDSHAKE(wr_line_strb_hs, wr_line_valid_o, wr_line_ready_i, wr_line_strb_o)
+  // A line request is held until taken, or withdrawn by a fatal error
+  `ILO_ASSERT(wr_line_hold,
+              wr_line_valid_o && !wr_line_ready_i |=> fatal_i || (wr_line_valid_o && $stable
+              ({wr_line_addr_o, wr_line_data_o, wr_line_strb_o})))
+  `ILO_ASSERT(wr_no_line_when_fatal, !(fatal_i && wr_line_valid_o))
   `ILO_ASSERT_KNOWN(wr_aw_ready_known, aw_ready_o)
   `ILO_ASSERT_KNOWN(wr_w_ready_known, w_ready_o)
   `ILO_ASSERT_KNOWN(wr_b_valid_known, b_valid_o)
@@ -370,6 +380,8 @@ module ilo_axi_wr
 
   // Bookkeeping
   `ILO_ASSERT(wr_b_room, !b_push || b_push_ready)
+  `ILO_ASSERT(wr_slverr_when_fatal, !b_push || fatal_i || b_push_data.resp == RESP_OKAY)
+  `ILO_ASSERT(wr_w_open_when_fatal, fatal_i && cur_valid_q |-> w_ready_o)
   `ILO_ASSERT(wr_outstanding_range, outstanding_q <= OutstandW'(B_DEPTH))
   `ILO_ASSERT(wr_open_bursts, 32'(outstanding_q) == held_bursts)
   `ILO_ASSERT(wr_visit_one_line, !(w_fire && !visit_end) || next_line == beat_line)

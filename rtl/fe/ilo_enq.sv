@@ -9,6 +9,7 @@ module ilo_enq
     input logic clk_i,
     input logic rst_ni,
     input logic bank_hash_i,
+    input logic fatal_i,
 
     // Scrub requests
     input  logic       scrub_valid_i,
@@ -123,11 +124,25 @@ module ilo_enq
   `ILO_ASSERT(enq_rd_turn, wr_go && rd_req |=> !(rd_req && !scrub_go) || rd_go)
   `ILO_ASSERT(enq_wr_turn, rd_go && wr_req |=> !(wr_req && !scrub_go) || wr_go)
   `ILO_ASSERT_HANDSHAKE(enq_scrub_hs, scrub_valid_i, scrub_ready_o, scrub_line_i)
-  `ILO_ASSERT_HANDSHAKE(enq_rd_addr_hs, rd_line_valid_i, rd_line_ready_o, rd_line_addr_i)
-  `ILO_ASSERT_HANDSHAKE(enq_rd_rob_hs, rd_line_valid_i, rd_line_ready_o, rd_line_rob_i)
-  `ILO_ASSERT_HANDSHAKE(enq_wr_addr_hs, wr_line_valid_i, wr_line_ready_o, wr_line_addr_i)
-  `ILO_ASSERT_HANDSHAKE(enq_wr_data_hs, wr_line_valid_i, wr_line_ready_o, wr_line_data_i)
-  `ILO_ASSERT_HANDSHAKE(enq_wr_strb_hs, wr_line_valid_i, wr_line_ready_o, wr_line_strb_i)
+
+  // The AXI side withdraws a waiting line request when the PC turns fatal and
+  // offers none after it
+  `ILO_ASSERT(enq_rd_addr_hs,
+              rd_line_valid_i && !rd_line_ready_o |=> fatal_i || (rd_line_valid_i && $stable
+              (rd_line_addr_i)))
+  `ILO_ASSERT(enq_rd_rob_hs,
+              rd_line_valid_i && !rd_line_ready_o |=> fatal_i || (rd_line_valid_i && $stable
+              (rd_line_rob_i)))
+  `ILO_ASSERT(enq_wr_addr_hs,
+              wr_line_valid_i && !wr_line_ready_o |=> fatal_i || (wr_line_valid_i && $stable
+              (wr_line_addr_i)))
+  `ILO_ASSERT(enq_wr_data_hs,
+              wr_line_valid_i && !wr_line_ready_o |=> fatal_i || (wr_line_valid_i && $stable
+              (wr_line_data_i)))
+  `ILO_ASSERT(enq_wr_strb_hs,
+              wr_line_valid_i && !wr_line_ready_o |=> fatal_i || (wr_line_valid_i && $stable
+              (wr_line_strb_i)))
+  `ILO_ASSERT(enq_no_axi_when_fatal, !(fatal_i && (rd_line_valid_i || wr_line_valid_i)))
   `ILO_ASSERT_KNOWN(enq_valid_known, enq_valid_o)
 
 endmodule

@@ -875,11 +875,25 @@ module ilo_datapath_tb;
     end
   endfunction
 
+  // Mark that the detector alone would take, leaving out a register write
+  function automatic dead_pin_t detector_alone(dead_pin_cfg_t cfg, pin_obs_t obs);
+    int unsigned length = 1;
+    if (model_mark.valid || cfg.threshold == 0) return model_mark;
+    if (!obs.valid || !obs.single_pin || !obs.level_valid) return model_mark;
+    if (model_run.size() != 0 && model_run[0].pin == 32'(obs.pin) &&
+        model_run[0].level == obs.level) begin
+      length = model_run.size() + 1;
+    end
+    if (length >= 32'(cfg.threshold)) return '{valid: 1'b1, pin: obs.pin, level: obs.level};
+    return model_mark;
+  endfunction
+
   task automatic run_dead_pin(int unsigned cycles);
     int unsigned favorite_pin = 5;
     bit favorite_level = 1'b0;
     byte unsigned threshold = 8;
     dead_pin_t want_mark;
+    dead_pin_t want_next;
     bit want_event;
     model_mark = '0;
     model_event = 1'b0;
@@ -947,15 +961,18 @@ module ilo_datapath_tb;
           dp_obs.pin        = pin_t'($urandom_range(Pins - 1));
         end
       end
+      want_next = detector_alone(dp_cfg, dp_obs);
       model_step(dp_cfg, dp_obs);
       want_mark  = model_mark;
       want_event = model_event;
-      // The data paths see the new mark in the cycle of its observation or pulse
+      // The data paths see a hardware mark in the cycle of its observation,
+      // and a written mark only from the cycle after the pulse
+      if (!(dp_cfg.set || dp_cfg.clear)) want_next = want_mark;
       #0.1;
-      if (dp_mark_next !== want_mark) begin
+      if (dp_mark_next !== want_next) begin
         fail($sformatf("next mark %0d pin %0d level %0d, expected %0d pin %0d level %0d",
-                       dp_mark_next.valid, dp_mark_next.pin, dp_mark_next.level, want_mark.valid,
-                       want_mark.pin, want_mark.level));
+                       dp_mark_next.valid, dp_mark_next.pin, dp_mark_next.level, want_next.valid,
+                       want_next.pin, want_next.level));
       end
     end
     @(negedge clk);

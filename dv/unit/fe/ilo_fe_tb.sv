@@ -30,6 +30,7 @@ module ilo_fe_tb
   int         resp_span = 10;
   bit         responder_on = 1'b1;
   bit         scrub_on = 1'b0;
+  bit         drop_waiting = 1'b0;  // offer nothing new but the W beats of accepted bursts
 
   // DUT signals
   logic       aw_valid;
@@ -80,6 +81,7 @@ module ilo_fe_tb
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .accept_i       (accept),
+      .fatal_i        (fatal),
       .aw_valid_i     (aw_valid),
       .aw_ready_o     (aw_ready),
       .aw_i           (aw),
@@ -125,6 +127,7 @@ module ilo_fe_tb
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .bank_hash_i      (bank_hash),
+      .fatal_i          (fatal),
       .scrub_valid_i    (scrub_valid),
       .scrub_ready_o    (scrub_ready),
       .scrub_line_i     (scrub_line),
@@ -259,6 +262,8 @@ module ilo_fe_tb
   int unsigned r_bursts = 0;
   int unsigned interleaves = 0;
   int unsigned slverr_beats = 0;
+  int unsigned b_slverr = 0;
+  int unsigned b_okay_after_fatal = 0;
   int unsigned wr_lines_total = 0;
   int unsigned rob_full_cycles = 0;
   bit r_hold = 1'b0;
@@ -373,6 +378,17 @@ module ilo_fe_tb
       w_valid <= 1'b0;
       ar_valid <= 1'b0;
       scrub_valid <= 1'b0;
+    end else if (drop_waiting) begin
+      // AW, AR and a W beat of a burst not accepted stay on the port
+      if (!(w_valid && !w_ready)) begin
+        w_valid <= 1'b0;
+        if (w_todo.size() > 0 && pass(gap_pct)) begin
+          w_valid <= 1'b1;
+          w <= w_todo[0].beat;
+          w_burst_presented <= w_todo[0].burst;
+          void'(w_todo.pop_front());
+        end
+      end
     end else begin
       if (!(aw_valid && !aw_ready)) begin
         aw_valid <= 1'b0;
@@ -486,6 +502,7 @@ module ilo_fe_tb
       if (!accept && (aw_ready || ar_ready)) fail("ready while not accepting");
 
       // Enqueue port
+      if (fatal && enq_valid && enq.kind != ENQ_SCRUB) fail("AXI line enqueued after the fatal error");
       if (enq_valid) begin
         automatic dram_addr_t expect_addr = map_line(64'(enq.line), bank_hash);
         if (enq.addr !== expect_addr)
@@ -559,8 +576,17 @@ module ilo_fe_tb
           automatic axi_id_t e = exp_b.pop_front();
           automatic int unsigned need = burst_line_end.pop_front();
           if (b.id != e) fail($sformatf("B id %0d, expected %0d", b.id, e));
-          if (b.resp != RESP_OKAY) fail("BRESP not OKAY");
-          if (wr_enq_count < need) fail("B before the last line of its burst");
+          // SLVERR exactly for the bursts not enqueued in full when the PC turned fatal
+          if (b.resp == RESP_OKAY) begin
+            if (wr_enq_count < need) fail("B before the last line of its burst");
+            if (fatal) b_okay_after_fatal++;
+          end else if (b.resp == RESP_SLVERR) begin
+            if (!fatal) fail("SLVERR B without a fatal error");
+            else if (wr_enq_count >= need) fail("SLVERR B for a burst enqueued in full");
+            b_slverr++;
+          end else begin
+            fail($sformatf("BRESP %0d", b.resp));
+          end
         end
         b_count++;
       end
@@ -797,26 +823,65 @@ module ilo_fe_tb
     scrub_on = 1'b0;
   endtask
 
-  // After a fatal error every open read is answered with SLVERR
-  task automatic test_fatal();
-    $display("[%0d] fatal", cycle);
+  // After a fatal error every open read is answered with SLVERR. Every
+  // accepted write burst still takes its W beats and gets one B, which is
+  // SLVERR unless its last line was enqueued before the error.
+  task automatic test_fatal(int unsigned wait_cycles);
+    axi_ax_t unaccepted[$];
+    $display("[%0d] fatal after %0d cycles", cycle, wait_cycles);
     gap_pct = 0;
     stall_pct = 0;
     responder_on = 1'b0;
     for (int k = 0; k < 12; k++)
       queue_read(make_ax(6'(k % 3), 64'h0300_0000 + 64'(k) * 128, 1, 6, BURST_INCR));
-    repeat (40) @(posedge clk);
+    repeat (20) @(posedge clk);
+    gap_pct   = 70;
+    stall_pct = 50;
+    for (int k = 0; k < 12; k++) begin
+      queue_write(make_ax(6'(k % 4), 64'h0310_0000 + 64'(k) * 1024, (k % 3 == 1) ? 1 : 15, 6,
+                          BURST_INCR), 1'b1);
+      queue_read(make_ax(6'(k % 3), 64'h0320_0000 + 64'(k) * 128, 1, 6, BURST_INCR));
+    end
+    repeat (wait_cycles) @(posedge clk);
     @(negedge clk) fatal = 1'b1;
     accept = 1'b0;
-    // visits not yet enqueued never reach the scheduler now
-    repeat (10) @(posedge clk);
+    drop_waiting = 1'b1;
+
+    // Requests not accepted by now never will be
+    if (ar_valid) unaccepted.push_back(ar);
+    foreach (ar_todo[i]) unaccepted.push_back(ar_todo[i]);
+    for (int i = unaccepted.size() - 1; i >= 0; i--) begin
+      repeat (int'(unaccepted[i].len) + 1) void'(exp_r[unaccepted[i].id].pop_back());
+    end
+    ar_todo.delete();
+    aw_todo.delete();
+    while (w_todo.size() > 0 && w_todo[$].burst >= int'(aw_done)) void'(w_todo.pop_back());
+    for (int unsigned k = aw_done; k < wr_bursts_queued; k++) begin
+      void'(exp_b.pop_back());
+      void'(burst_line_end.pop_back());
+    end
     exp_rd_visits.delete();
+    exp_wr_lines.delete();
     pending.delete();
-    wait_drained(2000);
-    check(slverr_beats > 0, "no SLVERR after fatal");
+    for (int waited = 0; !(w_todo.size() == 0 && exp_b.size() == 0 && r_outstanding() == 0 &&
+                           wr_idle && rd_idle); waited++) begin
+      @(posedge clk);
+      if (waited > 20000) begin
+        fail($sformatf("not answered after fatal: w %0d b %0d r %0d", w_todo.size(),
+                       exp_b.size(), r_outstanding()));
+        break;
+      end
+    end
+    check(slverr_beats > 0, "no SLVERR R after fatal");
+    check(b_slverr > 0, "no SLVERR B after fatal");
+    $display("[%0d] %0d bursts accepted, %0d SLVERR B, %0d OKAY B after fatal", cycle, aw_done,
+             b_slverr, b_okay_after_fatal);
     slot_open = '0;
     fatal = 1'b0;
+    drop_waiting = 1'b0;
     responder_on = 1'b1;
+    gap_pct = 0;
+    stall_pct = 0;
   endtask
 
   initial begin
@@ -840,7 +905,7 @@ module ilo_fe_tb
     test_random(bursts);
     check(interleaves > 0, "no interleaving of R beats between IDs was seen");
     bank_hash = 1'b0;
-    test_fatal();
+    test_fatal(60 + $urandom_range(0, 60));
 
     // Reset under traffic, then the ports work again
     $display("[%0d] reset under traffic", cycle);
