@@ -300,7 +300,8 @@ takes 19 cycles longer.
 
 An idle read takes at most 12 cycles plus ``t_rcd`` plus ``RL`` (plus ``E``
 where it is not zero) from its AR handshake to its first R beat, with
-``PHY_RD_DELAY`` 0, a closed bank and no other request in the PC. The figure holds for reads whose bank has no
+``PHY_RD_DELAY`` 0, a closed bank and no other request in the PC. To an open
+row it takes at most 12 cycles plus ``RL`` (plus ``E``). The figure holds for reads whose bank has no
 refresh under way at the AR handshake. A read that meets a per-bank or
 all-bank refresh of its bank waits for that refresh first, which no
 controller can shorten, so such a read is not an idle read in this sense.
@@ -339,6 +340,8 @@ Parameter     Rule                                                              
 ``wpe_lat``   write command to write-parity error                                     6
 ============= ======================================================================= ==========
 
+``t_ras``, ``t_rtp`` and ``t_wr`` bind a PREA for every bank it closes.
+
 The test values are the test timing set, which is also the reset value of the
 registers. It is realistic for an HBM-class stack at a 400 MHz controller
 clock.
@@ -354,7 +357,8 @@ Bank state rules:
 
 Refresh. Every bank owes one refresh per ``t_refi``, counted from the first
 refresh command the stack sees. REFPB pays the bank's debt by one and REFAB
-pays every bank's. A bank may postpone up to ``CTRL.REF_POSTPONE`` refreshes
+pays every bank's. A refresh of a bank that owes none pays nothing ahead.
+A bank may postpone up to ``CTRL.REF_POSTPONE`` refreshes
 (at most 8). The stack model allows one more interval for the phase
 difference between its count and the controller's, so a bank that owes more
 than ``REF_POSTPONE + 1`` is a violation.
@@ -387,7 +391,8 @@ Ordering and outcomes
 The enqueue order of a PC is its ordering point. Read visits and write
 visits of one port meet at one enqueue port, one line per cycle. A read
 visit is enqueued after its AR has been accepted and split, a write visit
-after its last W beat has arrived. Where read and write visits are both
+after its last W beat has arrived. Read visits of one port are enqueued in
+AR order, a burst's in beat order. Where read and write visits are both
 waiting, they take turns.
 
 ========================================= ======================================
@@ -438,7 +443,9 @@ fails link parity is read again up to three times, and the fourth copy goes
 to ECC, which decides. A programmed number of consecutive alerts without a
 completed replay (``CTRL.ALERT_FATAL``) is fatal. The PC then accepts no new
 work, answers every outstanding read with SLVERR, keeps sending the clearing
-write and refreshes, and stays so until reset.
+write and refreshes, and stays so until reset. A fatal PC grants no
+sequencer command, so a sequencer operation on it ends by
+``SEQ_TIMEOUT``.
 
 Alert recovery
 ~~~~~~~~~~~~~~
@@ -452,7 +459,8 @@ recovery protocol check (recovery model document, section Decisions):
   still makes every later entry owed and restarts the recovery.
 - Owed reads and writes keep their place in the window and are replayed
   oldest first, so their order survives any number of restarts. An owed
-  entry never ages out.
+  entry never ages out. A write-parity resend is its write's own window
+  entry and keeps that write's place.
 - A dropped refresh leaves the window at the alert and goes back to the
   refresh manager, which owes it again with its timers cleared. No refresh
   and no refresh precharge issues from the alert until the precharge-all of
@@ -574,8 +582,9 @@ Reset
 ``rst_ni`` resets the whole controller, both PCs, the registers and the
 sequencer. A reset drops every transaction in flight and clears every queue,
 buffer, counter and register. The stack is not reset. While ``rst_ni`` is low
-and until initialization ends, no AXI port accepts a transfer. APB answers
-from the first cycle after reset.
+and until initialization ends, no AXI port accepts a transfer. APB holds
+``pready`` low in the first two cycles after ``rst_ni`` rises, behind the
+reset synchronizer, and answers from the third (Registers).
 
 After reset the sequencer requests PHY initialization (``phy_init_start_o``)
 and waits for ``phy_init_done_i``. It waits the programmed settle time, long

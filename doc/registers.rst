@@ -8,11 +8,12 @@ time (see Locked registers). The address is decoded and the read word is
 taken in the setup phase, so a read returns the value the register held in
 that cycle, and no path runs from ``paddr`` to the response. An access phase
 with no setup phase before it (one that a master carries across a reset)
-gets one cycle of ``pready`` low while the decode is taken. ``pready`` is low
-while ``rst_ni`` is low and in the first cycle after it rises, so no transfer
-is taken in reset. A transfer
-whose setup phase is in that first cycle completes normally. ``pprot`` is
-ignored.
+gets one cycle of ``pready`` low while the decode is taken. The reset passes a
+two-stage synchronizer, so ``pready`` is low while ``rst_ni`` is low and in the
+first two cycles after it rises, and no transfer is taken in reset. A setup
+phase in the cycle in which ``rst_ni`` rises gets two wait states, one in the
+first cycle after it gets one, and one in the second cycle completes normally.
+``pprot`` is ignored.
 
 A write honours ``pstrb``. Byte lanes whose strobe is low keep their value,
 and in a W1C or W1S register they write zeros. Reserved bits read as zero and
@@ -73,9 +74,9 @@ cycle. A locked write is handled by the first rule that applies:
 #. Otherwise the access is held with ``pready`` low. From its second access
    cycle on, the refresh managers issue no new non-urgent refresh (urgent
    refreshes are never held). The write is performed, with ``pready`` high and
-   ``pslverr`` low, in the first cycle in which ``QUIESCED`` is set. If
-   ``QUIESCED`` is not set within 256 cycles of the first access cycle,
-   the access ends in its 257th cycle with ``pslverr`` and changes nothing.
+   ``pslverr`` low, in the first of access cycles 1 to 257 in which
+   ``QUIESCED`` is set. Otherwise the 257th access cycle ends the access with
+   ``pslverr`` and changes nothing.
 
 With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
 (every B and every last R beat received), no ``CMD`` request pending, the
@@ -173,7 +174,8 @@ Bits   Field            Access Reset Meaning
 3      ``BANK_HASH``    RW     0     XOR bank and bank group with row bits
 7:4    ``REF_POSTPONE`` RW     8     refreshes a bank may postpone (1 to 8)
 11:8   ``ALERT_FATAL``  RW     8     consecutive alerts without a completed
-                                     replay that make a PC fatal
+                                     replay that make a PC fatal, 0 turns
+                                     the limit off
 ====== ================ ====== ===== =======================================
 
 A write that changes ``REF_MODE`` or ``BANK_HASH`` is a locked write,
@@ -184,7 +186,8 @@ not change either. A write that leaves them unchanged is never locked.
 would leave no room for the phase between the per-bank rotation and the
 stack's own count. Clearing
 ``ENABLE`` stops new AXI requests from being accepted. Requests already
-accepted are completed.
+accepted are completed. While ``REF_ENABLE`` is clear, no refresh is issued
+or counted, and the stack's refresh rule is left to software.
 
 ``STATUS`` (0x00C) is read-only:
 
@@ -199,13 +202,15 @@ Bits   Field                 Access Meaning
 5      ``ALIGN_FAIL``        RO     the last read-data alignment failed
 6      ``SEQ_TIMEOUT``       RO     the last sequencer operation was abandoned
 9:8    ``FATAL``             RO     bit ``p``: PC ``p`` is in the fatal state
-13:12  ``ERROR_UNHANDLED``   RO     bit ``p``: PC ``p`` saw an alert or write-parity
-                                    error that its retry engine could not handle
+13:12  ``ERROR_UNHANDLED``   RO     bit ``p``: set, with ``FATAL``, by the alert that
+                                    makes PC ``p`` fatal
 17:16  ``IDLE``              RO     bit ``p``: PC ``p`` has no read or write in
                                     flight and an empty command window
 ====== ===================== ====== =================================================
 
-Bits of PCs that the build does not have read as zero. Out of reset
+Bits of PCs that the build does not have read as zero. An alert or
+write-parity error when nothing was sent that it could blame is outside the
+stack protocol and is forbidden input. Out of reset
 ``STATUS`` reads 0x00030004 on the large build once the channels report idle
 (``SEQ_BUSY`` set, ``INIT_DONE`` clear).
 
@@ -239,8 +244,10 @@ Bits   Field         Access Reset      Meaning
 17:16  ``PC_MASK``   RWL    all PCs    bit ``p``: write on PC ``p``
 ====== ============= ====== ========== ======================================
 
-A single mode-register write does not change ``MR_TABLE``. To keep a setting
-across a controller reset, software writes it into the table as well. When a
+With no PC in ``PC_MASK`` the operation sends nothing and ends with
+``MRW_DONE``. A single mode-register write does not change ``MR_TABLE``. A
+reset returns ``MR_TABLE`` to its reset values, which initialization then
+writes. When a
 mode register changes the device read or write latency, software changes
 ``LATENCY`` to match before setting ``CTRL.ENABLE``.
 
@@ -291,8 +298,20 @@ LATENCY    20:16  ``ALERT_LAT``    6     5
 LATENCY    28:24  ``WPE_LAT``      6     5
 ========== ====== ================ ===== =====
 
-All of these registers are RWL. The hardware does not check the values.
-``RL`` and ``WL`` must be 2 to 31, and every spacing at least 1.
+All of these registers are RWL. A new value applies to spacings that start
+after the write, and a spacing already running keeps the value it started
+with. The hardware does not check the values. ``RL`` and ``WL`` must be 2 to
+31, and every spacing at least 1.
+
+``T_REFI`` has a floor below which refresh cannot keep up, and smaller values
+are forbidden. In per-bank mode a bank comes due every ``T_REFI >>
+log2(banks)`` cycles, and the rotation takes the 16 banks of one stack ID in a
+row, whose REFPBs must be ``T_RREFD`` apart. The controller also requests at
+most one refresh every three cycles. That interval must therefore be longer
+than both ``T_RREFD`` and 3, so with the test timing set ``T_REFI`` is at
+least 80 on the small build (16 banks) and 320 on the large build (64 banks).
+In all-bank mode a REFAB holds the PC for ``T_RFC_AB``, so ``T_REFI`` must be
+longer than ``T_RFC_AB``, at least 141 with the test timing set.
 
 ``PHY_RD_DELAY`` (0x03C):
 
@@ -325,6 +344,10 @@ SCHED1     25:16  ``WR_AGE_LIMIT``     512              cycles after which a wai
                                                         forces a drain
 SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in cycles
 ========== ====== ==================== ================ =====================================
+
+A ``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
+idle bank as soon as the rules allow, and an age limit of 0 ages a request at
+once.
 
 Mode-register table
 ~~~~~~~~~~~~~~~~~~~
@@ -366,7 +389,8 @@ Bits   Field        Access Reset  Meaning
 ====== ============ ====== ====== ============================================
 
 A scrubber runs while ``SCRUB_CTRL.ENABLE``, ``CTRL.ENABLE`` and
-``STATUS.INIT_DONE`` are set and its PC is not fatal. Its first request comes
+``STATUS.INIT_DONE`` are set and its PC is not fatal. It starts running in the
+cycle after the write that sets ``ENABLE``. Its first request comes
 ``INTERVAL`` cycles after it starts running, and every later one
 ``INTERVAL`` cycles after the channel took the one before. An ``INTERVAL``
 below 16 counts as 16, so that scrubs never take more than one cycle in 16
@@ -428,10 +452,11 @@ Bits   Field        Access Reset Meaning
 31     ``VALID``    RO     0     a scrub request has been taken since reset
 ====== ============ ====== ===== =============================================
 
-For example, after reset with ``INTERVAL`` of 100 and scrubbing started in
-cycle 0 on an idle channel, the requests for lines 0 and 1 are taken in
-cycles 100 and 200. ``SCRUB_POS`` reads 0x80000000 from cycle 101 and
-0x80000001 from cycle 201, and the PHY shows one read of each line.
+For example, after reset with ``INTERVAL`` of 100 on an idle channel and the
+write that sets ``SCRUB_CTRL.ENABLE`` in cycle 0, the scrubber runs from
+cycle 1 and the requests for lines 0 and 1 are taken in cycles 101 and 201.
+``SCRUB_POS`` reads 0x80000000 from cycle 102 and 0x80000001 from cycle 202,
+and the PHY shows one read of each line.
 
 Interrupts
 ~~~~~~~~~~
@@ -519,7 +544,10 @@ at 1. The events are these:
   otherwise (AXI and scrub reads).
 - Each link-parity failure that sends a read back for another try counts in
   ``CNT_LINK_RETRY``. The fourth failure, whose data goes to ECC, counts in
-  ``CNT_LINK_EXHAUSTED`` and not in ``CNT_LINK_RETRY``.
+  ``CNT_LINK_EXHAUSTED`` and not in ``CNT_LINK_RETRY``. A fourth try with
+  missing data returns SLVERR and counts in ``CNT_LINK_EXHAUSTED`` and as
+  uncorrectable (``CNT_UNCORRECTABLE``, or ``CNT_MERGE_UNCORRECTABLE`` for a
+  merge read).
 - Each write-parity error that makes the retry engine resend a write counts
   in ``CNT_WPE_REPLAY``. A write-parity error on the third resend, after
   which the write is confirmed as stored, counts in ``CNT_WPE_EXHAUSTED``
@@ -533,7 +561,7 @@ First-error capture
 ``FIRST_CE_ADDR`` captures the first read that decodes corrected (an AXI,
 merge or scrub read) after reset or after it was last cleared, and
 ``FIRST_UE_ADDR`` the first read that decodes uncorrectable (an AXI, merge or
-scrub read).
+scrub read). A try that fails link parity and is read again is not captured.
 
 ====== ============ ====== ===== ==============================================
 Bits   Field        Access Reset Meaning
@@ -591,8 +619,8 @@ Bits   Field                     Access Set when
 6      ``SCRUB_CORRECTED``       W1C    ``CNT_SCRUB_CORRECTED`` counts
 7      ``MERGE_UNCORRECTABLE``   W1C    ``CNT_MERGE_UNCORRECTABLE`` counts
 8      ``FATAL``                 W1C    ``CNT_FATAL`` counts
-9      ``ERROR_UNHANDLED``       W1C    ``STATUS.ERROR_UNHANDLED`` of the PC
-                                        rises
+9      ``ERROR_UNHANDLED``       W1C    the alert that makes the PC fatal,
+                                        with ``FATAL``
 10     ``WPE_EXHAUSTED``         W1C    ``CNT_WPE_EXHAUSTED`` counts
 11     ``DEAD_PIN``              W1C    the hardware marks a pin dead
 ====== ========================= ====== ======================================
@@ -807,3 +835,7 @@ Bit                             Meaning for the sequencer
                                 retraining or of initialization
 ``INT_STATUS.SEQ_TIMEOUT``      set with ``STATUS.SEQ_TIMEOUT``
 =============================== ===================================================
+
+``STATUS.SEQ_BUSY`` and ``STATUS.TRAIN_BUSY`` are set from the second cycle
+after the ``CMD`` write, so software polls the ``CMD`` bit to see whether an
+operation has ended.

@@ -194,7 +194,7 @@
 #define ILO_SCHED2_DRAIN_LIMIT_MASK    ILO_FIELD(0, 10)
 #define ILO_SCHED2_RESET               0x00000100u
 
-/* MR_TABLE: mode register n is byte (n % 4) of MR_TABLE(n) */
+/* MR_TABLE: mode register n is byte (n % 4) of MR_TABLE(n / 4) */
 #define ILO_MR_TABLE_SHIFT(n)   (8u * ((n) % 4u))
 #define ILO_MR_TABLE_MASK(n)    (0xFFu << ILO_MR_TABLE_SHIFT(n))
 #define ILO_MR_CLEAR_ADDR       15u
