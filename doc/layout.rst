@@ -65,11 +65,12 @@ placement on a 15-level path from ``obs_i`` to ``mark_next_o``, and
 
 So the port budgets of a unit come from the whole small build, which
 ``syn/small.mk`` synthesizes and ``syn/pnr_budget.tcl`` times before
-placement in OpenSTA. For every port of every unit it takes the arrival time
-at the port (inputs) or the time by which the port must be driven (outputs)
-from the paths of the whole build, the max delays at the slow corner and the
-min delays at the fast corner, and writes them per port bit. With a guard
-band added, these are committed as the unit's budget files (Budgets, below).
+placement in OpenSTA. For every port of every unit it takes the worst path
+of the whole build through the port and places the port's delay where that
+path crosses it, with the path's slack split between the two units
+(Budgets, below), the max delays at the slow corner and the min delays at
+the fast corner, and writes them per port bit. With a guard band added,
+these are committed as the unit's budget files.
 ``pnr.sdc`` sets the block budgets on every port first and then sources the
 unit's committed budget files over them.
 
@@ -104,8 +105,11 @@ it is left out, as in ``make synth``, because it is still one unbuffered
 net.
 
 A unit therefore passes its layout when its share of every block path still
-fits after wires and the clock tree, which is the question the block needs
-answered. It does not show that the routes between units fit.
+fits after wires and the clock tree. Because the two shares of a path
+between units add up to no more than the cycle (Budgets), passing records of
+both units show that the path meets setup and hold at 400 MHz in the block,
+which is the question the block needs answered. They do not show that the
+routes between units fit.
 
 Budgets
 -------
@@ -119,6 +123,41 @@ budgets of the present RTL into ``build/pnr/budgets``, moves each max
 delay by 25 ps toward the tight side and rounds every delay outward to a
 5 ps grid. The setup guard therefore lies between 25 and 29.9 ps, and the
 hold budgets have only the grid.
+
+A path from one unit into another has one slack, and the two units must
+share it. If both ends are given the whole slack, as our first budgets
+did, two passing records can together spend twice the slack. The script
+therefore splits it when it derives the budgets, and a port's delay is the
+time at which the path crosses it:
+
+- At WC the slack goes to each side in proportion to its delay before
+  placement. That is where the path would cross if every delay on it were
+  stretched to fill the cycle, so a unit that a path only passes through
+  (``ilo_enq`` on the merged line) keeps a share too, which half each
+  would not give it. Each side gets at least 30 ps, the guard with its
+  grid, or half the slack where that is less, so the guard always comes out
+  of a unit's own share. Without that floor ``ilo_refresh`` would get
+  10.6 ps of the 517 ps on ``ref_gnt_i``, which arrives after 1,844 ps and
+  is registered 39 ps later.
+- At BC each side gets half the hold slack, because hold is lost to clock
+  skew at either end, not along the path.
+- A port that faces only the block's own pins leaves the unit the whole
+  slack, because the block's IO budgets do not move.
+
+For example, ``bank_col_legal[4]`` runs from ``col_legal_o[4]`` of
+``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``. It arrives
+after 725.9 ps with 453.3 ps of slack, so the bank state gets 169.0 ps and
+the timing unit 284.3 ps, and ``make pnr-budgets`` writes -max 1,535 ps and
+920 ps (2,455 ps, both guards included) and -min 10 ps and -15 ps. The
+budgets before the split gave both units the whole slack, -max 1,260 and
+770 ps (2,030 ps) and -min 120 and 95 ps.
+
+The driver's output delay plus the receiver's input delay is then at least
+the cycle less the setup uncertainty (2,400 ps) on every net between units,
+and the guards only add to it. Their min delays add up to zero or less, so
+neither end counts on hold margin that the other one spends. Fifty port
+bits face glue cells between the units rather than another unit's port.
+They are split like the others, but have no pair to check.
 
 ============ ============================ =====================================
 Corner       Port                         Committed delay
@@ -170,22 +209,32 @@ port bit, when:
   hold requirement),
 - a bit that the committed file declares untimed is timed now,
 - a port bit is new or gone,
-- a file is missing or holds a line it cannot parse.
+- a file is missing or holds a line it cannot parse,
+- on a net between units (``build/pnr/budgets/nets.txt``) the driver's
+  committed output ``-max`` plus the receiver's input ``-max`` is less
+  than 2,400 ps, their ``-min`` add up to more than zero, either end has no
+  line, or the output is untimed while the input is timed.
 
 A bit that is untimed now but has a committed budget passes, because the
-budget only asks more of the unit than the block needs. For every unit and
+budget only asks more of the unit than the block needs, and so does a net
+whose input is untimed. ``make pnr-budgets`` runs the net check on the files
+it leaves and fails if a net breaks it. For every unit and
 corner the check prints the least margin between the present and the
-committed delays. ``make pnr`` runs the check before anything else, and
-``make pnr-<unit>`` runs it for its own unit before the flow starts, so
-neither lays out against a broken contract.
+committed delays, and for the nets the least margin at each corner.
+``make pnr`` runs the check before anything else, and ``make pnr-<unit>``
+runs it for its own unit and its nets before the flow starts, so neither
+lays out against a broken contract.
 
 ``make pnr-budgets`` writes new files only for the units whose check fails
 or that have none, and every other unit keeps its files. Because a unit's
 record hashes its committed budget files and not the derived ones (Running
 it), an RTL change makes only the records of the changed units stale. A
 neighbour is laid out again only when the change breaks its contract and its
-budgets are written again. ``PNR_BUDGETS_ALL=1`` writes the files of every
-unit, which makes every record stale.
+budgets are written again. Writing only some units keeps every net within
+the cycle, because a kept unit's committed delays are no tighter than its
+derived ones, and the derived delays of the two ends of a net add up to at
+least the cycle. ``PNR_BUDGETS_ALL=1`` writes the files of every unit, which
+makes every record stale.
 
 Flow settings
 -------------
@@ -288,7 +337,11 @@ The results are the committed records in ``syn/pnr_records``. Each was
 written by ``make pnr-<unit>`` against the committed budgets of the present
 RTL, from one clone of the repository on the 8-core machine with 24 GB.
 Every record below is current (``python3 syn/pnr_record.py check`` against
-the present inputs) and passing, and ``make pnr-budget-check`` passes. The
+the present inputs) and passing. They were written against budgets that
+gave both ends of a path between units the whole slack of the path, so
+``make pnr-budget-check`` fails on them at every net between units, and
+they show each unit's share of a block path only once the units are laid
+out again against split budgets (Budgets). The
 units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
 at a time, and for the later ones beside ``make synth``, a top-level
 regression or a CI run. ``ilo_sched``, ``ilo_rd_return`` and then

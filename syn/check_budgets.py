@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Committed port budgets of the laid-out units against those of the present RTL."""
+"""Committed port budgets of the laid-out units against those of the present RTL
+and against each other on every net between units."""
 
 import argparse
 import re
@@ -18,9 +19,13 @@ HEADER = "# Written by syn/check_budgets.py for make pnr-budgets. Do not edit."
 GUARD = {"WC": 250, "BC": 0}
 STEP = 50
 
+# Clock period less the setup uncertainty of pnr.sdc, in ps
+CYCLE = 2400
+
 LINE = re.compile(r"(?:(ilo_untimed) (input|output)"
                   r"|(ilo_budget|ilo_budget_port) (input|output) (-max|-min) (-?\d+(?:\.\d+)?))"
                   r" \{([\w\[\]]+)\}")
+NET = re.compile(r"ilo_net (\w+) \{([\w\[\]]+)\} (\w+) \{([\w\[\]]+)\}")
 
 
 def read_budgets(path, corner):
@@ -87,6 +92,89 @@ def compare(unit, corner, fresh_dir, budget_dir=COMMITTED):
     return faults, len(committed), min(margins, default=None)
 
 
+def read_nets(path):
+    """Unit-to-unit nets as (driver unit, output bit, receiver unit, input bit)."""
+    nets = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = NET.fullmatch(line)
+        if not match:
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'")
+        nets.append(match.groups())
+    return nets
+
+
+def pair_faults(units, fresh_dir, budget_dir=COMMITTED):
+    """Faults of the nets between units, and the least margin per corner. The
+    driver's output budget and the receiver's input budget must together
+    leave no more than the cycle to the two units at WC, and no hold margin
+    that both ends count on at BC."""
+    nets = read_nets(Path(fresh_dir) / "nets.txt")
+    files = {}
+    faults = []
+    margins = {corner: [] for corner in CORNERS}
+
+    def budget(unit, corner, direction, bit):
+        if (unit, corner) not in files:
+            try:
+                files[(unit, corner)] = read_budgets(Path(budget_dir) / f"{unit}.{corner}.sdc", corner)
+            except (ValueError, OSError) as error:
+                files[(unit, corner)] = error
+        if isinstance(files[(unit, corner)], Exception):
+            raise ValueError(files[(unit, corner)])
+        budgets, command = files[(unit, corner)]
+        name = bit.partition("[")[0] if command == "ilo_budget_port" else bit
+        if (direction, name) not in budgets:
+            raise KeyError(f"{unit} {corner} has no {direction} {name}")
+        return budgets[(direction, name)]
+
+    checked = 0
+    for driver, output, receiver, input_bit in nets:
+        if driver not in units and receiver not in units:
+            continue
+        checked += 1
+        for corner, limit in CORNERS.items():
+            where = f"{corner} {driver} {output} to {receiver} {input_bit}"
+            try:
+                out_delay = budget(driver, corner, "output", output)
+                in_delay = budget(receiver, corner, "input", input_bit)
+            except (KeyError, ValueError) as error:
+                faults.append(f"{where}: {error.args[0]}")
+                continue
+            if in_delay is None:
+                continue
+            if out_delay is None:
+                faults.append(f"{where}: output untimed, input {limit} {in_delay:g} ps")
+                continue
+            total = out_delay + in_delay
+            if corner == "WC":
+                margins[corner].append(total - CYCLE)
+                if total < CYCLE:
+                    faults.append(f"{where}: {limit} {out_delay:g} + {in_delay:g} = {total:g} ps, "
+                                  f"below the cycle of {CYCLE} ps")
+            else:
+                margins[corner].append(-total)
+                if total > 0:
+                    faults.append(f"{where}: {limit} {out_delay:g} + {in_delay:g} = {total:g} ps, "
+                                  f"a hold margin that both ends count on")
+    least = {corner: min(values, default=None) for corner, values in margins.items()}
+    return faults, checked, least
+
+
+def report_pairs(units, fresh_dir, budget_dir=COMMITTED):
+    try:
+        faults, checked, least = pair_faults(units, fresh_dir, budget_dir)
+    except (ValueError, OSError) as error:
+        faults, checked, least = [str(error)], 0, {corner: None for corner in CORNERS}
+    least = ", ".join(f"{corner} {'none' if value is None else f'{round(value, 1) + 0.0:.1f} ps'}"
+                      for corner, value in least.items())
+    print(f"{'unit pairs':16} {'fail' if faults else 'pass'} {checked} nets, least margin {least}")
+    for fault in faults:
+        print(f"FAIL pair {fault}")
+    return bool(faults)
+
+
 def bit_order(key):
     direction, name = key
     base, _, index = name.partition("[")
@@ -106,7 +194,9 @@ def check(args):
             for fault in faults:
                 print(f"FAIL {fault}")
             failed |= bool(faults)
-    print("budgets: " + ("FAIL" if failed else "every port bit within its committed budget"))
+    failed |= report_pairs(args.units, args.fresh, args.budgets)
+    print("budgets: " + ("FAIL" if failed else "every port bit within its committed budget, "
+                         "every net between units within the cycle"))
     return 1 if failed else 0
 
 
@@ -145,7 +235,7 @@ def write(args):
                       for direction, name in sorted(fresh, key=bit_order) if fresh[(direction, name)] is not None]
             (COMMITTED / f"{unit}.{corner}.sdc").write_text("\n".join(lines) + "\n")
         print(f"{unit:16} written")
-    return 0
+    return 1 if report_pairs(args.units, args.fresh) else 0
 
 
 def main():

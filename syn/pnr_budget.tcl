@@ -6,6 +6,7 @@ set out_dir $::env(BUDGET_DIR)
 set corner $::env(BUDGET_CORNER)
 set period 2500.0
 set uncertainty 100.0
+set cycle [expr {$period - $uncertainty}]
 
 foreach lib $::env(BUDGET_LIBS) {
   read_liberty $lib
@@ -51,11 +52,83 @@ proc leaf_pins {net direction} {
   return $pins
 }
 
+# Worst arrival and slack of a set of pins, empty where no path is timed
+proc worst_timing {pins} {
+  global corner
+  set kind [expr {$corner eq "WC" ? "max" : "min"}]
+  set arrivals {}
+  set slacks {}
+  foreach pin $pins {
+    lappend arrivals {*}[pin_times $pin arrival_$kind]
+    set slack [get_property $pin slack_$kind]
+    if {$slack ne "" && abs($slack) < 1e29} {
+      lappend slacks $slack
+    }
+  }
+  if {![llength $arrivals]} {
+    return {}
+  }
+  set slack [expr {[llength $slacks] ? [worst $slacks min] : ""}]
+  return [list [worst $arrivals $kind] $slack]
+}
+
+# Where a path crosses from one unit into another, the port's delay is the
+# time at which the path crosses, and the driver's side takes the slack
+# before that time. At WC the slack is shared in proportion to the delay on
+# each side, as if every delay on the path were stretched to fill the cycle,
+# so a unit in the middle of a path keeps a share too. Each side gets at
+# least the setup guard that check_budgets.py takes out of its share (25 ps
+# on the 5 ps grid), or half where the slack is short. Otherwise a grant that
+# arrives late and is registered at once gets about 10 ps and fails before
+# placement. At BC each side gets half, because hold is lost to clock skew
+# at the ends and not along the path. A port that faces only the block's
+# own pins leaves the unit the whole slack, as the block's IO budgets are
+# fixed.
+set guard_band 30.0
+
+proc driver_slack {direction arrival slack shared} {
+  global corner cycle guard_band
+  if {!$shared} {
+    return [expr {$direction eq "input" ? 0.0 : $slack}]
+  }
+  if {$corner eq "BC"} {
+    return [expr {$slack / 2.0}]
+  }
+  set least [expr {min($guard_band, $slack / 2.0)}]
+  set share [expr {$cycle - $slack > 0 ? $slack * $arrival / ($cycle - $slack) : 0.0}]
+  return [expr {min(max($share, $least), $slack - $least)}]
+}
+
+# Leaf drivers of every unit's outputs and leaf loads of its inputs, so that
+# the far end of a port can be named
+set port_of_leaf [dict create]
 foreach {unit path} $::env(BUDGET_UNITS) {
   set inst [get_cells -quiet $path]
   if {[llength $inst] != 1} {
     error "no instance $path for $unit"
   }
+  foreach pin [get_pins -of_objects $inst] {
+    set bit [get_name $pin]
+    set net [get_nets -quiet "$path/$bit"]
+    if {$bit in {clk_i rst_ni} || [llength $net] != 1} {
+      continue
+    }
+    set direction [get_property $pin direction]
+    foreach leaf [leaf_pins $net $direction] {
+      dict lappend port_of_leaf [get_full_name $leaf] [list $unit $bit]
+    }
+  }
+}
+
+# Unit-to-unit nets, driver output first, for the pairwise check
+if {$corner eq "WC"} {
+  set nets_file [open $out_dir/nets.txt w]
+  puts $nets_file "# Unit-to-unit nets of the small build, driver output then receiver input"
+}
+set glue_ports 0
+
+foreach {unit path} $::env(BUDGET_UNITS) {
+  set inst [get_cells -quiet $path]
   set budgets [dict create]
   set untimed [dict create]
 
@@ -76,31 +149,60 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     if {[llength $net] != 1} {
       continue
     }
-
-    if {[get_property $pin direction] eq "input"} {
-      # Loads inside the unit see the arrival at its port
-      foreach load [leaf_pins $net input] {
-        set kind [expr {$corner eq "WC" ? "arrival_max" : "arrival_min"}]
-        foreach value [pin_times $load $kind] {
-          dict lappend budgets [list input $name] $value
-        }
-      }
+    # The far end is shared when it holds a pin of another unit or of the
+    # glue between units, and the block's when it holds only block pins
+    set ends [leaf_pins $net $direction]
+    if {![llength $ends]} {
+      continue
+    }
+    set far {}
+    if {$direction eq "input"} {
+      set far [get_fanin -to [lindex $ends 0] -flat -pin_levels 1]
     } else {
-      # The driver inside the unit gives the required time at its port
-      foreach driver [leaf_pins $net output] {
-        if {$corner eq "WC"} {
-          set slack [get_property $driver slack_max]
-          set arrival [pin_times $driver arrival_max]
-          if {[llength $arrival] && abs($slack) < 1e29} {
-            set required [expr {[worst $arrival max] + $slack}]
-            dict lappend budgets [list output $name] [expr {$period - $uncertainty - $required}]
-          }
-        } else {
-          set slack [get_property $driver slack_min]
-          set arrival [pin_times $driver arrival_min]
-          if {[llength $arrival] && abs($slack) < 1e29} {
-            dict lappend budgets [list output $name] [expr {$slack - [worst $arrival min]}]
-          }
+      foreach driver $ends {
+        lappend far {*}[get_fanout -from $driver -flat -pin_levels 1]
+      }
+    }
+    set shared 0
+    set glue 0
+    set far_units {}
+    foreach far_pin $far {
+      set far_name [get_full_name $far_pin]
+      if {[string first / $far_name] < 0 || [string first "$path/" $far_name] == 0} {
+        continue
+      }
+      set shared 1
+      if {[dict exists $port_of_leaf $far_name]} {
+        lappend far_units {*}[dict get $port_of_leaf $far_name]
+      } else {
+        set glue 1
+      }
+    }
+    incr glue_ports $glue
+
+    # Loads inside the unit see the arrival at its port, and the driver
+    # inside the unit gives the required time at its port
+    set timing [worst_timing $ends]
+    if {![llength $timing]} {
+      continue
+    }
+    lassign $timing arrival slack
+    if {$slack eq ""} {
+      if {$direction eq "output"} {
+        continue
+      }
+      set slack 0.0
+    }
+    set share [driver_slack $direction $arrival $slack $shared]
+    set time [expr {$corner eq "WC" ? $arrival + $share : $arrival - $share}]
+    if {$direction eq "input"} {
+      dict lappend budgets [list input $name] $time
+    } else {
+      dict lappend budgets [list output $name] [expr {$corner eq "WC" ? $cycle - $time : -$time}]
+      if {$corner eq "WC"} {
+        foreach far_port [lsort -unique $far_units] {
+          lassign $far_port far_unit far_bit
+          puts $nets_file "ilo_net $unit {$bit} $far_unit {$far_bit}"
         }
       }
     }
@@ -127,3 +229,7 @@ foreach {unit path} $::env(BUDGET_UNITS) {
   close $sdc
   puts "budget $unit $corner: [dict size $budgets] budgets over [llength [get_pins -of_objects $inst]] port bits"
 }
+if {$corner eq "WC"} {
+  close $nets_file
+}
+puts "budget $corner: $glue_ports port bits face the glue between units"
