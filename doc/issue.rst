@@ -273,9 +273,10 @@ little more often than tREFI. In all-bank mode a tick every ``t_refi`` adds
 one to a single count for the channel. Every REFPB in the slot registers pays
 one refresh of its bank, and every REFAB one of every bank and one of the
 channel count, whoever sent it. Counting starts when the sequencer reports
-the PC's own refresh catch-up done (``pc_refresh_on``, wired to the
+the PC's own initialization done (``pc_refresh_on``, wired to the
 manager's ``init_done``), because the catch-up of ``REF_POSTPONE + 1``
-all-bank refreshes covers whatever the stack owed before. Each PC has its
+all-bank refreshes covers whatever the stack owed before and the
+initialization's mode-register writes need every bank idle. Each PC has its
 own level, so a PC whose initialization is stuck does not keep the other
 from refreshing. The level may rise in any cycle. The interval timer and the
 rotation both start at zero, so bank 0 is ticked in the first cycle.
@@ -296,24 +297,8 @@ With ``REF_POSTPONE`` at 0 every due refresh is urgent. All-bank mode works
 the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
-Non-urgent refreshes wait (``hold``) while any of these holds:
-
-- the sequencer runs a command sequence other than a training handshake,
-- the retry engine is busy with a recovery, or asked for a command in the
-  cycle before (a write-parity resend in normal issue),
-- an idle read is on its way, from its AR handshake until its RD is on the
-  PHY. A read is idle here when the front ends and the scheduler hold no
-  other read or write at its handshake.
-
-Urgent refreshes never wait for any of them. The replay case keeps a refresh
-from taking the bank of an owed resend right after the recovery's
-precharge-all, which would put ``t_rfc_pb`` in front of every replay behind
-it. The read case is what the idle-latency figure needs. The handshake cycle
-itself counts, because a refresh granted then reaches the PHY two cycles
-before the read reaches the scheduler. For the same reason ``ilo_channel``
-masks ``ref_block`` to the scheduler while an idle read is on its way, so the
-read may open a bank that owes a non-urgent refresh. The refresh follows
-once the bank closes again.
+Non-urgent refreshes wait (``hold``) while the sequencer runs a command
+sequence other than a training handshake. Urgent refreshes never wait.
 
 While a locked register write waits for the channel to drain (``ref_hold``
 from the register block), every refresh that can wait is held. That is
@@ -401,8 +386,7 @@ described under Timers. ``ilo_refresh`` asserts that no count passes
 its REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its
 own grants, that it precharges a bank again only after an activate, and
 that nothing but an urgent request that cannot wait leaves it during
-``hold`` or ``ref_hold``. ``ilo_channel`` asserts that no non-urgent refresh
-is granted while an idle read is on its way. ``ilo_retry`` asserts that a confirmation is never
+``hold`` or ``ref_hold``. ``ilo_retry`` asserts that a confirmation is never
 early and never follows an unhandled error.
 
 Unit testbench

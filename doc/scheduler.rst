@@ -240,16 +240,6 @@ one claims and precharges before the older one's column command, and the
 older one is activated again. The unit test ``aged_pair`` shows the loop when
 the hold-off is removed.
 
-For the same reason no picker precharges a row opened under a claim before
-that first column command, and this holds from the cycle the activate is on
-the PHY. The claim itself is released only in the cycle after, so without the
-mask the other aged entry could pick its precharge in the activate cycle.
-With ``t_ras`` below ``t_rcd`` (for example 2 and 9) that precharge is legal
-before the column command of the entry that activated, and the pair loops as
-above. Idle close and non-urgent refresh precharges already wait for a bank
-with no queued entry. Only an urgent refresh or a recovery may close such a
-row, and the entry then activates again.
-
 An activate and a precharge never target one bank in one cycle, because one
 needs the bank closed and the other open in the same stage-one view, and an
 idle-close precharge needs a bank with no queued entry.

@@ -73,14 +73,14 @@ Per-PC levels
 Two levels per PC tell the channel how far that PC's initialization has come.
 Both are registers, low from reset, and stay high until the next reset.
 
-===================== =================================== ===============================
-Output                Set in                              Used by
-===================== =================================== ===============================
-``pc_cleared_o[p]``   the cycle PC ``p``'s initialization  ``ilo_retry`` (``alert_enable``),
-                      clearing write is on the PHY        which takes alerts only while set
-``pc_refresh_on_o[p]`` the cycle the last REFAB of PC      ``ilo_refresh``, which counts
-                      ``p``'s catch-up is on the PHY      owed refreshes from here
-===================== =================================== ===============================
+====================== ===================================== ==================================
+Output                 Set in                                Used by
+====================== ===================================== ==================================
+``pc_cleared_o[p]``    the cycle PC ``p``'s initialization   ``ilo_retry`` (``alert_enable``),
+                       clearing write is on the PHY          which takes alerts only while set
+``pc_refresh_on_o[p]`` the cycle the PREA that ends PC       ``ilo_refresh``, which counts owed
+                       ``p``'s initialization is on the PHY  refreshes from here
+====================== ===================================== ==================================
 
 An alert that a reset cut off and that arrives before the clearing write is
 therefore ignored, and the clearing write covers it. The refresh manager of
@@ -234,8 +234,8 @@ on both builds:
 - reset with the request high, then initialization with the acknowledge
   still high and a retraining after it,
 - the request length on a time-out for every ``REF_POSTPONE`` from 0 to 8,
-- the two per-PC levels against the clearing write and the last catch-up
-  REFAB on the PHY, with each PC in turn held in its clearing write,
+- the two per-PC levels against the clearing write and the closing PREA
+  of the initialization on the PHY, with each PC in turn held in its clearing write,
 - the redo after an alert in the catch-up, between the alignment ACT and RD,
   and before a mode-register write, and a recovery of 2,000 cycles that ends
   without a time-out.

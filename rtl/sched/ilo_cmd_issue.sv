@@ -318,7 +318,7 @@ module ilo_cmd_issue
   // Picks are legal by construction, every other source is checked here.
   // Column and maintenance commands need room in the command window, except
   // those of the retry engine, whose replays keep their own rows and whose
-  // clearing writes use rows held in reserve.
+  // clearing writes take none.
   for (genvar r = 0; r < NumReq; r++) begin : g_req
     if ((r == ReqCol) || (r == ReqAct) || (r == ReqPre)) begin : g_pick
       assign req_ready[r] = req_valid[r];

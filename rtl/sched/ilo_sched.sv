@@ -240,8 +240,6 @@ module ilo_sched
   logic [NumBanks-1:0] miss_aged_ok;
   logic [NumBanks-1:0] idle_d;
   logic [NumBanks-1:0] bank_pending_q;
-  logic [NumBanks-1:0] aged_open_q;
-  logic [NumBanks-1:0] aged_open;
 
   assign pend_now = rd_pend_bank | wr_pend_bank;
 
@@ -251,17 +249,14 @@ module ilo_sched
   // eligibility, and only aged entries may activate the bank. A row opened
   // under a claim holds further claims off until its first column command,
   // so the oldest aged entry gets its access and two aged entries to
-  // different rows cannot close each other's row forever. No picker may
-  // precharge such a row before that column command either, from the cycle of
-  // its activate on. With t_ras below t_rcd the claim of the activate cycle
-  // would otherwise let the other aged entry close the row before t_rcd.
+  // different rows cannot close each other's row forever.
   assign drop = claim_q | ref_claim_i;
   assign col_ok_rd = rd_ok_i & ~drop;
   assign col_ok_wr = wr_ok_i & ~drop;
   assign act_ok = act_ok_i & ~ref_block_i & ~drop;
   assign act_aged_ok = act_ok_i & ~ref_block_i & ~ref_claim_i & claim_q;
-  assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~aged_open & ~(rd_hit_bank | wr_hit_bank);
-  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q & ~aged_open;
+  assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~(rd_hit_bank | wr_hit_bank);
+  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q;
 
   // A miss needs an activate or a precharge, whichever its bank's state asks
   // for, so each entry selects one term per bank instead of two
@@ -272,6 +267,9 @@ module ilo_sched
   assign idle_d = idle_expired_i & open_eff & ~pend_now & pre_ok_i & ~ref_claim_i & ~claim_q;
 
   // Rows opened under a claim
+  logic [NumBanks-1:0] aged_open_q;
+  logic [NumBanks-1:0] aged_open;
+
   assign aged_open = aged_open_q | (opening & claim_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -283,7 +283,6 @@ module ilo_phy_seq
           if (fire[pc]) begin
             if (refs_left_q[pc] == '0) begin
               step_d[pc] = STEP_MR_TABLE;
-              refresh_on_d[pc] = 1'b1;
             end else begin
               refs_left_d[pc] = refs_left_q[pc] - 1'b1;
             end
@@ -326,7 +325,16 @@ module ilo_phy_seq
             aligned_d[pc] = 1'b0;
           end
         end
-        STEP_CLOSE: if (fire[pc]) step_d[pc] = STEP_DONE;
+        // Refresh of this PC starts once its own initialization is done. Any
+        // earlier, urgent refreshes with a postponement of 1 keep a bank busy
+        // in nearly every cycle and the mode-register writes never find all
+        // banks idle.
+        STEP_CLOSE: begin
+          if (fire[pc]) begin
+            step_d[pc] = STEP_DONE;
+            if (state_q == SEQ_INIT) refresh_on_d[pc] = 1'b1;
+          end
+        end
         STEP_REDO: if (fire[pc]) step_d[pc] = resume_q[pc];
         STEP_DONE: ;
         default:   ;

@@ -152,9 +152,6 @@ module ilo_channel
   logic                ref_urgent;
   phy_cmd_t            ref_cmd;
   logic                ref_gnt;
-  logic                ref_wait;
-  logic                idle_read_q;
-  logic                resend_q;
 
   // Picks and issue
   col_pick_t      col_pick;
@@ -412,7 +409,7 @@ module ilo_channel
       .prea_legal_i    (prea_legal),
       .refab_legal_i   (refab_legal),
       .init_done_i     (pc_refresh_on_i),
-      .hold_i          (ref_wait),
+      .hold_i          (seq_ref_hold_i),
       .ref_hold_i      (ref_hold_i),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
@@ -429,39 +426,10 @@ module ilo_channel
       .ref_gnt_i       (ref_gnt)
   );
 
-  // Reads that find the PC idle. From the AR handshake until the read is on
-  // the PHY, non-urgent refreshes wait and a bank that owes one may still be
-  // opened, so the read meets no refresh that started after it was accepted.
-  // The handshake itself counts, because a refresh granted in that cycle
-  // would reach the PHY before the read reaches the scheduler.
-  logic ar_fire;
-  logic pc_idle;
-  logic rd_on_phy;
-
-  assign ar_fire   = ar_valid_i && ar_ready_o;
-  assign pc_idle   = rd_fe_idle && wr_fe_idle && sched_idle;
-  assign rd_on_phy = slots[SLOT_COL].valid && (slots[SLOT_COL].cmd == CMD_RD);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_read_q <= 1'b0;
-      resend_q    <= 1'b0;
-    end else begin
-      if (ar_fire && pc_idle) idle_read_q <= 1'b1;
-      else if (rd_on_phy || rty_fatal) idle_read_q <= 1'b0;
-      resend_q <= rty_valid;
-    end
-  end
-
-  // Non-urgent refreshes also wait for the sequencer and for every replay or
-  // resend, so that none takes a bank the retry engine is about to open
-  assign ref_wait = seq_ref_hold_i || rty_busy || resend_q || idle_read_q || (ar_fire && pc_idle);
-
   // A locked write holds the refreshes that can wait until the channel
   // drains, so a read waiting on such a refresh would never drain. Its bank is
-  // let open while the hold lasts, and so is the bank of an idle read.
-  // Claimed banks stay closed to the scheduler.
-  assign ref_block_sched = (ref_hold_i || idle_read_q) ? '0 : ref_block;
+  // let open while the hold lasts. Claimed banks stay closed to the scheduler.
+  assign ref_block_sched = ref_hold_i ? '0 : ref_block;
 
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
@@ -609,6 +577,5 @@ module ilo_channel
   `ILO_ASSERT_KNOWN(chan_phy_cmd_known, phy_cmd_o)
   `ILO_ASSERT(chan_no_issue_in_hold_from_pickers,
               !(hold && (col_gnt || act_gnt || pre_gnt)))
-  `ILO_ASSERT(chan_idle_read_before_refresh, idle_read_q && ref_gnt |-> ref_urgent)
 
 endmodule

@@ -763,8 +763,9 @@ module ilo_phy_seq_tb;
     clear_logs();
   endtask
 
-  // Per-PC levels: the clearing write and the end of the catch-up of each PC,
-  // seen on the PHY, with the other PC held up in its clearing write
+  // Per-PC levels: the clearing write and the precharge-all that ends the
+  // initialization of each PC, seen on the PHY, with the other PC held up in
+  // its clearing write (last_refab holds the last PREA before refresh is on)
   longint cleared_at[NUM_PC];
   longint clear_on_phy[NUM_PC];
   longint refresh_on_at[NUM_PC];
@@ -781,15 +782,17 @@ module ilo_phy_seq_tb;
     end else begin
       for (int pc = 0; pc < NUM_PC; pc++) begin
         if (pc_cleared[pc] && cleared_at[pc] < 0) cleared_at[pc] = cycle;
-        if (pc_refresh_on[pc] && refresh_on_at[pc] < 0) refresh_on_at[pc] = cycle;
         if (phy_slots[pc][SLOT_MNT].valid && phy_slots[pc][SLOT_MNT].cmd == CMD_MRW &&
             phy_slots[pc][SLOT_MNT].mr_addr == MR_CLEAR_ADDR && clear_on_phy[pc] < 0) begin
           clear_on_phy[pc] = cycle;
         end
-        if (phy_slots[pc][SLOT_MNT].valid && phy_slots[pc][SLOT_MNT].cmd == CMD_REFAB &&
-            refresh_on_at[pc] < 0) begin
-          last_refab[pc] = cycle;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (phy_slots[pc][slot].valid && phy_slots[pc][slot].cmd == CMD_PREA &&
+              refresh_on_at[pc] < 0) begin
+            last_refab[pc] = cycle;
+          end
         end
+        if (pc_refresh_on[pc] && refresh_on_at[pc] < 0) refresh_on_at[pc] = cycle;
       end
     end
   end
@@ -814,7 +817,7 @@ module ilo_phy_seq_tb;
                 "PC%0d cleared from %0d, clearing write on the PHY at %0d", pc, cleared_at[pc],
                 clear_on_phy[pc]));
           check(refresh_on_at[pc] >= 0 && refresh_on_at[pc] == last_refab[pc], $sformatf(
-                "PC%0d refresh on from %0d, last catch-up REFAB at %0d", pc, refresh_on_at[pc],
+                "PC%0d refresh on from %0d, closing PREA at %0d", pc, refresh_on_at[pc],
                 last_refab[pc]));
         end
       end
@@ -880,7 +883,7 @@ module ilo_phy_seq_tb;
     for (int i = 2; i < 2 + 8 + 1 + 16 + 3; i++) expected.push_back(init_expected(i, 8));
     check_log(pc, expected, "alert in the catch-up");
     check(pc_refresh_on[pc] && refresh_on_at[pc] == last_refab[pc], $sformatf(
-          "refresh on from %0d after the redone catch-up, last REFAB at %0d", refresh_on_at[pc],
+          "refresh on from %0d after the redone catch-up, closing PREA at %0d", refresh_on_at[pc],
           last_refab[pc]));
     clear_logs();
 
