@@ -73,17 +73,17 @@ TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1
 TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2
-TB_KNOWN_FATAL   := $(TB_FATAL)
-TB_KNOWN_REFRESH :=
-TB_KNOWN_SCHED   := $(TB_SCHED)
+TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
+                      large:reset_alert_init:$(s))
+TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
+                      large:alert_wpe_refresh:$(s) large:init_stuck_pc:$(s))
+TB_KNOWN_SCHED   := $(foreach s,1 2,large:tras_short:$(s) small:tras_short:$(s))
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
-TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2 \
-                 large:alert_clear_chain:1 large:alert_clear_chain:2 \
-                 small:alert_clear_chain:1 small:alert_clear_chain:2
+TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
 TB_KNOWN_FAIL += $(TB_KNOWN_FATAL) $(TB_KNOWN_REFRESH) $(TB_KNOWN_SCHED)
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))

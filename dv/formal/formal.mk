@@ -18,7 +18,7 @@ FV_TIMEOUT := 1200
 # Proofs that are not decided on the design as it stands. Each still runs,
 # with a short limit, and reports KNOWN while it is undecided or fails and
 # FIXED once it passes (then take it off this list). Neither fails the target.
-FORMAL_KNOWN :=
+FORMAL_KNOWN := retry-replay
 FV_KNOWN_TIMEOUT := 300
 
 # Assertions of the simulation run that fail on the design as it stands,

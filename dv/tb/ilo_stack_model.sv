@@ -333,6 +333,7 @@ module ilo_stack_model
   endfunction
 
   function automatic int ref_debt(int bank);
+    if (stack == null) return 0;
     return stack.ref_debt(bank);
   endfunction
 

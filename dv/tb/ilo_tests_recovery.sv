@@ -1110,6 +1110,8 @@ task automatic test_alert_lat_long();
   localparam int unsigned ALERT_LAT = 12;
   localparam int unsigned ROUNDS = 3;
   timing_cfg_t timing = test_timing();
+  int unsigned executed_all;
+  int unsigned dropped_all;
   wait_init();
   timing.alert_lat = ALERT_LAT;
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
@@ -1166,6 +1168,8 @@ task automatic test_alert_lat_long();
       require(retries - retries0 == (round == 0 ? 0 : 1), "only the lost read counts as a link retry");
       require(alerts - alerts0 == (round == 1 ? 0 : 1), "one alert for the dropped read");
       require(stk_recoveries(p) - start == (round == 1 ? 0 : 1), "the stack raised the alert");
+      executed_all = 0;
+      dropped_all  = 0;
       foreach (rd[i]) begin
         int unsigned executed;
         int unsigned dropped;
@@ -1173,8 +1177,16 @@ task automatic test_alert_lat_long();
         executed = stk_line(p, stack_addr(p, addr[i]), CMD_RD) - reads[i];
         dropped  = stk_line(p, stack_addr(p, addr[i]), CMD_NOP) - drops[i];
         require(rd[i].slverr_beats == 0, "both reads answer OKAY");
-        // A dropped read runs once more, a lost read is read again
-        require((executed == 1 && dropped == 1) || (executed == 2 && dropped == 0), "each read replayed or retried once");
+        // A dropped read runs once more, a lost read is read again. In round
+        // 2 the scheduler may put either read first, so the dropped read can
+        // also be the one whose replay is lost, and only the totals are fixed.
+        executed_all += executed;
+        dropped_all  += dropped;
+        if (round != 2)
+          require((executed == 1 && dropped == 1) || (executed == 2 && dropped == 0),
+                  "each read replayed or retried once");
+        else if (i == 1)
+          require(executed_all == 3 && dropped_all == 1, "one read replayed and one copy read again");
         if (round == 0) require(dropped == 1, "the dropped read is replayed");
         if (round == 1) require(executed == 2, "the lost read is read again");
         cov_alert_lat_long: cover (round == 2 && i == 1 && rd[i].slverr_beats == 0 && tb_errors == 0);

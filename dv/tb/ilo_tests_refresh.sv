@@ -5,7 +5,7 @@ localparam int unsigned RF_STATUS_SEQ_TIMEOUT = 6;
 
 // Refresh debt of every bank as the stack models count it, sampled each
 // cycle on the PCs being watched
-bit              debt_watch[NUM_PC];
+bit              debt_watch[NUM_PC] = '{default: 1'b0};
 int              debt_limit[NUM_PC];
 int              debt_worst[NUM_PC];
 int              debt_worst_bank[NUM_PC];
@@ -99,6 +99,7 @@ task automatic test_train_postpone1();
   int unsigned timeouts = 0;
   int unsigned late = 0;
   int          worst;
+  int unsigned request;
   logic [31:0] value;
 
   apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b0, postpone));
@@ -106,7 +107,9 @@ task automatic test_train_postpone1();
   wait_init();
   for (int p = 0; p < NUM_PC; p++) debt_watch_start(p, postpone);
   apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, postpone));
-  $display("REF_POSTPONE %0d, training requests of %0d cycles", postpone, timing.t_refi);
+  // Request length of the handshake rules (Retraining)
+  request = (postpone >= 2) ? (postpone - 1) * timing.t_refi : timing.t_refi / 2;
+  $display("REF_POSTPONE %0d, training requests of %0d cycles", postpone, request);
 
   for (int round = 0; round < ROUNDS; round++) begin
     bit              never = rng.chance(50);
@@ -114,7 +117,7 @@ task automatic test_train_postpone1();
     longint unsigned start;
 
     train_ack_on   = !never;
-    train_delay    = never ? 5 : timing.t_refi - rng.range(5, timing.t_refi / 4);
+    train_delay    = never ? 5 : request - rng.range(5, request / 4);
     train_rd_delay = -1;
     apb.write_ok(REG_INT_STATUS, 32'h1F);
     write_quiesced(REG_CMD, 32'h1 << CMD_BIT_RETRAIN);
