@@ -401,7 +401,8 @@ unit testbench.
        ``CLEAR`` for a row that never frees. It sends no further clearing
        write, even once the link works again.
      - high, hang (only with the fatal limit at 0 or above 12)
-     - None yet. It needs an RTL change in the retry engine, listed as a
-       known issue and a release blocker.
-     - top-level ``alert_clear_chain`` (known failure); the replay proof
-       assumes no failure while the window has no room (``ret_env_room``)
+     - Clearing writes take no window row, so a chain of any length leaves
+       the window as it was and the engine sends a new clearing write after
+       every alert.
+     - top-level ``alert_clear_chain`` (both builds, seeds 1 and 2); the
+       replay proof ``retry-replay`` with failures allowed in every cycle

@@ -61,37 +61,23 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      316 s
+``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      422 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      854 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      761 s
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      478 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      336 s
 ``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded undecided 1,200 s
                      ranking
 ==================== ========================= ======== ========= ========= ======
 
-The ``refresh-debt`` time is from a run of that proof on its own (see
-Refresh manager below). The three retry rows are from one ``make -j3`` run
-of their rules on the present harness and RTL, on a machine with a load of
-about 30, where the induction step of ``retry-replay`` reached the 20-minute
-limit. A second run of it alone, with a 40-minute limit, was stopped there
-too while the machine had no free memory, so ``retry-replay`` has not been
-decided on the present RTL. The whole-target time that follows is from the run
-before it was proved, which took 2 minutes 19 seconds of wall time. The shared read of
-the retry engine takes about 35 seconds before its three proofs start, and
-each of them then spends about 35 seconds preparing its own netlist. The
-simulation run passes its 20,000 cycles (see Simulation).
-
-The times of the ``rob`` rows are from a later ``make -j2 formal`` run,
-which took 5 minutes 24 seconds in all, most of it in the two unbounded
-retry proofs. The three retry times are from one run of their three rules
-together on the present harness and RTL, ``make -j3 BUILD=build`` with the
-targets ``build/formal/retry-replay.status``, ``retry-once.status`` and
-``retry-order.status`` (7 minutes 18 seconds of wall time in all, with the
-shared read). ``retry-once`` and ``retry-order`` took 102 and 113 seconds
-there, against 356 and 354 seconds on the RTL before the engine's fix. A
-second run of the same rules took 376, 87 and 94 seconds (6 minutes 29
-seconds in all). ``retry-replay`` passes since that fix (see Retry engine,
-Replay limit).
+The ``refresh-debt`` and retry times are from one ``make -j4`` run of
+those four status targets on the present harnesses and RTL, beside two
+testbench builds. ``retry-replay`` reached its 20-minute limit there, and
+since the window-room assumption was taken out of its harness it has not
+been decided, so it is listed in ``FORMAL_KNOWN`` and runs with the short
+limit. The shared read of the retry engine takes about 35 seconds before
+its three proofs start, and each of them then spends about 35 seconds
+preparing its own netlist. The simulation run passes its 20,000 cycles
+(see Simulation).
 
 Harnesses
 ---------

@@ -91,7 +91,7 @@ Writes are posted. W is accepted only after its AW. The beats of one visit
 are merged by strobe into one write, later beats winning. Strobe bits outside
 a narrow beat's own byte lanes are ignored. B is returned when
 every line of the burst is in the write buffer, in AW order across all IDs.
-BRESP is always OKAY.
+BRESP is OKAY except after a fatal error (Error recovery).
 
 Every beat of a read visit carries the whole 64-byte line, so the bytes of a
 narrow beat sit on their own address lanes as AXI requires. R beats of one ID
@@ -236,16 +236,23 @@ Software reads, sets and clears the mark through ``DEAD_PIN`` (see the
 register description, Error log, Dead pin). The register and the detector
 meet in these rules:
 
-- A write that sets or clears the mark also restarts the run from zero. A
-  mark set by software raises no interrupt.
-- ``THRESHOLD`` applies from the next pin read. A run that is already as long
-  as a lowered threshold marks its pin on its next pin read.
-- If a run completes in the cycle of a write that sets or clears the mark,
-  the write decides and no interrupt is raised.
+- A write sets or clears the mark only when the mark it writes differs from
+  the current one, and then restarts the run from zero. A write that gives
+  the mark its current value (a write of ``THRESHOLD`` alone, say) leaves
+  the run as it is. A mark set by software raises no interrupt.
+- ``THRESHOLD`` applies from the first pin read after the write's access
+  phase. A run that is already as long as a lowered threshold marks its pin
+  on its next pin read.
+- If a run completes in the access phase of a write that sets or clears the
+  mark, the write decides and no interrupt is raised.
 
 A mark set by the hardware applies to read results from the cycle after the
 read result that completed the run, and to write data on the PHY from the
-third cycle after it. Writes and reads in flight across any change of the
+third cycle after it. A written mark applies to read results from the
+cycle after the write's access phase and to write data on the PHY from the
+third cycle after it. A read result judged in that access phase may also be
+judged with the mark of a run that completes in the same cycle. Writes and
+reads in flight across any change of the
 mark may see either the old or the new mark, so a test allows one
 write-parity resend or one link retry for each of them.
 
@@ -443,7 +450,12 @@ fails link parity is read again up to three times, and the fourth copy goes
 to ECC, which decides. A programmed number of consecutive alerts without a
 completed replay (``CTRL.ALERT_FATAL``) is fatal. The PC then accepts no new
 work, answers every outstanding read with SLVERR, keeps sending the clearing
-write and refreshes, and stays so until reset. A fatal PC grants no
+write and refreshes, and stays so until reset. It still takes every W beat
+of each write burst whose AW it had accepted and answers each such burst
+with one B, in AW order after any B already due. BRESP is OKAY for a burst
+whose every line was in the write buffer before the PC turned fatal and
+SLVERR for every other one, and each line of an SLVERR burst may or may not
+have been written. A fatal PC grants no
 sequencer command, so a sequencer operation on it ends by
 ``SEQ_TIMEOUT``.
 
@@ -473,8 +485,18 @@ recovery protocol check (recovery model document, section Decisions):
   one alert horizon has passed without an alert.
 - When a merge read ends uncorrectable the write is not cancelled. It writes
   the poison word and is confirmed like any other write.
+- Clearing writes take no window row, so a chain of failing clearing
+  writes of any length never stops the recovery. The engine sends a new
+  clearing write after every alert and replays once one succeeds.
+- No sequencer command is on the PHY of a PC from the cycle of an alert on
+  it until its recovery has ended. A sequencer step whose commands the stack
+  may have dropped is repeated after a precharge-all of its own.
 - On a fatal error the owed list is dropped, every outstanding read is
-  answered with SLVERR and every write entry is abandoned.
+  answered with SLVERR and every write entry is abandoned. No write is
+  confirmed from the cycle in which the alert that makes the PC fatal is on
+  ``phy_alert_i``. A missing read that the stack dropped is still taken as
+  dropped, so it is not a link failure and is not counted in
+  ``CNT_LINK_RETRY``.
 
 Replays go back to back. The engine adds no cycle of its own between two
 replayed commands. A replayed read or write whose row is open in the
@@ -594,6 +616,17 @@ an alert and its clearing write, a precharge-all, ``REF_POSTPONE + 1``
 all-bank refreshes, because the stack's refresh debt is unknown, and the 16
 mode-register writes of the mode-register table. ``STATUS.INIT_DONE`` is then
 set and the AXI ports open.
+
+Each PC takes alerts from the cycle in which its initialization clearing
+write is on ``phy_cmd_o``. An alert that arrives earlier is cut by the reset
+or comes from the PHY's own start. It starts no recovery, is not counted
+toward ``CTRL.ALERT_FATAL`` or in any counter and sets no status, because
+the clearing write ends whatever error state the stack reports. Each PC's
+refresh manager starts counting in the cycle in which the precharge-all
+that ends that PC's own initialization (after its alignment read) is on
+``phy_cmd_o``, whatever the other PC does. Refresh starts no earlier
+because with ``REF_POSTPONE`` at 1 the urgent per-bank refreshes would keep
+the mode-register writes, which need every bank idle, from ever issuing.
 
 Every register returns to its reset value. The error-log counters, first
 captures and interrupt status are cleared, a dead-pin mark is dropped and

@@ -72,16 +72,27 @@ cycle. A locked write is handled by the first rule that applies:
    initialization): ``pslverr``, without wait states.
 #. ``STATUS.QUIESCED`` is set: the write is performed without wait states.
 #. Otherwise the access is held with ``pready`` low. From its second access
-   cycle on, the refresh managers issue no new non-urgent refresh (urgent
-   refreshes are never held). The write is performed, with ``pready`` high and
+   cycle on, the refresh managers issue no refresh that can wait. A refresh
+   can wait when it is not urgent, or when its bank (in all-bank mode, the
+   PC) owes no more than ``REF_POSTPONE`` refreshes and its next tick is at
+   least ``NUM_BANKS / 4`` ticks of the per-bank rotation away (in all-bank
+   mode, at least ``T_REFI / 4`` cycles). The write is performed, with ``pready`` high and
    ``pslverr`` low, in the first of access cycles 1 to 257 in which
    ``QUIESCED`` is set. Otherwise the 257th access cycle ends the access with
    ``pslverr`` and changes nothing.
 
 With ``CTRL.ENABLE`` clear, no AXI transaction outstanding on any port
 (every B and every last R beat received), no ``CMD`` request pending, the
-sequencer idle and no error recovery under way, a locked write is never
-refused. Writes are posted, so the write queues can still hold writes after
+sequencer idle and no error recovery under way, a locked write is refused
+only behind a backlog of refreshes: some bank (in all-bank mode, the PC)
+owes more than ``REF_POSTPONE`` refreshes at the first access cycle, or owes
+``REF_POSTPONE`` with its next tick fewer than ``NUM_BANKS / 4`` ticks
+away. Only something that held refreshes back leaves such a backlog (a
+training request, a sequencer operation or an error recovery). Each of its
+refreshes keeps ``QUIESCED`` clear for ``max(ALERT_LAT, WPE_LAT) + 2``
+cycles, so where per-bank refreshes come closer together than that the
+whole hold can pass. An idle channel pays the backlog within ``T_REFI``, so
+software writes again after that. Writes are posted, so the write queues can still hold writes after
 the last B, among them partial writes with their merge reads, and a locked
 write waits for them too. Once ``QUIESCED`` has been seen set after
 ``CTRL.ENABLE`` was cleared, the wait is only what
@@ -90,7 +101,7 @@ which is at most ``max(ALERT_LAT, WPE_LAT) + 4`` cycles of ``pready`` low
 (10 with the test timing set). The worst case is a refresh granted in the
 first access cycle, which is on the PHY one cycle later and leaves the
 window ``max(ALERT_LAT, WPE_LAT) + 2`` cycles after that. Two things can
-lengthen the wait: an urgent refresh issued during the wait adds the same
+lengthen the wait: a refresh that cannot wait issued during the wait adds the same
 amount again, and a scrub read that the channel took before ``CTRL.ENABLE``
 was cleared must finish first. Without link or command errors a scrub
 finishes in well under 256 cycles, even behind a per-bank refresh of its
@@ -342,10 +353,14 @@ SCHED1     9:0    ``RD_AGE_LIMIT``     256              cycles after which a wai
                                                         may precharge a bank with hits
 SCHED1     25:16  ``WR_AGE_LIMIT``     512              cycles after which a waiting write
                                                         forces a drain
-SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in cycles
+SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in cycles,
+                                                        counted from its first write or
+                                                        merge-read command
 ========== ====== ==================== ================ =====================================
 
-A ``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
+A drain that reaches ``DRAIN_LIMIT`` while an AXI read is ready gives reads
+a turn of the same length, counted from the turn's first read. A
+``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
 idle bank as soon as the rules allow, and an age limit of 0 ages a request at
 once.
 
@@ -652,7 +667,11 @@ Bits   Field          Access Reset Meaning
 
 A read returns the current mark and the stored ``THRESHOLD``. Byte lanes
 whose strobe is low take their value from that read value, so a write of
-``THRESHOLD`` alone rewrites the current mark unchanged.
+``THRESHOLD`` alone rewrites the current mark unchanged. A write sets or
+clears the mark only when the mark it writes differs from the current one.
+The written mark is no mark when ``VALID`` is 0 or ``PIN`` is 36 or more,
+and otherwise ``PIN`` at ``LEVEL``. A write acts in its access phase, and a
+read shows the written mark from the cycle after it.
 
 PHY sequencer
 ~~~~~~~~~~~~~
@@ -734,7 +753,8 @@ following:
 - If ``phy_train_ack_i`` is high in cycle ``A`` while the request is high, the
   request is low from cycle ``A + 1``, and alignment follows.
 - Otherwise the request stays high for exactly ``B * T_REFI`` cycles, with
-  ``B = max(REF_POSTPONE - 1, 1)``, and then falls. ``REF_POSTPONE`` and
+  ``B = REF_POSTPONE - 1``, when ``REF_POSTPONE`` is 2 or more, and for
+  ``T_REFI / 2`` cycles (rounded down) when it is 1 or 0, and then falls. ``REF_POSTPONE`` and
   ``T_REFI`` are the values at the rise. An acknowledge in the last of those
   cycles still counts. On a time-out ``STATUS.TRAIN_TIMEOUT`` and
   ``INT_STATUS.TRAIN_TIMEOUT`` are set, no alignment is run, and
@@ -744,9 +764,11 @@ following:
   way, with ``STATUS.TRAIN_TIMEOUT`` set and no request.
 - No bank ever owes more refreshes than the stack rules allow
   (``REF_POSTPONE + 1``), whenever the acknowledge comes. No refresh was owed
-  at the rise, the per-bank rotation adds at most ``B + 1`` owed refreshes to a
-  bank during the request, and the remaining interval is enough to pay them
-  after the fall.
+  to the controller at the rise, but a bank may already owe the stack one, and
+  the stack counts its intervals on its own phase. A request of ``B * T_REFI``
+  with the cycles around it takes in at most ``B + 1`` of the stack's interval
+  boundaries, and the half-interval request at most one, and the remaining
+  interval is enough to pay them after the fall.
 
 The sequencer does not look at ``phy_train_ack_i`` outside a request. A PHY
 that acknowledges late, after the time-out, must drop its acknowledge before

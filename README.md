@@ -154,7 +154,10 @@ counter after the return and never counts them.
 
 Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
-setup uncertainty, before placement; `doc/synthesis.rst`):
+setup uncertainty, before placement; `doc/synthesis.rst`). These figures
+are of the RTL before the present round of fixes (retry window, refresh
+holds, sequencer redo, front end after a fatal error, dead-pin writes,
+drain timer) and have not been measured again:
 
 | figure | measured | target |
 |---|---|---|
@@ -168,13 +171,22 @@ setup uncertainty, before placement; `doc/synthesis.rst`):
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, against the committed port budgets of
-`syn/budgets`, which `make pnr-budgets` derives from the timing of the
-whole small build before placement with a 25 ps setup guard; the scheduler
-at 16 read and 8 write entries, every other unit at full size;
-`doc/layout.rst`). The build has 220,952 cells, too many for one layout on
-this machine. The results are the records in `syn/pnr_records`, each
-written by `make pnr-<unit>` on the present RTL and budgets.
-`make pnr-budget-check` passes. `make pnr` as a whole has not passed:
+`syn/budgets`; the scheduler at 16 read and 8 write entries, every other
+unit at full size; `doc/layout.rst`). The build has 220,952 cells, too many
+for one layout on this machine. `make pnr-budgets` now splits each path's
+slack between units between its two ends, in proportion to the delay on
+each side with at least 30 ps each at WC and half each at BC, and
+`make pnr-budget-check` also fails when a driver's output budget plus its
+receiver's input budget is below 2,400 ps, or their hold budgets add up to
+more than zero, on any net between units. The committed budgets and the
+records below were written before that split and before the present round
+of RTL fixes. They gave both ends of a path its whole slack, so
+`make pnr-budget-check` fails on them (4,610 of 4,610 nets at WC) and the
+records do not show that the block meets 400 MHz. Budgets derived by the
+split pass the check on every net (least margin 50 ps at WC, on the RTL
+before the fixes), and all 15 units' budgets change, so every unit is to be
+laid out again on the fixed RTL. `make pnr` has not passed. The records of
+the older RTL and budgets:
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC |
 |---|---|---|---|---|
@@ -195,7 +207,8 @@ written by `make pnr-<unit>` on the present RTL and budgets.
 | `ilo_retry` | no record: not run under the committed budgets | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks), on the present RTL: `random_recovery` seed 1 with link errors added
+document, Netlist checks), on the RTL before the present round of fixes
+(not run again): `random_recovery` seed 1 with link errors added
 runs on the synthesized netlist under the top-level testbench in Verilator
 and passes with the same 17,325 cycles, 11 alerts and 21 link retries as the
 RTL. Started from unknown values in Icarus, the netlist leaves reset with
@@ -206,21 +219,14 @@ pass two flops in one edge, which made the earlier netlist run hang.
 
 ## Release
 
-No release is made. Release 1.0 needs two things that the present tree
-does not have:
-
-- `make pnr` must pass, and `ilo_retry` has no record yet. Its router
-  needs the machine to itself.
-- A release has no known hang, and the retry engine hangs after a long
-  chain of failing clearing writes when `CTRL.ALERT_FATAL` is 0 or above 12
-  (`alert_clear_chain`, Known issues). That needs an RTL change, which
-  makes the retry engine's layout budgets and records to be checked again.
-
-What the release also needs has been run on the present RTL: `make synth`
-to its end (2,500 ps met before placement, Measured results), and
-`make netlist-check` (pass). `make model` on the present tree:
-`recovery_msg` passes with 1,701,627 states in 41 s and `recovery_pipe`
-with 578,971 states in 23 s. The version register and the header already
+No release is made. Release 1.0 needs what the present tree does not
+have: the failing tests of the known-issues list fixed (among them a
+scheduler hang with `t_ras` below `t_rcd`), then on the frozen RTL
+`make synth` and `make netlist-check` again, budgets written by
+`make pnr-budgets` with the split, and every unit laid out against them so
+that `make pnr` passes. `make model` was last run on the RTL before the
+present fixes (`recovery_msg` 1,701,627 states in 41 s, `recovery_pipe`
+578,971 states in 23 s). The version register and the header already
 read 1.0 (`ILO_VERSION`), which is the version the first release will
 carry.
 
@@ -233,19 +239,54 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `alert_clear_chain` (both builds, seeds 1 and 2), a hang: with
-  `CTRL.ALERT_FATAL` at 0 (no limit) one command fails command parity and
-  then 50 to 64 clearing writes in a row fail too. The retry engine stops
-  sending clearing writes at the 41st or 42nd, so the channel stays in
-  recovery even once the link works again, and the test's watchdog ends it
-  (`make tb-run TB_B=small TB_T=alert_clear_chain TB_S=1`: alert 42 at cycle
-  2227, no clearing write by cycle 2484). Each clearing write takes a row of
-  the 48-row command window behind the owed rows, which cannot retire
-  before their replay, and once owed rows and failed clearing writes fill
-  the window the engine waits for a row that never frees (retry engine
-  document, Known limits). A probe of the replay proof's harness found it
-  first. Chains of 35 pass on both builds. With the reset value of 8 the
-  channel turns fatal first, so only a limit of 0 or above 12 reaches it.
+- `tras_short` (both builds, seeds 1 and 2), a hang: with `t_ras` below
+  `t_rcd` (t_rcd 9, t_ras 2) an aged read and an aged write to different
+  rows of one bank close each other's row before either column command
+  goes, and a read stays unanswered (`make tb-run TB_B=small
+  TB_T=tras_short TB_S=2`: a read accepted at cycle 12,907 is not answered
+  3,000 cycles later). The aged claim of a bank is released in the cycle
+  after its activate, and in that cycle the other aged entry may still pick
+  a precharge. Masking every precharge of a row opened under a claim until
+  its first column command was tried, and starved the patrol scrubber under
+  partial-write traffic beside the drain-timer change (`scrub_traffic` seed
+  2: 32 scrubs in 12,000 cycles against at least 93), so it is not in the
+  tree. A release blocker.
+- `fatal_assert_replay` (both builds, seeds 1 and 2): ALERT_FATAL 2 with the
+  replay of the last owed write failing. No design assertion fires and every
+  burst is answered, but the test also requires a burst still owed an answer
+  at the fatal alert, and its traffic has none by then, so the case it was
+  written for (a write at its horizon in the first fatal cycle) is not
+  shown to be reached.
+- `idle_ar_refresh` (both builds, seeds 1 and 2): a non-urgent per-bank
+  refresh issued 3 to 4 cycles after an idle read's AR handshake makes the
+  read miss the idle latency of 12 + `t_rcd` + `RL` (27 cycles against 26
+  for another bank of the stack ID, 88 for the read's own bank), because the
+  refresh manager does not know of a read accepted but not yet at the
+  scheduler. A hold of non-urgent refreshes from such a handshake to the
+  read's RD, together with a hold while the retry engine is busy, was tried
+  and broke `train_traffic` (a RD on the PHY in the cycle the training
+  request rose), so it is not in the tree. The test also stops at its own
+  check "per-bank rotation not seen on the PHY" on the small build although
+  refreshes run at the normal rate there, a fault of the test not yet found.
+- `alert_wpe_refresh` (large build, seeds 1 and 2): with write-parity
+  resends pending, a non-urgent refresh after the recovery's precharge-all
+  can take the bank of an owed resend, and every owed replay waits
+  `t_rfc_pb` behind it (first replay 91 cycles after the alert against
+  64). The same hold as above would have kept such refreshes back. After a
+  replayed resend the next owed replay to the same bank can also come one
+  cycle later than `t_ccd_l` allows, which was not looked into.
+- `reset_alert_init` (large build, seeds 1 and 2): the stack model reports
+  WDATA_MISSING for a WR whose data the reset cut off (the failing column
+  command is a WR and the reset falls before its data is due). The
+  command order the test checks after the reset is right on the small
+  build. Whether the stack model or the test must allow a WR cut by a reset
+  is not settled.
+- `init_stuck_pc` (large build, seeds 1 and 2): with PC0's link failing
+  every command from a mode-register write of the table on, the refresh
+  manager of PC0 asserts `ref_within_limit`, because every refresh it sends
+  is dropped and owed back. PC1 is refreshed from the end of its own
+  initialization. Whether the assertion must allow a PC whose every command
+  fails is not settled.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
@@ -269,13 +310,18 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` has not passed as a whole (`doc/layout.rst`, Results).
-  Fourteen units have a current, passing record against the committed
-  budgets, among them the scheduler, the read return path and the write
-  data path, laid out in 25, 28 and 20 minutes with the machine to
-  themselves. `ilo_retry` has none: its router needs the machine to itself,
-  none of its earlier runs had it, and it took about 13.5 GB in them
-  without finishing a detailed routing.
+- `make pnr` has not passed (`doc/layout.rst`, Results). The committed
+  budgets predate the split of each path's slack between its two units, so
+  `make pnr-budget-check` fails on them, and the fourteen records in
+  `syn/pnr_records` are of the RTL before the present fixes and of those
+  budgets. `ilo_retry` has no record: its router needs the machine to
+  itself and took about 13.5 GB in earlier runs. `make synth` and
+  `make netlist-check` were not run on the present RTL either. Every unit is
+  to be laid out again once the RTL is frozen.
+- The `dead_pin_cfg` set and clear now come from the APB access phase
+  without a register, from `ilo_errlog` in the register block to the flops
+  of `ilo_dead_pin`, so that a written mark decides a run that completes in
+  the same cycle. That port's budget changes and has not been timed.
 - The APB ports of `ilo_regs` have no setup guard in their committed
   budgets, because they face the block's own pins and the APB read path
   runs through the unit from `apb_i` to `apb_o`. With the guard the unit
@@ -328,9 +374,10 @@ Targets and features:
   from the column commands.
 - The retry proofs run with every spacing at one cycle, for command-parity
   alerts only, and the refresh proof with tREFI scaled to 1,024 cycles and
-  its environment's bounds scaled with it (`doc/formal.rst`). The replay
-  limit of `retry-replay` is proved only while the stack fails no command
-  once the window has no room (`alert_clear_chain` above).
+  its environment's bounds scaled with it (`doc/formal.rst`). Since its
+  harness lets the stack fail a command in any cycle, `retry-replay` has not
+  been decided within its 20-minute limit (`make formal`, listed in
+  `FORMAL_KNOWN`), so the replay limit is checked only by simulation.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
   what the cuts leave out). The cycle model has one row per bank, so it never
