@@ -1021,31 +1021,34 @@ module ilo_regs_tb;
       expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h1000_0128, 1'b0, "clear with pin 40");
       expect_pulses(pc, 0, 1, "clear");
 
-      // Threshold alone: the other lanes rewrite the current mark
+      // Threshold alone: the other lanes rewrite the current mark, which
+      // neither sets nor clears it
       wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3300_0000, 4'b1000, err);
       check(!err, "threshold-only write");
-      expect_pulses(pc, 1, 0, "threshold-only write rewrites the mark");
-      check(pin_last[pc].pin == pin_t'(7) && pin_last[pc].level, "pin and level of the current mark");
+      expect_pulses(pc, 0, 0, "threshold-only write leaves the mark");
       check(dead_pin_cfg[pc].threshold == 8'h33, "threshold output 0x33");
       dead_pin[pc] = '0;
       wr(pc_reg(pc, OFF_DEAD_PIN), 32'h3400_0000, 4'b1000, err);
       check(!err, "threshold-only write without a mark");
-      expect_pulses(pc, 0, 1, "threshold-only write keeps no mark");
+      expect_pulses(pc, 0, 0, "threshold-only write keeps no mark");
       dead_pin[pc].valid = 1'b1;
       dead_pin[pc].pin = pin_t'(7);
       dead_pin[pc].level = 1'b1;
 
-      // Lane 2 only: pin and level come from the current mark
+      // Lane 2 only: pin and level come from the current mark, so VALID set
+      // changes nothing and VALID clear clears
       wr(pc_reg(pc, OFF_DEAD_PIN), 32'h0001_0000, 4'b0100, err);
       check(!err, "valid-lane write");
-      expect_pulses(pc, 1, 0, "valid-lane write");
-      check(pin_last[pc].pin == pin_t'(7) && pin_last[pc].level, "pin and level of the current mark");
+      expect_pulses(pc, 0, 0, "valid-lane write of the current mark");
+      wr(pc_reg(pc, OFF_DEAD_PIN), 32'h0000_0000, 4'b0100, err);
+      check(!err, "valid-lane clear");
+      expect_pulses(pc, 0, 1, "valid-lane clear");
 
       // A hardware mark does not come from a software write
       expect_read(pc_reg(pc, OFF_INT_STATUS), 32'h0, "no DEAD_PIN interrupt from software");
       dead_pin[pc] = '0;
       expect_write(pc_reg(pc, OFF_DEAD_PIN), 32'h0800_0000, 1'b0, "threshold back");
-      expect_pulses(pc, 0, 1, "restore");
+      expect_pulses(pc, 0, 0, "restore without a mark");
     end
   endtask
 
