@@ -488,9 +488,6 @@ recovery protocol check (recovery model document, section Decisions):
 - Clearing writes take no window row, so a chain of failing clearing
   writes of any length never stops the recovery. The engine sends a new
   clearing write after every alert and replays once one succeeds.
-- No sequencer command is on the PHY of a PC from the cycle of an alert on
-  it until its recovery has ended. A sequencer step whose commands the stack
-  may have dropped is repeated after a precharge-all of its own.
 - On a fatal error the owed list is dropped, every outstanding read is
   answered with SLVERR and every write entry is abandoned. No write is
   confirmed from the cycle in which the alert that makes the PC fatal is on

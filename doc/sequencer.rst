@@ -91,33 +91,6 @@ normally while the sequencer waits and after the initialization is abandoned.
 A PC that never finished its catch-up is never refreshed until reset.
 ``init_done_o`` still waits for every PC and still opens the AXI ports.
 
-Alerts during an operation
---------------------------
-
-The issue stage grants the sequencer nothing from an alert on a PC to the end
-of that PC's recovery. Commands the stack dropped before the alert arrived
-are lost to us, though, and the recovery closes every bank and its replays
-may open some again. So an alert on a PC whose step is one of the following
-sends it to ``STEP_REDO``, a PREA, and then back to the step in
-``resume_q``:
-
-=========================== ============================================
-Step at the alert           Resumes at
-=========================== ============================================
-``STEP_REFAB``              ``STEP_REFAB``, with the whole catch-up again
-``STEP_MR_TABLE``           the same mode register
-``STEP_MR_SINGLE``          ``STEP_MR_SINGLE``
-``STEP_ACT``, ``STEP_RD``,  ``STEP_ACT``
-``STEP_REOPEN``
-=========================== ============================================
-
-Mode-register writes and reads that the stack dropped are in the command
-window and the retry engine replays them, so the table continues at its
-current index and a read on the PHY is not sent again. The alignment read
-never goes to a bank that the recovery closed. In the other steps nothing
-needs redoing: the recovery sends its own clearing write and precharge-all,
-and an alert in the alignment marks the result bad as before.
-
 Reads in flight
 ---------------
 
@@ -235,10 +208,8 @@ on both builds:
   still high and a retraining after it,
 - the request length on a time-out for every ``REF_POSTPONE`` from 0 to 8,
 - the two per-PC levels against the clearing write and the closing PREA
-  of the initialization on the PHY, with each PC in turn held in its clearing write,
-- the redo after an alert in the catch-up, between the alignment ACT and RD,
-  and before a mode-register write, and a recovery of 2,000 cycles that ends
-  without a time-out.
+  of the initialization on the PHY, with each PC in turn held in its
+  clearing write.
 
 The top-level tests of retraining (every delay found under traffic, reset in
 mid-training and the training time-out) belong to the maintenance group of

@@ -156,7 +156,7 @@ Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
 setup uncertainty, before placement; `doc/synthesis.rst`). These figures
 are of the RTL before the present round of fixes (retry window, refresh
-holds, sequencer redo, front end after a fatal error, dead-pin writes,
+holds, sequencer levels, front end after a fatal error, dead-pin writes,
 drain timer) and have not been measured again:
 
 | figure | measured | target |
@@ -287,6 +287,13 @@ Failing tests:
   is dropped and owed back. PC1 is refreshed from the end of its own
   initialization. Whether the assertion must allow a PC whose every command
   fails is not settled.
+- `train_alert_seq` (both builds, seeds 1 and 2): a sequencer command can
+  go out between an alert and the recovery's precharge-all, and the
+  sequencer does not learn that the stack dropped its alignment ACT, so a
+  RD can reach a closed bank. Keeping the sequencer out of the issue stage
+  from the alert to the end of the recovery, with a redo of the dropped
+  steps, made the test pass but stopped the issue-stage unit test
+  `alert_refresh` from reaching its refresh case, so it is not in the tree.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
