@@ -275,20 +275,16 @@ Failing tests:
   64). The same hold as above would have kept such refreshes back. After a
   replayed resend the next owed replay to the same bank can also come one
   cycle later than `t_ccd_l` allows, which was not looked into.
-- `reset_alert_init` (large build, seeds 1 and 2): the stack model reports
-  WDATA_MISSING for a WR whose data the reset cut off (the failing column
-  command is a WR and the reset falls before its data is due). The
+- `reset_alert_init` (large build, seeds 1 and 2, small build seed 2): the
+  stack model reports WDATA_MISSING for a WR whose data the reset cut off
+  (the failing column command is a WR and the reset falls before its data
+  is due). The
   command order the test checks after the reset is right on the small
   build. Whether the stack model or the test must allow a WR cut by a reset
   is not settled.
-- `init_stuck_pc` (large build, seeds 1 and 2): with PC0's link failing
-  every command from a mode-register write of the table on, the refresh
-  manager of PC0 asserts `ref_within_limit`, because every refresh it sends
-  is dropped and owed back. PC1 is refreshed from the end of its own
-  initialization. Whether the assertion must allow a PC whose every command
-  fails is not settled.
-- `train_alert_seq` (both builds, seeds 1 and 2): a sequencer command can
-  go out between an alert and the recovery's precharge-all, and the
+- `train_alert_seq` (both builds, seeds 1 and 2; large seed 1 passes): a
+  sequencer command can go out between an alert and the recovery's
+  precharge-all, and the
   sequencer does not learn that the stack dropped its alignment ACT, so a
   RD can reach a closed bank. Keeping the sequencer out of the issue stage
   from the alert to the end of the recovery, with a redo of the dropped
