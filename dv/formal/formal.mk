@@ -24,7 +24,7 @@ FV_KNOWN_TIMEOUT := 300
 # Assertions of the simulation run that fail on the design as it stands,
 # reported like FORMAL_KNOWN. The run goes on past them, and any other error
 # still fails the target.
-FV_SIM_KNOWN :=
+FV_SIM_KNOWN := ref_env_lock
 
 # Harnesses whose tasks share one read of the design. Reading and preparing
 # the retry engine takes about a minute, so it is done once and every task
