@@ -309,9 +309,10 @@ An idle read takes at most 12 cycles plus ``t_rcd`` plus ``RL`` (plus ``E``
 where it is not zero) from its AR handshake to its first R beat, with
 ``PHY_RD_DELAY`` 0, a closed bank and no other request in the PC. To an open
 row it takes at most 12 cycles plus ``RL`` (plus ``E``). The figure holds for reads whose bank has no
-refresh under way at the AR handshake. A read that meets a per-bank or
-all-bank refresh of its bank waits for that refresh first, which no
-controller can shorten, so such a read is not an idle read in this sense.
+refresh under way at the AR handshake. A read whose bank has a per-bank or
+all-bank refresh under way at its AR handshake waits for that refresh
+first, which no controller can shorten, so such a read is not an idle read
+in this sense.
 
 Stack rules
 -----------
