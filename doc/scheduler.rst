@@ -240,6 +240,19 @@ one claims and precharges before the older one's column command, and the
 older one is activated again. The unit test ``aged_pair`` shows the loop when
 the hold-off is removed.
 
+The claim register is one cycle late at the activate. In the cycle the
+claimed ``ACT`` is on the PHY, stage one still sees the claim, so aged
+precharges ignore the claim of a bank that is opening in that cycle. Without
+that, the other aged entry registers a precharge of the new row, and with
+``t_ras`` below ``t_rcd`` (for example 2 and 9) stage two may grant it before
+the activating entry's column command is legal, and the pair loops as above.
+From the next cycle the hold-off and the row-hit rule apply as usual. Only
+aged precharges are masked, and only for that one cycle, so a row whose
+entry cannot issue (a write in read mode, say) can still be closed by the
+other entries of its bank. The unit test ``aged_pair_tras`` covers this
+case, and the assertion ``sched_claimed_act_no_pre`` checks that no
+precharge of the bank is picked in the cycle after such an activate.
+
 An activate and a precharge never target one bank in one cycle, because one
 needs the bank closed and the other open in the same stage-one view, and an
 idle-close precharge needs a bank with no queued entry.
@@ -452,29 +465,32 @@ for the oldest unretired request of its line, with the right tag,
 finished read, and checks the readies and counts every cycle. Every test
 must finish all its traffic.
 
-================ ===============================================================
-Test             Checks
-================ ===============================================================
-``frfcfs``       two hits pass an older miss, and the precharge waits for them
-``age_order``    column picks follow allocation age when entries are reused
-``aged_miss``    a miss behind a steady stream of hits waits its age limit,
-                 not much longer
-``aged_pair``    two aged misses to different rows of one bank are both served
-``drain_mark``   write drains start at ``wr_hi_mark`` and end at ``wr_lo_mark``
-``drain_wait``   a single write that a read waits on is drained at once
-``merge_fill``   three queues' worth of partial writes with reads all finish
-``merge_starve`` a merge read hit is not starved by write hits
-``starve``       R1, W, R2 to one line with a write stream: R1 within the
-                 drain limit
-``aged_write``   a lone write waits for its age limit while reads stream
-``scrub_cancel`` a clean scrub issues no write and the read and write behind
-                 it on its line follow in order; then three write queues'
-                 worth of scrubs all retire, a cancel meets a confirmation in
-                 one cycle, and the write count ends at zero
-``random``       mixed reads, writes, partial writes and scrubs on few lines,
-                 link failures, poison, scrub cancels, hold, refresh claims,
-                 grant refusals, idle-close precharges, reset in mid-traffic
-================ ===============================================================
+================== ===============================================================
+Test               Checks
+================== ===============================================================
+``frfcfs``         two hits pass an older miss, and the precharge waits for them
+``age_order``      column picks follow allocation age when entries are reused
+``aged_miss``      a miss behind a steady stream of hits waits its age limit,
+                   not much longer
+``aged_pair``      two aged misses to different rows of one bank are both served
+``aged_pair_tras`` with ``t_ras`` 2 below ``t_rcd`` 9, an aged read and an
+                   aged write to different rows of one bank are both served, in
+                   twelve rounds that move the write's age against the read's
+``drain_mark``     write drains start at ``wr_hi_mark`` and end at ``wr_lo_mark``
+``drain_wait``     a single write that a read waits on is drained at once
+``merge_fill``     three queues' worth of partial writes with reads all finish
+``merge_starve``   a merge read hit is not starved by write hits
+``starve``         R1, W, R2 to one line with a write stream: R1 within the
+                   drain limit
+``aged_write``     a lone write waits for its age limit while reads stream
+``scrub_cancel``   a clean scrub issues no write and the read and write behind
+                   it on its line follow in order; then three write queues'
+                   worth of scrubs all retire, a cancel meets a confirmation in
+                   one cycle, and the write count ends at zero
+``random``         mixed reads, writes, partial writes and scrubs on few lines,
+                   link failures, poison, scrub cancels, hold, refresh claims,
+                   grant refusals, idle-close precharges, reset in mid-traffic
+================== ===============================================================
 
 ``make -C dv/unit/sched test`` runs the directed tests and four random seeds
 on the small build and four runs on the large build. Each directed test was

@@ -250,13 +250,19 @@ module ilo_sched
   // under a claim holds further claims off until its first column command,
   // so the oldest aged entry gets its access and two aged entries to
   // different rows cannot close each other's row forever.
+  //
+  // The claim register still reads set in the cycle the claimed activate is
+  // on the PHY, so aged precharges ignore the claim of a bank that is opening.
+  // With t_ras below t_rcd the other aged entry could otherwise close the new
+  // row before the activating entry's column command is legal, and the pair
+  // would take turns at the bank forever.
   assign drop = claim_q | ref_claim_i;
   assign col_ok_rd = rd_ok_i & ~drop;
   assign col_ok_wr = wr_ok_i & ~drop;
   assign act_ok = act_ok_i & ~ref_block_i & ~drop;
   assign act_aged_ok = act_ok_i & ~ref_block_i & ~ref_claim_i & claim_q;
   assign pre_ok = pre_ok_i & ~ref_claim_i & ~claim_q & ~(rd_hit_bank | wr_hit_bank);
-  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q;
+  assign pre_aged_ok = pre_ok_i & ~ref_claim_i & claim_q & ~opening;
 
   // A miss needs an activate or a precharge, whichever its bank's state asks
   // for, so each entry selects one term per bank instead of two
@@ -731,6 +737,14 @@ module ilo_sched
   // and a precharge finds it open by the bank state machines too
   `ILO_ASSERT(sched_act_gnt_closed, act_gnt_i |-> !open_eff[act_pick_o.bank[BankIdxW-1:0]])
   `ILO_ASSERT(sched_pre_gnt_open, pre_gnt_i |-> open_eff[pre_pick_o.bank[BankIdxW-1:0]])
+
+  // A row opened under a claim gets no precharge pick in the next cycle
+  logic claimed_opening;
+
+  assign claimed_opening = |(opening & claim_q);
+
+  `ILO_ASSERT(sched_claimed_act_no_pre, pre_pick_o.valid && $past(claimed_opening)
+                                        |-> pre_pick_o.bank != $past(act_bank))
 `endif
 
 endmodule

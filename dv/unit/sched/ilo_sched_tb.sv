@@ -558,8 +558,8 @@ module ilo_sched_tb
   endtask
 
   // Same-bank timing model: last ACT, PRE, RD and WR cycle per bank
-  localparam int TRcd = 6;
-  localparam int TRas = 14;
+  int t_rcd = 6;
+  int t_ras = 14;
   localparam int TRp = 6;
   localparam int TRc = 20;
   localparam int TRtp = 2;
@@ -588,12 +588,12 @@ module ilo_sched_tb
   endfunction
 
   function automatic longint col_from(int b);
-    return last_act[b] + TRcd;
+    return last_act[b] + t_rcd;
   endfunction
 
   function automatic longint pre_from(int b);
     longint t;
-    t = last_act[b] + TRas;
+    t = last_act[b] + t_ras;
     if (last_rd[b] + TRtp > t) t = last_rd[b] + TRtp;
     if (last_wr[b] + TWr > t) t = last_wr[b] + TWr;
     return t;
@@ -1004,6 +1004,41 @@ module ilo_sched_tb
             ));
   endtask
 
+  // An aged read and an aged write to other rows of one bank, with t_ras below
+  // t_rcd, so a precharge is legal before the column command of the row just
+  // opened. The write ages a little before or after the read, on a new bank
+  // each round, so that the activate of one meets the claim of the other.
+  // Both must be served in every round.
+  task automatic test_aged_pair_tras();
+    int miss_rd, miss_wr;
+    longint rd_wait, wr_wait;
+    idle_on = 1'b0;
+    timed = 1'b1;
+    t_rcd = 9;
+    t_ras = 2;
+    cfg.rd_age_limit = 10'd40;
+    for (int round = 0; round < 12; round++) begin
+      int bank = round % NumBanks;
+      cfg.wr_age_limit = 10'(34 + round);
+      open_row(bank, 1);
+
+      // A read hit every other cycle keeps the bank on row 1
+      for (int i = 0; i < 10; i++) push(OP_READ, make_line(bank, 1, i % 15), 1'b1, 2 * i);
+      miss_rd = ops.size() + 10;
+      push(OP_READ, make_line(bank, 2, 0), 1'b1, 19);
+      miss_wr = miss_rd + 1;
+      push(OP_WRITE, make_line(bank, 3, 0), 1'b1, 20);
+      for (int i = 10; i < 100; i++) push(OP_READ, make_line(bank, 1, i % 15), 1'b1, 2 * i + 2);
+      drain(3000);
+      rd_wait = issue_of(miss_rd) < 0 ? -1 : issue_of(miss_rd) - ops[miss_rd].enq_cycle;
+      wr_wait = issue_of(miss_wr) < 0 ? -1 : issue_of(miss_wr) - ops[miss_wr].enq_cycle;
+      if (rd_wait < 0 || rd_wait > 40 + 90)
+        error($sformatf("round %0d: aged read miss waited %0d cycles", round, rd_wait));
+      if (wr_wait < 0 || wr_wait > 40 + 90)
+        error($sformatf("round %0d: aged write miss waited %0d cycles", round, wr_wait));
+    end
+  endtask
+
   // Reads to every bank but the last, one per cycle, for the drain tests
   task automatic read_stream(int count, int start_delay);
     for (int i = 0; i < count; i++) begin
@@ -1275,6 +1310,7 @@ module ilo_sched_tb
       "age_order": test_age_order();
       "aged_miss": test_aged_miss();
       "aged_pair": test_aged_pair();
+      "aged_pair_tras": test_aged_pair_tras();
       "drain_mark": test_drain_mark();
       "drain_wait": test_drain_wait();
       "merge_fill": test_merge_fill();
