@@ -78,7 +78,7 @@ TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_a
                     small:reset_alert_init:2
 TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
                       large:alert_wpe_refresh:$(s))
-TB_KNOWN_SCHED   := $(foreach s,1 2,large:tras_short:$(s) small:tras_short:$(s))
+TB_KNOWN_SCHED   :=
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still

@@ -220,8 +220,7 @@ pass two flops in one edge, which made the earlier netlist run hang.
 ## Release
 
 No release is made. Release 1.0 needs what the present tree does not
-have: the failing tests of the known-issues list fixed (among them a
-scheduler hang with `t_ras` below `t_rcd`), then on the frozen RTL
+have: the failing tests of the known-issues list fixed, then on the frozen RTL
 `make synth` and `make netlist-check` again, budgets written by
 `make pnr-budgets` with the split, and every unit laid out against them so
 that `make pnr` passes. `make model` was last run on the RTL before the
@@ -239,18 +238,6 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `tras_short` (both builds, seeds 1 and 2), a hang: with `t_ras` below
-  `t_rcd` (t_rcd 9, t_ras 2) an aged read and an aged write to different
-  rows of one bank close each other's row before either column command
-  goes, and a read stays unanswered (`make tb-run TB_B=small
-  TB_T=tras_short TB_S=2`: a read accepted at cycle 12,907 is not answered
-  3,000 cycles later). The aged claim of a bank is released in the cycle
-  after its activate, and in that cycle the other aged entry may still pick
-  a precharge. Masking every precharge of a row opened under a claim until
-  its first column command was tried, and starved the patrol scrubber under
-  partial-write traffic beside the drain-timer change (`scrub_traffic` seed
-  2: 32 scrubs in 12,000 cycles against at least 93), so it is not in the
-  tree. A release blocker.
 - `fatal_assert_replay` (both builds, seeds 1 and 2): ALERT_FATAL 2 with the
   replay of the last owed write failing. No design assertion fires and every
   burst is answered, but the test also requires a burst still owed an answer
