@@ -312,7 +312,8 @@ LATENCY    28:24  ``WPE_LAT``      6     5
 All of these registers are RWL. A new value applies to spacings that start
 after the write, and a spacing already running keeps the value it started
 with. The hardware does not check the values. ``RL`` and ``WL`` must be 2 to
-31, and every spacing at least 1.
+31, and every spacing at least 1, in any combination (``T_RAS`` below
+``T_RCD``, for example).
 
 ``T_REFI`` has a floor below which refresh cannot keep up, and smaller values
 are forbidden. In per-bank mode a bank comes due every ``T_REFI >>
