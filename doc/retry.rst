@@ -343,9 +343,10 @@ Test               Stimulus
                    stack runs a per-bank refresh of the bank of the oldest
                    owed command, and the first replay must still come within
                    64 cycles. The refresh goes to the bank of the youngest
-                   owed command from the sequencer port as the replay
+                   owed command from the refresh port as the replay
                    starts, and once that command is the oldest owed one a
-                   precharge of another open bank fails command parity.
+                   precharge of another open bank, also from the refresh
+                   port, fails command parity.
 ``alert_wpe``      a write fails write parity and a column command between
                    it and its resend fails command parity, so the resend is
                    dropped behind younger owed commands and must replay
@@ -366,7 +367,7 @@ registers, where we have not traced which cycles that change saved). Nearly ever
 there needs its own activate after the precharge-all, and the engine sends
 one command per cycle, so two cycles per command is the bound. In
 ``alert_refresh`` the first replay comes 39 cycles after the alert, whose
-recovery restarted 25 cycles after the stack began refreshing the bank of
+recovery restarted 31 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
 
 Implementation cost

@@ -91,6 +91,47 @@ normally while the sequencer waits and after the initialization is abandoned.
 A PC that never finished its catch-up is never refreshed until reset.
 ``init_done_o`` still waits for every PC and still opens the AXI ports.
 
+Alerts during an operation
+--------------------------
+
+The issue stage grants the sequencer nothing from an alert on a PC to the end
+of that PC's recovery (see the issue stage document). Commands of ours that
+the stack dropped before the alert arrived are lost, though, and the recovery
+closes every bank and its replays may open some again. So an alert on a PC
+whose step is one of the following sends it to ``STEP_REDO``, a PREA, and
+then back to the step in ``resume_q``:
+
+=========================== ============================================
+Step at the alert           Resumes at
+=========================== ============================================
+``STEP_REFAB``              ``STEP_REFAB``, with the whole catch-up again
+``STEP_MR_TABLE``           the same mode register
+``STEP_MR_SINGLE``          ``STEP_MR_SINGLE``
+``STEP_ACT``, ``STEP_RD``,  ``STEP_ACT``
+``STEP_REOPEN``
+=========================== ============================================
+
+An alert from ``SEQ_TRAIN_CLOSE`` to the acknowledge (the cycle of the
+acknowledge included) sets ``reclose_q`` of its PC. The closing PREA of the
+training may have been dropped, and while the request is held the recovery
+waits, so its replays come during the alignment. The alignment of that PC
+then starts in ``STEP_REDO`` as well, so that its ACT finds bank 0 closed.
+
+Mode-register writes and reads that the stack dropped are in the command
+window and the retry engine replays them, so the table continues at its
+current index and a read on the PHY is not sent again. The alignment RD
+therefore never goes to a bank that the recovery closed. In the other steps
+nothing needs redoing, because the recovery sends its own clearing write
+and precharge-all. An alert during the alignment itself also marks the
+result bad (``align_bad_q``).
+
+For example, say a REFPB fails command parity while the training request
+waits, the PHY acknowledges at once and the alert arrives when the step has
+just been set to ``STEP_ACT``. The ACT is not granted in the alert cycle, so
+the PC goes to ``STEP_REDO``. Its PREA waits until the retry engine is idle,
+after the recovery's clearing write and precharge-all, and the ACT and RD
+follow. The alignment is reported as failed and software retrains.
+
 Reads in flight
 ---------------
 
@@ -209,7 +250,11 @@ on both builds:
 - the request length on a time-out for every ``REF_POSTPONE`` from 0 to 8,
 - the two per-PC levels against the clearing write and the closing PREA
   of the initialization on the PHY, with each PC in turn held in its
-  clearing write.
+  clearing write,
+- the redo after an alert in the catch-up, between the alignment ACT and RD,
+  before a mode-register write, and in the training wait and the training
+  request (only on the PC of the alert), and a recovery of 2,000 cycles that
+  ends without a time-out.
 
 The top-level tests of retraining (every delay found under traffic, reset in
 mid-training and the training time-out) belong to the maintenance group of

@@ -74,7 +74,7 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2
 TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
-                      large:reset_alert_init:$(s) large:train_alert_seq:$(s) small:train_alert_seq:$(s)) \
+                      large:reset_alert_init:$(s)) \
                     small:reset_alert_init:2
 TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
                       large:alert_wpe_refresh:$(s))

@@ -49,8 +49,9 @@ module ilo_cmd_issue
     input  logic                          win_room_i,
     // Training: nothing may reach the PHY, whatever its source
     input  logic                          issue_hold_i,
-    // Alert on the pins this cycle
+    // Alert on the pins this cycle, and an alert recovery under way
     input  logic                          alert_i,
+    input  logic                          recovery_busy_i,
     // Legal next cycle, from ilo_timing
     input  logic           [NumBanks-1:0] act_legal_i,
     input  logic           [NumBanks-1:0] pre_legal_i,
@@ -197,7 +198,7 @@ module ilo_cmd_issue
     req_valid[ReqRetry]        = rty_valid_i;
     req_valid[ReqRefPreUrgent] = ref_pre_valid_i && ref_pre_urgent_i;
     req_valid[ReqRefUrgent]    = ref_valid_i && ref_urgent_i;
-    req_valid[ReqSeq]          = seq_valid_i;
+    req_valid[ReqSeq]          = seq_valid_i && !recovery_busy_i;
     req_valid[ReqCol]          = col_pick_i.valid;
     req_valid[ReqAct]          = act_pick_i.valid;
     req_valid[ReqPre]          = pre_pick_i.valid;
@@ -357,10 +358,13 @@ module ilo_cmd_issue
     end
   end
 
-  // A refresh or its precharge granted in the cycle of an alert would reach
-  // the stack after the alert, so it is dropped here, at the slot register,
-  // and stays requested. The alert comes straight from the pins, so it must
-  // not reach the grant order, the pick blocks or the picks behind them.
+  // A refresh, its precharge or a sequencer command granted in the cycle of an
+  // alert would reach the stack after the alert, so it is dropped here, at the
+  // slot register, and stays requested. The alert comes straight from the
+  // pins, so it must not reach the grant order, the pick blocks or the picks
+  // behind them. From the next cycle the recovery keeps the sequencer out
+  // until its replays are done, because the sequencer knows nothing of the
+  // commands the stack dropped or of the banks the recovery closed.
   logic [NumReq-1:0] gnt_slot;
 
   always_comb begin
@@ -368,6 +372,7 @@ module ilo_cmd_issue
     if (alert_i) begin
       gnt_slot[ReqRefPreUrgent] = 1'b0;
       gnt_slot[ReqRefUrgent]    = 1'b0;
+      gnt_slot[ReqSeq]          = 1'b0;
       gnt_slot[ReqRefPre]       = 1'b0;
       gnt_slot[ReqRef]          = 1'b0;
     end
@@ -376,7 +381,7 @@ module ilo_cmd_issue
   assign rty_gnt_o     = gnt[ReqRetry];
   assign ref_pre_gnt_o = gnt_slot[ReqRefPreUrgent] || gnt_slot[ReqRefPre];
   assign ref_gnt_o     = gnt_slot[ReqRefUrgent] || gnt_slot[ReqRef];
-  assign seq_gnt_o     = gnt[ReqSeq];
+  assign seq_gnt_o     = gnt_slot[ReqSeq];
   assign col_gnt_o     = gnt[ReqCol];
   assign act_gnt_o     = gnt[ReqAct];
   assign pre_gnt_o     = gnt[ReqPre];
@@ -485,8 +490,11 @@ module ilo_cmd_issue
   `ILO_ASSERT(col_issue_aligned, col_issue_q.valid |-> slots_q[SLOT_COL].valid)
   `ILO_ASSERT(col_issue_kind,
               col_issue_q.valid |-> (col_issue_q.write == (slots_q[SLOT_COL].cmd == CMD_WR)))
-  // The sequencer may withdraw a command that was never granted, but never change it
-  `ILO_ASSERT(seq_cmd_held, $past(seq_valid_i && !seq_gnt_o) && seq_valid_i |-> $stable(seq_cmd_i))
+  // The sequencer may withdraw a command that was never granted, but changes
+  // it only after an alert
+  `ILO_ASSERT(seq_cmd_held,
+              $past(seq_valid_i && !seq_gnt_o && !alert_i) && seq_valid_i |-> $stable(seq_cmd_i))
+  `ILO_ASSERT(seq_not_in_recovery, seq_gnt_o |-> !alert_i && !recovery_busy_i)
   `ILO_ASSERT(hold_empties_slots, $past(issue_hold_i) |-> (slots_q == '0))
   `ILO_ASSERT(
       no_refresh_after_alert,

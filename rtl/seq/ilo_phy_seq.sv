@@ -6,7 +6,8 @@
 // drain, hold every issue stage through the training handshake and then
 // measure the delay again. Each pseudo-channel steps
 // through its own commands, which its issue stage grants when legal, and the
-// global state waits for the slowest.
+// global state waits for the slowest. An alert sends a pseudo-channel back
+// through a precharge-all to the step its dropped commands began.
 `include "ilo_assert.svh"
 
 module ilo_phy_seq
@@ -102,7 +103,8 @@ module ilo_phy_seq
     STEP_RD,
     STEP_REOPEN,
     STEP_WAIT_DATA,
-    STEP_CLOSE
+    STEP_CLOSE,
+    STEP_REDO
   } step_e;
 
   typedef logic [GRANT_WAIT_W-1:0] grant_wait_t;
@@ -149,6 +151,10 @@ module ilo_phy_seq
   grant_wait_t grant_wait_d[NUM_PC];
   logic [WAIT_W-1:0] rd_due_q[NUM_PC];
   logic [WAIT_W-1:0] rd_due_d[NUM_PC];
+  step_e resume_q[NUM_PC];
+  step_e resume_d[NUM_PC];
+  logic [NUM_PC-1:0] reclose_q;
+  logic [NUM_PC-1:0] reclose_d;
   logic [NUM_PC-1:0] cleared_q;
   logic [NUM_PC-1:0] cleared_d;
   logic [NUM_PC-1:0] refresh_on_q;
@@ -165,7 +171,7 @@ module ilo_phy_seq
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
       case (step_q[pc])
         STEP_CLEAR: seq_cmd_o[pc] = make_cmd(CMD_MRW, MR_CLEAR_ADDR, MR_CLEAR_DATA);
-        STEP_PREA, STEP_CLOSE: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
+        STEP_PREA, STEP_CLOSE, STEP_REDO: seq_cmd_o[pc] = make_cmd(CMD_PREA, '0, '0);
         STEP_REFAB: seq_cmd_o[pc] = make_cmd(CMD_REFAB, '0, '0);
         STEP_MR_TABLE:
         seq_cmd_o[pc] = make_cmd(CMD_MRW, mr_index_q[pc], mr_table_i[mr_index_q[pc]]);
@@ -248,6 +254,8 @@ module ilo_phy_seq
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
       step_d[pc] = step_q[pc];
       refs_left_d[pc] = refs_left_q[pc];
+      resume_d[pc] = resume_q[pc];
+      reclose_d[pc] = reclose_q[pc];
       cleared_d[pc] = cleared_q[pc];
       refresh_on_d[pc] = refresh_on_q[pc];
       mr_index_d[pc] = mr_index_q[pc];
@@ -330,6 +338,7 @@ module ilo_phy_seq
             if (state_q == SEQ_INIT) refresh_on_d[pc] = 1'b1;
           end
         end
+        STEP_REDO: if (fire[pc]) step_d[pc] = resume_q[pc];
         STEP_DONE: ;
         default:   ;
       endcase
@@ -338,6 +347,35 @@ module ilo_phy_seq
       if (state_q inside {SEQ_INIT, SEQ_ALIGN} && phy_alert_i[pc].valid &&
           step_q[pc] inside {STEP_ACT, STEP_RD, STEP_REOPEN, STEP_WAIT_DATA}) begin
         align_bad_d[pc] = 1'b1;
+      end
+
+      // Redo after an alert. The stack may have dropped our last commands, the
+      // recovery closes every bank and its replays may open some again, so we
+      // precharge all once the recovery is over and go back to where the
+      // dropped commands began. Dropped mode-register writes and reads are in
+      // the retry window and replayed there, and the issue stage grants us
+      // nothing from the alert to the end of the recovery, so no fire meets
+      // the alert.
+      if (phy_alert_i[pc].valid && step_q[pc] == STEP_REFAB) begin
+        step_d[pc] = STEP_REDO;
+        resume_d[pc] = STEP_REFAB;
+        refs_left_d[pc] = sched_cfg_i.ref_postpone;
+      end
+      if (phy_alert_i[pc].valid && step_q[pc] inside {STEP_MR_TABLE, STEP_MR_SINGLE}) begin
+        step_d[pc]   = STEP_REDO;
+        resume_d[pc] = step_q[pc];
+      end
+      if (phy_alert_i[pc].valid && step_q[pc] inside {STEP_ACT, STEP_RD, STEP_REOPEN}) begin
+        step_d[pc]   = STEP_REDO;
+        resume_d[pc] = STEP_ACT;
+      end
+
+      // An alert from the close of a training to its acknowledge may have
+      // dropped that precharge-all, and the replays of its recovery may open
+      // banks again, so the alignment then starts with a precharge-all too
+      if (phy_alert_i[pc].valid &&
+          state_q inside {SEQ_TRAIN_CLOSE, SEQ_TRAIN_WAIT, SEQ_TRAIN_HOLD, SEQ_TRAIN_REQ}) begin
+        reclose_d[pc] = 1'b1;
       end
 
       // Phase starts
@@ -352,9 +390,12 @@ module ilo_phy_seq
         step_d[pc] = mrw_pc_mask_i[pc] ? STEP_PREA : STEP_DONE;
       end else if (state_q == SEQ_READY && train_req_i) begin
         step_d[pc] = STEP_PREA;
+        reclose_d[pc] = 1'b0;
       end
       if (state_q == SEQ_TRAIN_REQ && phy_train_ack_i) begin
-        step_d[pc] = STEP_ACT;
+        step_d[pc] = (reclose_q[pc] || phy_alert_i[pc].valid) ? STEP_REDO : STEP_ACT;
+        resume_d[pc] = STEP_ACT;
+        reclose_d[pc] = 1'b0;
         aligned_d[pc] = 1'b0;
         align_bad_d[pc] = 1'b0;
       end
@@ -520,6 +561,8 @@ module ilo_phy_seq
         align_bad_q[pc] <= 1'b0;
         grant_wait_q[pc] <= '0;
         rd_due_q[pc] <= '0;
+        resume_q[pc] <= STEP_DONE;
+        reclose_q[pc] <= 1'b0;
         cleared_q[pc] <= 1'b0;
         refresh_on_q[pc] <= 1'b0;
       end else begin
@@ -532,6 +575,8 @@ module ilo_phy_seq
         align_bad_q[pc] <= align_bad_d[pc];
         grant_wait_q[pc] <= grant_wait_d[pc];
         rd_due_q[pc] <= rd_due_d[pc];
+        resume_q[pc] <= resume_d[pc];
+        reclose_q[pc] <= reclose_d[pc];
         cleared_q[pc] <= cleared_d[pc];
         refresh_on_q[pc] <= refresh_on_d[pc];
       end
@@ -564,14 +609,15 @@ module ilo_phy_seq
   assign ref_hold_o = {NUM_PC{busy_o && !training}};
   assign issue_hold_o = {NUM_PC{state_q inside {SEQ_TRAIN_HOLD, SEQ_TRAIN_REQ}}};
 
-  // Command handshake with the issue stages. Only a time-out or a closed
-  // alignment bank withdraws a command.
+  // Command handshake with the issue stages. Only a time-out, a closed
+  // alignment bank or an alert withdraws a command.
   logic [NUM_PC-1:0] may_withdraw;
   logic [NUM_PC-1:0] waiting;
 
   always_comb begin
     for (int unsigned pc = 0; pc < NUM_PC; pc++) begin
-      may_withdraw[pc] = grant_timeout || bank0_closed[pc] || (&grant_wait_d[pc]);
+      may_withdraw[pc] = grant_timeout || bank0_closed[pc] || (&grant_wait_d[pc]) ||
+          phy_alert_i[pc].valid;
     end
   end
   assign waiting = seq_valid_o & ~seq_gnt_i & ~may_withdraw;
@@ -586,6 +632,9 @@ module ilo_phy_seq
     `ILO_ASSERT(cleared_stays, pc_cleared_o[pc] |=> pc_cleared_o[pc])
     `ILO_ASSERT(refresh_on_stays, pc_refresh_on_o[pc] |=> pc_refresh_on_o[pc])
     `ILO_ASSERT(refresh_after_clear, pc_refresh_on_o[pc] |-> pc_cleared_o[pc])
+    `ILO_ASSERT(redo_resumes,
+                step_q[pc] == STEP_REDO |->
+                resume_q[pc] inside {STEP_REFAB, STEP_MR_TABLE, STEP_MR_SINGLE, STEP_ACT})
   end
 
   // Bus ownership and PHY handshakes
@@ -614,6 +663,8 @@ module ilo_phy_seq
   `ILO_COVER(alignment_reopened, state_q == SEQ_ALIGN && bank0_closed[0] && step_q[0] == STEP_RD)
   `ILO_COVER(request_retried, state_q == SEQ_TRAIN_HOLD && !rise_ok)
   `ILO_COVER(grant_timed_out, grant_timeout)
+  `ILO_COVER(step_redone, step_q[0] == STEP_REDO && fire[0])
+  `ILO_COVER(alignment_reclosed, state_q == SEQ_TRAIN_REQ && phy_train_ack_i && (|reclose_q))
   `ILO_COVER(refresh_on_before_init_done, pc_refresh_on_o[0] && !init_done_o)
 
 endmodule

@@ -460,6 +460,7 @@ module ilo_channel
       .win_room_i      (win_room),
       .issue_hold_i    (issue_hold_i),
       .alert_i         (phy_alert_i.valid),
+      .recovery_busy_i (rty_busy),
       .act_legal_i     (act_legal),
       .pre_legal_i     (pre_legal),
       .rd_legal_i      (rd_legal),

@@ -178,6 +178,42 @@ module tb_issue
       .ref_gnt_i       (ref_gnt)
   );
 
+  // Refresh-port requests of the alert_refresh test. Each is offered in place
+  // of the refresh manager's, which waits meanwhile, and like the refresh
+  // manager's it is held back while the recovery blocks refresh.
+  phy_cmd_t inj_ref = '0;
+  phy_cmd_t inj_pre = '0;
+  logic issue_ref_pre_valid, issue_ref_pre_urgent, issue_ref_pre_gnt;
+  logic issue_ref_valid, issue_ref_urgent, issue_ref_gnt;
+  phy_cmd_t issue_ref_pre_cmd, issue_ref_cmd;
+
+  always_comb begin
+    issue_ref_pre_valid  = ref_pre_valid;
+    issue_ref_pre_urgent = ref_pre_urgent;
+    issue_ref_pre_cmd    = ref_pre_cmd;
+    issue_ref_valid      = ref_valid;
+    issue_ref_urgent     = ref_urgent;
+    issue_ref_cmd        = ref_cmd;
+    if (inj_pre.valid) begin
+      issue_ref_pre_valid  = !recovery_block;
+      issue_ref_pre_urgent = 1'b0;
+      issue_ref_pre_cmd    = inj_pre;
+    end
+    if (inj_ref.valid) begin
+      issue_ref_valid  = !recovery_block;
+      issue_ref_urgent = 1'b0;
+      issue_ref_cmd    = inj_ref;
+    end
+  end
+
+  assign ref_pre_gnt = issue_ref_pre_gnt && !inj_pre.valid;
+  assign ref_gnt     = issue_ref_gnt && !inj_ref.valid;
+
+  always @(posedge clk) begin
+    if (inj_pre.valid && issue_ref_pre_gnt) inj_pre.valid <= 1'b0;
+    if (inj_ref.valid && issue_ref_gnt) inj_ref.valid <= 1'b0;
+  end
+
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
   ) u_cmd_issue (
@@ -189,14 +225,14 @@ module tb_issue
       .act_gnt_o       (act_gnt),
       .pre_pick_i      (pre_pick),
       .pre_gnt_o       (pre_gnt),
-      .ref_pre_valid_i (ref_pre_valid),
-      .ref_pre_urgent_i(ref_pre_urgent),
-      .ref_pre_i       (ref_pre_cmd),
-      .ref_pre_gnt_o   (ref_pre_gnt),
-      .ref_valid_i     (ref_valid),
-      .ref_urgent_i    (ref_urgent),
-      .ref_cmd_i       (ref_cmd),
-      .ref_gnt_o       (ref_gnt),
+      .ref_pre_valid_i (issue_ref_pre_valid),
+      .ref_pre_urgent_i(issue_ref_pre_urgent),
+      .ref_pre_i       (issue_ref_pre_cmd),
+      .ref_pre_gnt_o   (issue_ref_pre_gnt),
+      .ref_valid_i     (issue_ref_valid),
+      .ref_urgent_i    (issue_ref_urgent),
+      .ref_cmd_i       (issue_ref_cmd),
+      .ref_gnt_o       (issue_ref_gnt),
       .seq_valid_i     (seq_valid),
       .seq_cmd_i       (seq_cmd),
       .seq_gnt_o       (seq_gnt),
@@ -207,6 +243,7 @@ module tb_issue
       .win_room_i      (win_room),
       .issue_hold_i    (1'b0),
       .alert_i         (phy_alert.valid),
+      .recovery_busy_i (rty_busy),
       .act_legal_i     (act_legal),
       .pre_legal_i     (pre_legal),
       .rd_legal_i      (rd_legal),
@@ -859,6 +896,7 @@ module tb_issue
   logic r_ref_valid, r_ref_urgent, r_ref_gnt;
   phy_cmd_t r_ref_pre, r_ref_cmd, r_seq_cmd, r_rty_cmd;
   logic r_seq_valid, r_seq_gnt, r_rty_valid, r_rty_gnt, r_room;
+  logic r_alert, r_recovery;
   col_issue_t r_rty_col, r_col_now, r_col_issue;
   logic [NumBanks-1:0] r_act_legal, r_pre_legal, r_rd_legal, r_wr_legal, r_refpb_legal;
   logic r_prea_legal, r_refab_legal, r_mrw_legal, r_clear_legal;
@@ -893,7 +931,8 @@ module tb_issue
       .rty_col_i       (r_rty_col),
       .rty_gnt_o       (r_rty_gnt),
       .win_room_i      (r_room),
-      .alert_i         (1'b0),
+      .alert_i         (r_alert),
+      .recovery_busy_i (r_recovery),
       .act_legal_i     (r_act_legal),
       .pre_legal_i     (r_pre_legal),
       .rd_legal_i      (r_rd_legal),
@@ -983,6 +1022,8 @@ module tb_issue
     r_rty_cmd   <= rty_cmd_r;
     r_rty_col   <= rty_col_r;
     r_room      <= ($urandom_range(7) != 0);
+    r_alert     <= ($urandom_range(7) == 0);
+    r_recovery  <= ($urandom_range(3) == 0);
     for (int b = 0; b < NumBanks; b++) begin
       r_act_legal[b]   <= ($urandom_range(3) != 0);
       r_pre_legal[b]   <= ($urandom_range(3) != 0);
@@ -1083,6 +1124,7 @@ module tb_issue
   always @(negedge clk) begin
     request_t req[9];
     bit got[9];
+    bit kept[9];
 
     // Slots granted in the cycle before
     if (rst_n && cycle > 2) begin
@@ -1121,6 +1163,8 @@ module tb_issue
         if (req[i].checked && !legal_now(req[i].cmd)) req[i].valid = 0;
         if (slot_class(req[i].cmd.cmd) >= 2 && !r_room && i != 0) req[i].valid = 0;
       end
+      // No sequencer command while a recovery runs
+      if (r_recovery) req[3].valid = 0;
       // Sources ahead of the pickers only under the blocks of the cycle before
       if (!m_all_q) begin
         req[0].valid = 0;
@@ -1151,16 +1195,20 @@ module tb_issue
           r_ref_pre_gnt && !r_ref_pre_urgent,
           r_ref_gnt && !r_ref_urgent
       };
+      // In the cycle of an alert the refresh and sequencer grants are dropped
+      // at the slot register, and they still keep later requests out
       for (int i = 0; i < 9; i++) begin
-        if (got[i] != req[i].gnt)
-          tb_fail($sformatf("request %0d grant %0d, expected %0d", i, got[i], req[i].gnt));
+        kept[i] = req[i].gnt && !(r_alert && i inside {1, 2, 3, 7, 8});
+        if (got[i] != kept[i])
+          tb_fail($sformatf("request %0d grant %0d, expected %0d (alert %0d)", i, got[i], kept[i],
+                            r_alert));
         if (req[i].gnt) r_grants++;
         else if (req[i].valid) r_refusals++;
       end
 
       for (int s = 0; s < NUM_SLOTS; s++) r_expect[s] = '0;
       for (int i = 0; i < 9; i++) begin
-        if (req[i].gnt) begin
+        if (kept[i]) begin
           phy_cmd_t c;
           c = '0;
           c.valid = 1;
@@ -1502,12 +1550,14 @@ module tb_issue
 
   // Design review finding 10: the stack is running a per-bank refresh of the
   // bank of the oldest owed command when an alert comes. A first alert makes
-  // column commands owed. As its replay starts, the sequencer port sends a
+  // column commands owed. As its replay starts, the refresh port sends a
   // per-bank refresh to the closed bank of the youngest owed command, which
   // no other owed command uses. Once that command is the oldest owed one and
-  // waits for its bank, a precharge of another open bank fails command
-  // parity, so the recovery restarts with the refresh still running.
-  // Sequencer requests change at the falling edge, away from the grants.
+  // waits for its bank, a precharge of another open bank from the refresh
+  // port fails command parity, so the recovery restarts with the refresh
+  // still running. The sequencer port cannot serve here, because the issue
+  // stage grants it nothing during a recovery. Requests change at the falling
+  // edge, away from the grants.
   int unsigned refresh_case_replay = 0;
   longint      refresh_case_gap = 0;
 
@@ -1565,7 +1615,7 @@ module tb_issue
       @(negedge clk);
       target = youngest_owed_bank();
       if (target >= 0 && target != int'(u_retry.cur_cmd_q.bank) % NumBanks) begin
-        init_list.push_back(make_refpb(target));
+        inj_ref = make_refpb(target);
         limit = cycle + 60;
         do @(posedge clk);
         while (!(slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB &&
@@ -1573,16 +1623,16 @@ module tb_issue
         ref_at = cycle;
         @(negedge clk);
         if (ref_at >= limit) begin
-          init_list.delete();
+          inj_ref = '0;
         end else begin
           // Wait until the refreshed bank's command is the oldest owed one
           limit = ref_at + longint'(timing.t_rfc_pb) - 24;
           do @(negedge clk);
-          while (!(u_retry.cur_valid_q && u_retry.cur_col_q && !seq_busy &&
+          while (!(u_retry.cur_valid_q && u_retry.cur_col_q && !inj_ref.valid &&
                    int'(u_retry.cur_cmd_q.bank) % NumBanks == target) && cycle < limit);
           victim = open_bank_other(target);
           if (cycle < limit && victim >= 0) begin
-            init_list.push_back(make_pre(victim));
+            inj_pre = make_pre(victim);
             u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_PRE, cmd: int'(CMD_PRE)});
             alerts_before = u_checker.alerts;
             limit = cycle + 40;
@@ -1600,7 +1650,7 @@ module tb_issue
               reached = 1;
             end else begin
               @(negedge clk);
-              init_list.delete();
+              inj_pre = '0;
               u_checker.faults.delete();
             end
           end

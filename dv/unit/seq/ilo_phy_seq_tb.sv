@@ -841,6 +841,144 @@ module ilo_phy_seq_tb;
     reset_and_init("init after the level checks");
   endtask
 
+  // An alert while a step waits: the PC precharges all once the recovery is
+  // over and goes back to where its dropped commands began
+  task automatic alert_in_step(int pc, string step, int hold);
+    while (u_seq.step_q[pc].name() != step) @(negedge clk);
+    phy_alert[pc].valid = 1'b1;
+    recovery[pc] = 1'b1;
+    @(posedge clk);
+    #1;
+    phy_alert[pc].valid = 1'b0;
+    wait_cycles(hold);
+    #1;
+    recovery[pc] = 1'b0;
+  endtask
+
+  task automatic test_alert_redo();
+    phy_cmd_t expected[$];
+    string train_alert_states[$] = '{"SEQ_TRAIN_WAIT", "SEQ_TRAIN_REQ"};
+    int pc;
+    pc = NUM_PC - 1;
+
+    // In the catch-up, after three REFABs: all nine again after a PREA
+    rst_n = 1'b0;
+    wait_cycles(3);
+    clear_logs();
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+        wait_for(init_done, 4000, "init with an alert in the catch-up");
+      end
+      begin
+        while (u_seq.refs_left_q[pc] != 4'd5 || u_seq.step_q[pc].name() != "STEP_REFAB") begin
+          @(negedge clk);
+        end
+        alert_in_step(pc, "STEP_REFAB", 20);
+      end
+    join
+    expected.delete();
+    for (int i = 0; i < 2 + 3; i++) expected.push_back(init_expected(i, 8));
+    expected.push_back(make_cmd(CMD_PREA, 0, 0));
+    for (int i = 2; i < 2 + 8 + 1 + 16 + 3; i++) expected.push_back(init_expected(i, 8));
+    check_log(pc, expected, "alert in the catch-up");
+    check(pc_refresh_on[pc] && refresh_on_at[pc] == last_refab[pc], $sformatf(
+          "refresh on from %0d after the redone catch-up, closing PREA at %0d", refresh_on_at[pc],
+          last_refab[pc]));
+    clear_logs();
+
+    // Between the alignment ACT and RD: PREA, ACT and RD again, and the
+    // alignment fails
+    for (int p = 0; p < NUM_PC; p++) phy_delay[p] = 2;
+    fork
+      retrain(2000);
+      begin
+        while (u_seq.state_q.name() != "SEQ_ALIGN") @(negedge clk);
+        alert_in_step(pc, "STEP_RD", 12);
+      end
+    join
+    check(end_fail && !end_written, "alert before the alignment RD fails the alignment");
+    check_log(pc, '{align_cmd(CMD_PREA), align_cmd(CMD_ACT), align_cmd(CMD_PREA),
+                    align_cmd(CMD_ACT), align_cmd(CMD_RD), align_cmd(CMD_PREA)},
+              "alert between ACT and RD");
+    clear_logs();
+
+    // Before the request rises and while it is held: the alignment starts
+    // with a PREA of its own, and only on the PC of the alert
+    foreach (train_alert_states[i]) begin
+      ref_owed = '1;
+      fork
+        retrain(2000);
+        begin
+          while (u_seq.state_q.name() != train_alert_states[i]) @(negedge clk);
+          phy_alert[pc].valid = 1'b1;
+          recovery[pc] = 1'b1;
+          @(posedge clk);
+          #1;
+          phy_alert[pc].valid = 1'b0;
+          ref_owed = '0;
+          wait_cycles(10);
+          #1;
+          recovery[pc] = 1'b0;
+        end
+        begin
+          while (u_seq.state_q.name() != "SEQ_TRAIN_WAIT") @(negedge clk);
+          wait_cycles(6);
+          #1;
+          ref_owed = '0;
+        end
+      join
+      check(end_written && !end_fail, $sformatf("alert in %s, alignment written",
+                                                train_alert_states[i]));
+      check_log(pc, '{align_cmd(CMD_PREA), align_cmd(CMD_PREA), align_cmd(CMD_ACT),
+                      align_cmd(CMD_RD), align_cmd(CMD_PREA)},
+                $sformatf("alert in %s", train_alert_states[i]));
+      for (int other = 0; other < pc; other++) begin
+        check_log(other, '{align_cmd(CMD_PREA), align_cmd(CMD_ACT), align_cmd(CMD_RD),
+                           align_cmd(CMD_PREA)}, $sformatf("other PC, alert in %s",
+                                                           train_alert_states[i]));
+      end
+      clear_logs();
+    end
+
+    // A mode-register write that waits for its grant: PREA before it again
+    mrw_addr = 4'd6;
+    mrw_data = 8'h33;
+    mrw_pc_mask = '1;
+    fork
+      begin
+        @(negedge clk);
+        mrw_req = 1'b1;
+        wait_for(mrw_done, 400, "MRW with an alert");
+        @(posedge clk);
+        #1;
+        mrw_req = 1'b0;
+      end
+      alert_in_step(pc, "STEP_MR_SINGLE", 30);
+    join
+    check(!seq_timeout, "MRW after an alert ends normally");
+    check_log(pc, '{align_cmd(CMD_PREA), align_cmd(CMD_PREA), make_cmd(CMD_MRW, 6, 'h33)},
+              "alert before the MRW");
+    clear_logs();
+
+    // Nothing is granted while the recovery runs, so a long one still ends
+    // the operation without a time-out
+    fork
+      begin
+        @(negedge clk);
+        mrw_req = 1'b1;
+        wait_for(mrw_done, 3000, "MRW after a long recovery");
+        @(posedge clk);
+        #1;
+        mrw_req = 1'b0;
+      end
+      alert_in_step(0, "STEP_MR_SINGLE", 2000);
+    join
+    check(!seq_timeout, "MRW after a long recovery ends normally");
+    clear_logs();
+  endtask
+
   initial begin
     timing = '0;
     timing.rl = 5'(RL);
@@ -873,6 +1011,7 @@ module ilo_phy_seq_tb;
     test_request_timeout(2, 37);
     for (int postpone = 0; postpone <= 8; postpone++) test_request_timeout(postpone, 61);
     test_pc_levels();
+    test_alert_redo();
     test_ack_stuck();
     test_grant_timeout();
     test_reset_mid_training();

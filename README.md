@@ -134,7 +134,7 @@ replays 33 owed column commands in 65 cycles (69 before the retry engine
 looked up banks through the slot registers, 62 before the pick blocks of
 the issue stage were registered), and its run `alert_refresh` measures 39
 cycles from the alert to the first replay when the stack is
-refreshing the bank of the oldest owed command (refresh 25 cycles before
+refreshing the bank of the oldest owed command (refresh 31 cycles before
 the alert, target 64).
 
 Coverage of the shipped RTL from `make coverage` (every run of `make test`
@@ -156,8 +156,8 @@ Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
 setup uncertainty, before placement; `doc/synthesis.rst`). These figures
 are of the RTL before the present round of fixes (retry window, refresh
-holds, sequencer levels, front end after a fatal error, dead-pin writes,
-drain timer) and have not been measured again:
+holds, sequencer levels and redo, front end after a fatal error, dead-pin
+writes, drain timer) and have not been measured again:
 
 | figure | measured | target |
 |---|---|---|
@@ -282,14 +282,6 @@ Failing tests:
   command order the test checks after the reset is right on the small
   build. Whether the stack model or the test must allow a WR cut by a reset
   is not settled.
-- `train_alert_seq` (both builds, seeds 1 and 2; large seed 1 passes): a
-  sequencer command can go out between an alert and the recovery's
-  precharge-all, and the
-  sequencer does not learn that the stack dropped its alignment ACT, so a
-  RD can reach a closed bank. Keeping the sequencer out of the issue stage
-  from the alert to the end of the recovery, with a redo of the dropped
-  steps, made the test pass but stopped the issue-stage unit test
-  `alert_refresh` from reaching its refresh case, so it is not in the tree.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
