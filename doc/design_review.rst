@@ -109,7 +109,7 @@ First review
        reached by ``alert_refresh_owed`` on the large build, with a refresh
        that goes out during a recovery (first replay at most 57 cycles after
        the next alert), and by the issue-stage unit run ``alert_refresh``
-       (39 cycles). On the small build the test drops
+       (45 cycles). On the small build the test drops
        the read to that bank in 8 of 16 rounds, but the retry engine opens
        the bank two cycles after the first replayed activate, ahead of the
        refresh, so the case is not reached there and the run is a listed

@@ -360,14 +360,14 @@ replay comes 27 cycles after the alert (``make unit-issue``, ``alert``): the
 clearing write is on the PHY 3 cycles after the alert, the precharge-all
 waits for tRAS of the last activate before the freeze, and the first replay
 then needs tRP and tRCD. In ``replay_full`` 33 owed column commands replay in
-65 cycles (121 before the deeper look-ahead, 62 before the pick blocks of
+61 cycles (121 before the deeper look-ahead, 62 before the pick blocks of
 the issue stage were registered, where we have not found which cycles the
 registered blocks cost, and 69 before the bank lookup through the slot
 registers, where we have not traced which cycles that change saved). Nearly every owed command
 there needs its own activate after the precharge-all, and the engine sends
 one command per cycle, so two cycles per command is the bound. In
-``alert_refresh`` the first replay comes 39 cycles after the alert, whose
-recovery restarted 31 cycles after the stack began refreshing the bank of
+``alert_refresh`` the first replay comes 45 cycles after the alert, whose
+recovery restarted 25 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
 
 Implementation cost

@@ -991,11 +991,13 @@ module tb_issue
   endfunction
 
   cmd_e any_cmd[$] = '{CMD_PRE, CMD_PREA, CMD_ACT, CMD_RD, CMD_WR, CMD_REFPB, CMD_REFAB, CMD_MRW};
+  cmd_e no_refresh[$] = '{CMD_PRE, CMD_PREA, CMD_ACT, CMD_RD, CMD_WR, CMD_MRW};
 
   always @(posedge clk) begin
     bank_addr_t col_bank_r, act_bank_r, pre_bank_r;
     phy_cmd_t   rty_cmd_r;
     col_issue_t rty_col_r;
+    bit         alert_r;
     col_bank_r = rand_bank();
     act_bank_r = rand_bank();
     pre_bank_r = rand_bank();
@@ -1015,14 +1017,18 @@ module tb_issue
       r_seq_valid <= ($urandom_range(3) == 0);
       r_seq_cmd   <= rand_cmd(any_cmd);
     end
-    rty_cmd_r       = rand_cmd(any_cmd);
+    // The retry engine sends no refresh of its own, so none is drawn in the
+    // cycle of an alert, where it would break no_refresh_after_alert
+    alert_r         = ($urandom_range(7) == 0);
+    if (alert_r) rty_cmd_r = rand_cmd(no_refresh);
+    else rty_cmd_r = rand_cmd(any_cmd);
     rty_col_r       = col_issue_t'($urandom);
     rty_col_r.write = (rty_cmd_r.cmd == CMD_WR);
     r_rty_valid <= ($urandom_range(3) == 0);
     r_rty_cmd   <= rty_cmd_r;
     r_rty_col   <= rty_col_r;
     r_room      <= ($urandom_range(7) != 0);
-    r_alert     <= ($urandom_range(7) == 0);
+    r_alert     <= alert_r;
     r_recovery  <= ($urandom_range(3) == 0);
     for (int b = 0; b < NumBanks; b++) begin
       r_act_legal[b]   <= ($urandom_range(3) != 0);

@@ -130,11 +130,11 @@ when their rows must be opened again (large build, seed 1). Before the
 deeper bank look-ahead of the retry engine the same run gave 38 to 55
 cycles, with outliers of 100 and 173 cycles where a replay waited behind a
 refresh. The issue-stage unit test (`make unit-issue`, run `replay_full`)
-replays 33 owed column commands in 65 cycles (69 before the retry engine
+replays 33 owed column commands in 61 cycles (69 before the retry engine
 looked up banks through the slot registers, 62 before the pick blocks of
-the issue stage were registered), and its run `alert_refresh` measures 39
+the issue stage were registered), and its run `alert_refresh` measures 45
 cycles from the alert to the first replay when the stack is
-refreshing the bank of the oldest owed command (refresh 31 cycles before
+refreshing the bank of the oldest owed command (refresh 25 cycles before
 the alert, target 64).
 
 Coverage of the shipped RTL from `make coverage` (every run of `make test`
@@ -364,7 +364,7 @@ Targets and features:
   the RAM table of the plan. Both come out as `fakeregfile_32x46` tiles in
   `make synth`.
 - Replays to closed banks run at about half the column rate (33 owed column
-  commands in 65 cycles in `make unit-issue`), because the retry engine has
+  commands in 61 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
 - The retry proofs run with every spacing at one cycle, for command-parity
