@@ -254,9 +254,10 @@ Column and maintenance commands are granted only while the command window
 has room (``win_room``), because each of them needs a row there.
 
 The sequencer is kept out of alert recovery. A sequencer command granted in
-the cycle of an alert is dropped at the slot register and stays requested,
-like a refresh, and from the next cycle until the retry engine is idle again
-(``recovery_busy_i``, the engine's ``busy_o``) its request is ignored. Without
+the cycle of an alert is dropped at the slot register, like a refresh, and
+the sequencer sees no grant. From the next cycle until the retry engine is
+idle again (``recovery_busy_i``, the engine's ``busy_o``) its request is
+ignored. Without
 that a sequencer command could go out between the alert and the recovery's
 precharge-all. The sequencer, for its part, redoes the steps whose commands
 the stack may have dropped (see the PHY sequencer document). On a fatal PC the
@@ -410,9 +411,9 @@ hold it, and that the refresh manager's own count stays within
 A second issue stage in the same testbench takes random requests from every
 source, with random legality, window room, refresh claims, alerts and
 recoveries, and a model of the grant rules of this document, registered
-blocks included, predicts every grant and every slot, parity included. Its random picks, like the picks of
-the scheduler model, keep out of the blocks, out of the banks claimed in the
-cycle before and out of each other's banks.
+blocks included, predicts every grant and every slot, parity included. Its
+random picks, like the picks of the scheduler model, keep out of the blocks,
+out of the banks claimed in the cycle before and out of each other's banks.
 
 ============ ====================================================================
 Test         Stimulus

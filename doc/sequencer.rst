@@ -111,11 +111,11 @@ Step at the alert           Resumes at
 ``STEP_REOPEN``
 =========================== ============================================
 
-An alert from ``SEQ_TRAIN_CLOSE`` to the acknowledge (the cycle of the
-acknowledge included) sets ``reclose_q`` of its PC. The closing PREA of the
-training may have been dropped, and while the request is held the recovery
-waits, so its replays come during the alignment. The alignment of that PC
-then starts in ``STEP_REDO`` as well, so that its ACT finds bank 0 closed.
+An alert on a PC from ``SEQ_TRAIN_CLOSE`` up to the cycle of the
+acknowledge is kept in ``reclose_q``, and the alignment of that PC then
+starts in ``STEP_REDO`` as well, so that its ACT finds bank 0 closed. The
+closing PREA of the training may have been dropped, and a recovery that the
+request held replays during the alignment.
 
 Mode-register writes and reads that the stack dropped are in the command
 window and the retry engine replays them, so the table continues at its
@@ -130,7 +130,7 @@ waits, the PHY acknowledges at once and the alert arrives when the step has
 just been set to ``STEP_ACT``. The ACT is not granted in the alert cycle, so
 the PC goes to ``STEP_REDO``. Its PREA waits until the retry engine is idle,
 after the recovery's clearing write and precharge-all, and the ACT and RD
-follow. The alignment is reported as failed and software retrains.
+follow. The alignment is reported as failed (``STATUS.ALIGN_FAIL``).
 
 Reads in flight
 ---------------

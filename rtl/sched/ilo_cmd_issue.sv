@@ -360,9 +360,9 @@ module ilo_cmd_issue
 
   // A refresh, its precharge or a sequencer command granted in the cycle of an
   // alert would reach the stack after the alert, so it is dropped here, at the
-  // slot register, and stays requested. The alert comes straight from the
-  // pins, so it must not reach the grant order, the pick blocks or the picks
-  // behind them. From the next cycle the recovery keeps the sequencer out
+  // slot register, and its source sees no grant. The alert comes straight
+  // from the pins, so it must not reach the grant order, the pick blocks or
+  // the picks behind them. From the next cycle the recovery keeps the sequencer out
   // until its replays are done, because the sequencer knows nothing of the
   // commands the stack dropped or of the banks the recovery closed.
   logic [NumReq-1:0] gnt_slot;
