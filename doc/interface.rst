@@ -495,6 +495,12 @@ recovery protocol check (recovery model document, section Decisions):
   ``phy_alert_i``. A missing read that the stack dropped is still taken as
   dropped, so it is not a link failure and is not counted in
   ``CNT_LINK_RETRY``.
+- No sequencer command is on the PHY of a PC from the cycle of an alert on
+  it until its recovery has ended. A sequencer step whose commands the
+  stack may have dropped is repeated after a precharge-all of its own.
+  After an alert from the precharge-all that closes a retraining up to the
+  training acknowledge, the alignment of that PC starts with a
+  precharge-all.
 
 Replays go back to back. The engine adds no cycle of its own between two
 replayed commands. A replayed read or write whose row is open in the
