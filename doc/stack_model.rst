@@ -78,7 +78,8 @@ Rule                   Raised when
 ``FIELDS``             a field the command does not use is not zero
 ``BANK_RANGE``         a stack ID at or above ``NUM_SID``
 ``CMD_PARITY``         the controller sent a command with bad parity
-``WDATA_MISSING``      no write data ``wl`` cycles after a WR
+``WDATA_MISSING``      no write data ``wl`` cycles after a WR, unless a
+                       controller reset came in between (Controller reset)
 ``WDATA_UNEXPECTED``   write data with no WR ``wl`` cycles before
 ``WDATA_PARITY``       the controller sent write data with bad beat-group parity
                        (parity taken with a pin that is or was stuck held at its
@@ -115,6 +116,28 @@ commands are neither executed nor checked against the timing and bank rules,
 but their parity as sent, slot, code and fields are still checked. A dropped
 read returns nothing and a dropped write stores nothing, but the controller
 must still send its data.
+
+Controller reset
+----------------
+
+The stack is not reset with the controller, but a controller in reset
+cannot send the data of a WR that it issued before the reset. The model is
+told of a reset through ``set_listen``, because the testbench turns
+listening off in the cycle in which ``rst_ni`` falls and back on when it
+rises. Every WR whose data was still due when listening went off is cut.
+Its missing data is not a violation, and write data in its data cycle is
+``WDATA_UNEXPECTED``, because the controller has lost the WR. Write data
+due while the model is not listening is not checked at all.
+
+A cut WR that the stack executed leaves its line undefined, since the stack
+wrote whatever was on the pins. The model keeps the line's previous
+contents, which is one value such a write may leave, and counts the write in
+``writes_cut()``. A read of that line after the reset therefore returns one
+of the values that the reference model allows for a line whose posted writes
+a reset may have lost. For example, with ``wl`` 3, a WR executed in cycle
+100 and ``rst_ni`` falling in cycle 102, the line keeps what it held before
+cycle 100 and no violation is raised. A cut WR that the stack dropped stores
+nothing anyway, and ``forget_owed`` clears it from the owed list.
 
 Storage
 -------
@@ -233,7 +256,9 @@ Hook                                 Use
 ``set_postpone(limit)``              refresh postponement limit (default 8)
 ``set_phy_rd_delay(delay)``          PHY read delay, 0 to 7
 ``set_listen(on)``                   ignore the inputs while off, for example
-                                     while the controller leaves an unknown state
+                                     while the controller is in reset or leaves
+                                     an unknown state; writes whose data is due
+                                     are cut (Controller reset)
 ``set_seed(seed)``                   restart the fault generator
 ``map_line(line, hash)``             line address to bank, row and column
 ``peek(addr, data, check)``          stored line, returns 1 if it was written
@@ -248,6 +273,8 @@ Hook                                 Use
 ``cmd_count(kind)``                  executed commands of a kind
 ``dropped_count(kind)``              commands of a kind dropped by the error state
 ``alert_count()``, ``wpe_raised()``  alerts and write-parity errors raised
+``writes_cut()``                     executed WRs whose data a controller
+                                     reset cut off
 ``injected(kind)``                   faults applied (``cmd_parity``,
                                      ``write_parity``, ``link``, ``read_loss``,
                                      ``stuck_pin``, ``cell``)

@@ -570,9 +570,12 @@ the PC acts on the alert, so we leave those four cycles free. In these tests
 the scoreboard takes a SLVERR B (``fatal_bresp``) and does not count that
 write as performed, because it may or may not have reached the stack.
 Bursts that were never taken are removed from the master, since a fatal PC
-takes no new work. A design assertion that fires ends the run with a
-non-zero exit status, so the two ``fatal_assert`` tests fail on it without a
-check of their own.
+takes no new work. An AW, AR or W beat that is already on the port stays
+valid to the end of the run, because AXI does not let a master withdraw it.
+A run goes on past a failed design assertion, since the error limit is
+raised for the stack model's messages, so the runs of the two
+``fatal_assert`` tests (``TB_DUT_ASSERT`` in the test list) also fail when
+their log holds a failed assertion of the design.
 
 ======================= ========================================================== ===================================
 Test                    Stimulus                                                   Required
@@ -588,9 +591,11 @@ Test                    Stimulus                                                
                                                                                    ``PC_INT_STATUS.LINK_RETRY``
                                                                                    clear, ``CNT_ALERT`` equal to
                                                                                    ``ALERT_FATAL``
-``fatal_assert_replay`` ``ALERT_FATAL`` 2: 24 full-line writes over three banks,   no design assertion fires, every
-                        the third to ninth WR fails, then the replay of the last   write answered as in
-                        owed write                                                 ``fatal_writes``
+``fatal_assert_replay`` ``ALERT_FATAL`` 2: four-beat full-line writes over three   no design assertion fires, the WR
+                        banks streaming with no gaps until A, the third to ninth   before the failing replay at its
+                        WR fails, then the replay of the last owed write           alert horizon in cycle A or A + 1,
+                                                                                   every write answered as in
+                                                                                   ``fatal_writes``
 ``fatal_assert_enq``    ``ALERT_FATAL`` 1, scrubber at an interval of 16: 160      reads open at A, no design
                         bursts, every fourth an 8- to 16-line read and the rest    assertion fires, every taken burst
                         random with narrow partial writes, any command failing     answered
@@ -624,9 +629,18 @@ An alert that comes from the fall of the request on may fail the alignment
 (registers, Retraining), so ``ALIGN_FAIL`` is accepted only in those rounds.
 ``PHY_RD_DELAY`` stays 0 in every round, because the stack keeps its delay.
 
+In ``fatal_assert_replay`` the alert horizon of a WR on the PHY in cycle
+``C`` is ``C + max(ALERT_LAT, WPE_LAT) + 2``, and the replays before the
+failing one go back to back, so the replayed WR just before it reaches its
+horizon in the first or second cycle of the fatal alert. That is the
+write that no confirmation may reach. The cycles come from the stack's
+command log and its record of the fatal alert.
+
 ``reset_alert_init`` sets ``ALERT_LAT`` to the sum of the three draws plus
 one, so that the alert comes the drawn number of cycles after ``rst_ni``
-rises. The reset puts ``LATENCY`` back to its reset value, so the stack
+rises. A WR on the PHY shortly before ``rst_ni`` falls gets no data, and the
+stack model takes it as cut by the reset (Stack model, Controller
+reset). The reset puts ``LATENCY`` back to its reset value, so the stack
 models take the test timing set again once the alert is out. The
 specification does not say whether such an alert counts in ``CNT_ALERT``,
 so the test clears the error log once initialization is done and checks only
@@ -690,9 +704,9 @@ Test                  Stimulus                                                  
                       comes in the last quarter of the request or never, up to   above ``REF_POSTPONE + 1``
                       one ``T_REFI`` apart
 ``idle_ar_refresh``   idle channel, no valid gaps or stalls, one read at a time  both banks and every offset on
-                      to a closed bank, its AR 0 to 4 cycles before the next     every PC, every read within 26
-                      REFPB of its stack ID, to that refresh's bank and to       cycles (12 + ``t_rcd`` + ``RL``)
-                      another bank of the stack ID
+                      to a closed bank, its AR 1 to 4 cycles before the next     every PC, every read within 26
+                      REFPB of its stack ID to that refresh's bank, or 0 to 4    cycles (12 + ``t_rcd`` + ``RL``)
+                      cycles before it to another bank of the stack ID
 ``alert_wpe_refresh`` large build, three rounds per PC: full-line writes         first replay within 64 cycles of
                       streaming over two pages of one bank group until both      every alert, every replayed column
                       banks are past their refresh slot, then a WR fails write   command to an open row in its first
@@ -717,7 +731,10 @@ predicted cycle and not from the REFPB seen. The test aims the AR with the
 lag from push to handshake of the read before, and draws again when the
 handshake misses its cycle or the read's bank turns out to be refreshing.
 Each read is measured like ``perf_latency``, from the AR handshake to the
-first R beat.
+first R beat. A REFPB due in the cycle of the handshake was granted before
+the controller could see the AR, so it is under way at the handshake and
+the read to its own bank is not an idle read. That bank is therefore aimed
+at from 1 cycle before its refresh, and other banks from 0 cycles.
 
 ``alert_wpe_refresh`` keeps two pages of one bank group busy, so that both
 banks stay open past their slot in the rotation and owe a refresh when the
@@ -1297,7 +1314,8 @@ Cover point                      Test                         Counts when
 ``cov_train_timeout``            ``train_timeout``            the time-out and its clearing, no error
 ``cov_train_refresh``            ``train_refresh``            four retrainings in both refresh modes, no error
 ``cov_train_postpone1``          ``train_postpone1``          time-outs and late acknowledges both seen
-``cov_idle_ar_refresh``          ``idle_ar_refresh``          AR 0 and 4 cycles before the refresh, both banks
+``cov_idle_ar_refresh``          ``idle_ar_refresh``          AR 1 and 4 cycles before the refresh of its bank,
+                                                              0 and 4 before that of another bank
 ``cov_alert_wpe_refresh``        ``alert_wpe_refresh``        a replay pair checked after a replayed resend
 ``cov_init_stuck_pc``            ``init_stuck_pc``            the sequencer ended with PC0's link failed
 ``cov_lock_postpone1``           ``lock_postpone1``           every locked write performed

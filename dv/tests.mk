@@ -73,9 +73,11 @@ TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1
 TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2
+# Tests about design assertions. The error limit lets a run go on past a
+# failed assertion, so their runs also fail on one in the log.
+TB_DUT_ASSERT    := fatal_assert_replay fatal_assert_enq
 TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
-                      large:reset_alert_init:$(s) large:train_alert_seq:$(s) small:train_alert_seq:$(s)) \
-                    small:reset_alert_init:2
+                      large:reset_alert_init:$(s) large:train_alert_seq:$(s) small:train_alert_seq:$(s))
 TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
                       large:alert_wpe_refresh:$(s))
 TB_KNOWN_SCHED   := $(foreach s,1 2,large:tras_short:$(s) small:tras_short:$(s))
@@ -122,6 +124,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t " $(TB_BUILD)/run/$*.log && ! grep -q "^FAIL" $(TB_BUILD)/run/$*.log; \
 	  then r=PASS; else r=FAIL; fi; \
+	  case " $(TB_DUT_ASSERT) " in *" $$t "*) grep -q "Assertion failed in $(TB_TOP).u_dut" $(TB_BUILD)/run/$*.log && r=FAIL;; esac; \
 	  case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) if [ $$r = PASS ]; then r=FIXED; else r=KNOWN; fi;; esac; \
 	  echo "$$r $$b $$t $$s ($${secs}s, exit $$rc)" > $@; cat $@; \
 	  grep "^PERF" $(TB_BUILD)/run/$*.log || true

@@ -58,7 +58,7 @@ module ilo_stack_model
 
   // While off the stack ignores its command and write data inputs
   function automatic void set_listen(bit on);
-    stack.listening = on;
+    stack.set_listen(on);
   endfunction
 
   function automatic void set_seed(longint unsigned seed);
@@ -272,6 +272,11 @@ module ilo_stack_model
 
   function automatic int unsigned wpe_raised();
     return stack.wpe_count;
+  endfunction
+
+  // Executed WRs whose data a controller reset cut off
+  function automatic int unsigned writes_cut();
+    return stack.writes_cut;
   endfunction
 
   function automatic int unsigned injected(string kind);

@@ -48,6 +48,7 @@ package ilo_stack_pkg;
     int          group;
     int          symbol;
     int          bit_index;
+    bit          cut;
   } write_due_t;
 
   typedef struct {
@@ -367,6 +368,7 @@ package ilo_stack_pkg;
     int unsigned wpe_count = 0;
     int unsigned reads_returned = 0;
     int unsigned writes_stored = 0;
+    int unsigned writes_cut = 0;
     int unsigned injections[string];
 
     // Owed commands and recoveries, seen from the stack
@@ -1219,6 +1221,15 @@ package ilo_stack_pkg;
       end
       due = write_due[cycle];
       write_due.delete(cycle);
+
+      // Data cut off by a controller reset
+      if (due.cut) begin
+        if (wdata.valid)
+          violation("WDATA_UNEXPECTED", -1, $sformatf(
+                    "write data after a controller reset, for WR @%0d", due.cmd_cycle));
+        if (due.execute) writes_cut++;
+        return;
+      end
       if (!wdata.valid) begin
         violation("WDATA_MISSING", -1, $sformatf("no write data for WR @%0d", due.cmd_cycle));
         return;
@@ -1269,6 +1280,7 @@ package ilo_stack_pkg;
                        output phy_alert_t alert, output logic wpe);
       longint next = cycle + 1;
       if (probe_bank >= 0) probe_legal[cycle] = read_legal(probe_bank, probe_row);
+      if (!listening) write_due.delete(cycle);
       if (listening) begin
         take_write_data(wdata);
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -1294,6 +1306,15 @@ package ilo_stack_pkg;
     endfunction
 
     // Configuration, backdoor and statistics
+
+    // The model stops listening while the controller is in reset, and a
+    // controller in reset cannot send the data of a WR it has already
+    // issued. Such a WR is not a fault. An executed one leaves its line as
+    // it was, which is one of the values an undriven write may leave.
+    function void set_listen(bit on);
+      if (!on) foreach (write_due[when]) write_due[when].cut = 1'b1;
+      listening = on;
+    endfunction
 
     function void set_timing(timing_cfg_t value);
       timing = value;
@@ -1351,8 +1372,8 @@ package ilo_stack_pkg;
           "[stack PC%0d] executed ACT %0d PRE %0d PREA %0d RD %0d WR %0d REFPB %0d REFAB %0d MRW %0d",
           pc, executed[CMD_ACT], executed[CMD_PRE], executed[CMD_PREA], executed[CMD_RD],
           executed[CMD_WR], executed[CMD_REFPB], executed[CMD_REFAB], executed[CMD_MRW]);
-      $display("[stack PC%0d] reads returned %0d, writes stored %0d, lines held %0d", pc,
-               reads_returned, writes_stored, store.num());
+      $display("[stack PC%0d] reads returned %0d, writes stored %0d, cut by a reset %0d, lines held %0d", pc,
+               reads_returned, writes_stored, writes_cut, store.num());
       $display("[stack PC%0d] alerts %0d, write-parity errors %0d", pc, alerts, wpe_count);
       $display("[stack PC%0d] replays %0d, out of order %0d, still owed %0d, refreshes of owed banks %0d", pc,
                replays, replay_order, owed.size(), owed_refreshes);

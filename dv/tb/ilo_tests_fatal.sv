@@ -39,17 +39,13 @@ task automatic wait_alert_seen(int unsigned pc, int unsigned from, int unsigned 
 endtask
 
 // A fatal PC takes no new work, so bursts whose AW or AR was never taken are
-// removed from the master, or they would hold the run open
+// removed from the master, or they would hold the run open. An AW, AR or W
+// beat already on the port stays valid until the end of the run, because AXI
+// does not let a master withdraw it, and the PC must never take it.
 function automatic int unsigned drop_unaccepted(int unsigned pc);
   int unsigned dropped = axi[pc].aw_queue.size() + axi[pc].ar_queue.size();
   axi[pc].aw_queue.delete();
   axi[pc].ar_queue.delete();
-  axi[pc].aw_drive = 0;
-  axi[pc].ar_drive = 0;
-  if (axi[pc].w_queue.size() > 0 && !axi[pc].w_queue[0].accepted) begin
-    axi[pc].w_drive = 0;
-    axi[pc].w_beat  = 0;
-  end
   for (int i = axi[pc].w_queue.size() - 1; i >= 0; i--)
     if (!axi[pc].w_queue[i].accepted) axi[pc].w_queue.delete(i);
   return dropped;
@@ -200,26 +196,62 @@ task automatic test_fatal_link_count();
 endtask
 
 // ALERT_FATAL 2: a WR in a write stream fails, and then the replay of the last
-// owed write fails too
+// owed write fails too. Four-beat bursts keep coming until the fatal alert,
+// so bursts are still owed their B when the PC turns fatal, and the replay
+// just before the failing one reaches its alert horizon in the first fatal
+// cycle or the one after.
+bit         replay_stream_on;
+ilo_axi_txn replay_stream[$];
+
+task automatic replay_write_stream(int unsigned pc, longint unsigned base);
+  int unsigned count = 0;
+  while (replay_stream_on) begin
+    if (axi[pc].aw_queue.size() < 4) begin
+      ilo_axi_txn wr = make_burst(1'b1, axi_id_t'(count % 4), base + 64'h100 * (count % 16) + 64'h2000 * ((count / 16) % 3),
+                                  3, 6, BURST_INCR);
+      axi[pc].push(wr);
+      replay_stream.push_back(wr);
+      count++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+function automatic void stk_cmd_log(int unsigned pc, bit on);
+  if (pc == 0) u_stack0.set_cmd_log(on);
+  else u_stack1.set_cmd_log(on);
+endfunction
+
+function automatic bit stk_next_record(int unsigned pc, output ilo_stack_pkg::cmd_record_t record);
+  return pc == 0 ? u_stack0.next_cmd_record(record) : u_stack1.next_cmd_record(record);
+endfunction
+
 task automatic test_fatal_assert_replay();
-  localparam int unsigned WRITES = 24;
+  timing_cfg_t     timing = test_timing();
+  int unsigned     horizon_lat = (timing.alert_lat > timing.wpe_lat ? timing.alert_lat : timing.wpe_lat) + 2;
   int unsigned     p = rng.range(0, NUM_PC - 1);
   longint unsigned base = 64'h0700_0000 + 64'h1_0000 * rng.range(0, 255);
-  ilo_axi_txn      writes[$];
+  int unsigned     start;
   int unsigned     from;
   int unsigned     owed;
+  longint          last_write = -1;
+  longint          horizon;
+  ilo_stack_pkg::recovery_t   fatal_rec;
+  ilo_stack_pkg::cmd_record_t record;
 
   recovery_start(8, 2);
   hold_check = 0;
   axi[p].set_shape(0, 0);
   sb[p].fatal_bresp = 1;
-  from = alert_seen[p].size();
+  start = stk_recoveries(p);
+  from  = alert_seen[p].size();
+  stk_cmd_log(p, 1'b1);
   stk_fault(p, SLOT_COL, int'(CMD_WR), rng.range(2, 8));
-  for (int i = 0; i < WRITES; i++) begin
-    ilo_axi_txn wr = line_write(axi_id_t'(i % 4), base + 64'h40 * (i % 8) + 64'h2000 * (i / 8));
-    writes.push_back(wr);
-    axi[p].push(wr);
-  end
+  replay_stream.delete();
+  replay_stream_on = 1;
+  fork
+    replay_write_stream(p, base);
+  join_none
 
   // The owed list is complete once the clearing write is through
   wait_alert_seen(p, from, 4000, "the alert on a WR");
@@ -230,7 +262,24 @@ task automatic test_fatal_assert_replay();
   stk_replay_fault_at(p, owed > 0 ? int'(owed) - 1 : 0);
 
   wait_alert_seen(p, from + 1, 2000, "the alert on the last owed replay");
-  fatal_answers(p, alert_after(p, from + 1), writes);
+  replay_stream_on = 0;
+
+  // The last WR the stack executed before the failing replay
+  if (stk_recoveries(p) > start + 1) begin
+    fatal_rec = stk_recovery(p, start + 1);
+    while (stk_next_record(p, record))
+      if (record.kind == CMD_WR && record.cycle < fatal_rec.fail_cycle) last_write = record.cycle;
+    horizon = last_write + longint'(horizon_lat);
+    $display("PC%0d: last owed replay failed @%0d, fatal alert @%0d, WR before it @%0d with its horizon @%0d", p,
+             fatal_rec.fail_cycle, fatal_rec.alert_cycle, last_write, horizon);
+    require(last_write >= 0 && horizon >= fatal_rec.alert_cycle && horizon <= fatal_rec.alert_cycle + 1,
+            "a replayed write at its alert horizon in the first or second fatal cycle");
+  end else begin
+    tb_error($sformatf("PC%0d: the stack has no record of the fatal alert", p));
+  end
+  stk_cmd_log(p, 1'b0);
+
+  fatal_answers(p, alert_after(p, from + 1), replay_stream);
   wait_status(STATUS_FATAL + p, 1'b1, 2000);
   cov_fatal_assert_replay: cover (tb_errors == 0);
 endtask

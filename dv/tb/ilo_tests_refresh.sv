@@ -16,7 +16,8 @@ always @(posedge clk) begin : refresh_debt_watch
   for (int p = 0; p < NUM_PC; p++) begin
     if (!debt_watch[p]) continue;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      int debt = p == 0 ? u_stack0.ref_debt(bank) : u_stack1.ref_debt(bank);
+      int debt;
+      debt = p == 0 ? u_stack0.ref_debt(bank) : u_stack1.ref_debt(bank);
       if (debt > debt_worst[p]) begin
         debt_worst[p]       = debt;
         debt_worst_bank[p]  = bank;
@@ -57,9 +58,10 @@ longint unsigned rotation_prev[NUM_PC][NUM_BANKS];
 always @(posedge clk) begin : refresh_rotation
   for (int p = 0; p < NUM_PC; p++) begin
     phy_cmd_t mnt;
+    int       bank;
     mnt = phy_cmd[p][SLOT_MNT];
     if (rst_n && mnt.valid && mnt.cmd == CMD_REFPB) begin
-      int bank = int'(mnt.bank) % NUM_BANKS;
+      bank = int'(mnt.bank) % NUM_BANKS;
       rotation_prev[p][bank] = rotation_last[p][bank];
       rotation_last[p][bank] = cycle;
     end
@@ -85,7 +87,13 @@ endfunction
 
 task automatic wait_rotation(int unsigned pc);
   for (int n = 0; n < 3 * 1600 * 4 && !rotation_known(pc); n++) @(posedge clk);
-  if (!rotation_known(pc)) tb_error($sformatf("PC%0d: per-bank rotation not seen on the PHY", pc));
+  if (!rotation_known(pc)) begin
+    string missing = "";
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+      if (rotation_prev[pc][bank] == 0) missing = {missing, $sformatf(" %0d@%0d", bank, rotation_last[pc][bank])};
+    tb_error($sformatf("PC%0d: per-bank rotation not seen on the PHY, banks without two REFPB (last):%s", pc,
+                       missing));
+  end
 endtask
 
 // Retrainings with REF_POSTPONE 1 or 2 (odd and even seeds) whose acknowledge
@@ -153,7 +161,9 @@ endtask
 // An idle read whose AR handshake comes 0 to 4 cycles before the next REFPB
 // of its stack ID, to that refresh's own bank and to another bank of the
 // stack ID. No refresh is under way on the read's bank at the handshake, so
-// the idle latency of 12 + t_rcd + RL applies.
+// the idle latency of 12 + t_rcd + RL applies. The refreshed bank starts at
+// 1 cycle, because a REFPB due in the handshake cycle was granted before the
+// AR could be seen and is then under way at the handshake.
 task automatic test_idle_ar_refresh();
   localparam int unsigned OFFSETS = 5;
   localparam int unsigned TRIES = 4;
@@ -171,7 +181,7 @@ task automatic test_idle_ar_refresh();
   for (int p = 0; p < NUM_PC; p++) begin
     wait_rotation(p);
     for (int kind = 0; kind < 2; kind++) begin
-      for (int offset = 0; offset < OFFSETS; offset++) begin
+      for (int offset = kind == 0 ? 1 : 0; offset < OFFSETS; offset++) begin
         for (int attempt = 0; attempt < TRIES && reached[kind][offset] <= p; attempt++) begin
           int unsigned     sid = rng.range(0, NUM_SID - 1);
           int unsigned     first = sid * BANKS_PER_SID;
@@ -246,12 +256,13 @@ task automatic test_idle_ar_refresh();
   end
 
   foreach (reached[kind, offset])
-    require(reached[kind][offset] == NUM_PC, $sformatf("AR %0d cycles before the refresh, %s, on every PC", offset,
-                                                      kind == 0 ? "the refreshed bank" : "another bank"));
+    if (kind != 0 || offset != 0)
+      require(reached[kind][offset] == NUM_PC, $sformatf("AR %0d cycles before the refresh, %s, on every PC", offset,
+                                                        kind == 0 ? "the refreshed bank" : "another bank"));
   perf("idle read latency, AR just before a REFPB of its bank", 0, real'(worst[0]), "cycles", "<=", real'(target));
   perf("idle read latency, AR just before a REFPB of its stack ID", 0, real'(worst[1]), "cycles", "<=",
        real'(target));
-  cov_idle_ar_refresh: cover (reached[0][0] > 0 && reached[0][OFFSETS-1] > 0 && reached[1][0] > 0 &&
+  cov_idle_ar_refresh: cover (reached[0][1] > 0 && reached[0][OFFSETS-1] > 0 && reached[1][0] > 0 &&
                               reached[1][OFFSETS-1] > 0);
 endtask
 

@@ -1215,6 +1215,27 @@ module ilo_stack_tb;
     idle(3);
     u_large.set_listen(1'b1);
     check(u_large.violation_count() == total, "inputs ignored while not listening");
+
+    // A reset cuts the data of a WR already taken
+    begin
+      line_data_t before_data;
+      line_data_t after_data;
+      check_t     before_check;
+      check_t     after_check;
+      bit         held = u_large.peek(addr_of(BANK_A, 5, 3), before_data, before_check);
+      put(make(CMD_WR, BANK_A, 0, 3));
+      tick();
+      tick();
+      u_large.set_listen(1'b0);
+      tick();
+      u_large.set_listen(1'b1);
+      idle(model_wl() + 4);
+      check(u_large.violation_count() == total && u_large.writes_cut() == 1,
+            $sformatf("WR cut by a reset: %0d violations, %0d cut", u_large.violation_count() - total,
+                      u_large.writes_cut()));
+      check(u_large.peek(addr_of(BANK_A, 5, 3), after_data, after_check) == held && after_data == before_data &&
+            after_check == before_check, "a cut WR leaves its line as it was");
+    end
   endtask
 
 
