@@ -257,8 +257,8 @@ Hook                                 Use
 ``set_phy_rd_delay(delay)``          PHY read delay, 0 to 7
 ``set_listen(on)``                   ignore the inputs while off, for example
                                      while the controller is in reset or leaves
-                                     an unknown state; writes whose data is due
-                                     are cut (Controller reset)
+                                     an unknown state, and cut the writes whose
+                                     data is due (Controller reset)
 ``set_seed(seed)``                   restart the fault generator
 ``map_line(line, hash)``             line address to bank, row and column
 ``peek(addr, data, check)``          stored line, returns 1 if it was written
@@ -325,7 +325,7 @@ and one cycle closer (exactly one violation of that rule and nothing else),
 and it breaks each state, slot, field, parity and write-data rule once. It
 also covers the alert sequence, the counted, clearing-write and replay
 faults with the owed list and the recovery record, the write and read round
-trip with ``wl``, ``rl`` and a PHY read delay, the command log and the read
+trip with ``wl``, ``rl`` and a PHY read delay, a WR cut by a reset, the command log and the read
 probe, the backdoor and the address map, every directed
 fault and every random rate on a fixed seed, and the refresh count with its
 credit limit. Expected data and parity come from an independent pin and beat

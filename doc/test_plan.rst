@@ -743,7 +743,9 @@ so the write-parity error of the first WR comes before the alert of the
 second. The replay check uses the PHY monitor of ``alert_replay_tight``. The
 commands from the failing WR up to the first clearing write that got through
 were dropped, and the reads and writes among them are the owed list in window
-order. For each replayed column command whose row was open when the replay
+order. The resend of the write that failed write parity keeps that write's
+place ahead of them, whether it was dropped or not yet sent when the alert
+came. For each replayed column command whose row was open when the replay
 before it went out, the expected cycle is the first one after that replay in
 which it meets every stack rule against what the stack executed, refreshes
 of the refresh manager included. The write that failed write parity is taken

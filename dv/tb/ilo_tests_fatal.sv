@@ -207,8 +207,8 @@ task automatic replay_write_stream(int unsigned pc, longint unsigned base);
   int unsigned count = 0;
   while (replay_stream_on) begin
     if (axi[pc].aw_queue.size() < 4) begin
-      ilo_axi_txn wr = make_burst(1'b1, axi_id_t'(count % 4), base + 64'h100 * (count % 16) + 64'h2000 * ((count / 16) % 3),
-                                  3, 6, BURST_INCR);
+      longint unsigned addr = base + 64'h100 * (count % 16) + 64'h2000 * ((count / 16) % 3);
+      ilo_axi_txn      wr = make_burst(1'b1, axi_id_t'(count % 4), addr, 3, 6, BURST_INCR);
       axi[pc].push(wr);
       replay_stream.push_back(wr);
       count++;
@@ -593,6 +593,7 @@ task automatic test_reset_alert_init();
   for (int q = 0; q < NUM_PC; q++) stack_setup(q, test_timing(), 8);
   $display("PC%0d: command failed @%0d, rst_ni low from %0d cycles later, high again @%0d, alert @%0d (%0d after)",
            p, fail_at, fall, reset_rise, alert_at, longint'(alert_at) - longint'(reset_rise));
+  $display("PC%0d: %0d executed WR cut by the reset", p, p == 0 ? u_stack0.writes_cut() : u_stack1.writes_cut());
   require(alert_at > reset_rise, "the alert came after the reset");
 
   check_reset_sequence(8);

@@ -309,6 +309,9 @@ function automatic int unsigned replay_pairs(int unsigned pc, int unsigned round
   int         prev_index = -1;
   int unsigned checked = 0;
   longint     failing_clears[$];
+  tight_cmd_t first_write;
+  bit         first_found = 0;
+  bit         resend_placed = 0;
 
   for (int i = 0; i < stk_recoveries(pc); i++) begin
     ilo_stack_pkg::recovery_t rec = stk_recovery(pc, i);
@@ -333,10 +336,25 @@ function automatic int unsigned replay_pairs(int unsigned pc, int unsigned round
   for (int i = fail; i < clear; i++) begin
     if (!(log[i].cmd inside {CMD_RD, CMD_WR})) continue;
     if (log[i].cmd == CMD_WR && log[i].bank == resend_bank && log[i].col == resend_col &&
-        resend_cycle < log[fail].cycle)
+        resend_cycle < log[fail].cycle) begin
       owed.push_front(log[i]);
-    else owed.push_back(log[i]);
+      resend_placed = 1;
+    end else begin
+      owed.push_back(log[i]);
+    end
   end
+
+  // So does a resend that was not sent before the alert
+  for (int i = 0; i < fail; i++) begin
+    if (log[i].cmd != CMD_WR || log[i].bank != resend_bank || log[i].col != resend_col) continue;
+    if (log[i].cycle == resend_cycle) begin
+      first_write = log[i];
+      first_found = 1;
+    end else if (log[i].cycle > resend_cycle) begin
+      resend_placed = 1;
+    end
+  end
+  if (first_found && !resend_placed && resend_cycle < log[fail].cycle) owed.push_front(first_write);
   for (int i = 0; i < log.size(); i++) if (i < fail || i >= clear) history.push_back(log[i]);
 
   for (int i = clear + 1; i < log.size() && next < owed.size(); i++) begin
