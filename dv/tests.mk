@@ -74,10 +74,8 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2
 TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
-                      large:reset_alert_init:$(s)) \
-                    small:reset_alert_init:2
-TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
-                      large:alert_wpe_refresh:$(s))
+                      ) large:fatal_assert_enq:2
+TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s))
 TB_KNOWN_SCHED   :=
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
@@ -109,7 +107,9 @@ $(TB_BUILD)/%/regs.txt: $(TB_DIR)/ilo_regs_dump.c include/ilo_hbmc_regs.h
 	$(TB_REGS_CC) -o $(@D)/ilo_regs_dump $<
 	$(@D)/ilo_regs_dump $* > $@
 
-# One run: the log must end in PASS with exit status 0; anything else is FAIL
+# One run: the log must end in PASS with exit status 0 and hold no failed
+# assertion; anything else is FAIL. The error limit lets a run go on past a
+# failed assertion with exit status 0, so the log is searched for one.
 .SECONDEXPANSION:
 $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
                           $$(dir $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))))regs.txt tb-force
@@ -122,6 +122,7 @@ $(TB_BUILD)/run/%.result: $$(call tb_bin,$$(word 1,$$(subst ., ,$$*))) \
 	  secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$t " $(TB_BUILD)/run/$*.log && ! grep -q "^FAIL" $(TB_BUILD)/run/$*.log; \
 	  then r=PASS; else r=FAIL; fi; \
+	  if grep -q "Assertion failed in" $(TB_BUILD)/run/$*.log; then r=FAIL; fi; \
 	  case " $(TB_KNOWN_FAIL) " in *" $$b:$$t:$$s "*) if [ $$r = PASS ]; then r=FIXED; else r=KNOWN; fi;; esac; \
 	  echo "$$r $$b $$t $$s ($${secs}s, exit $$rc)" > $@; cat $@; \
 	  grep "^PERF" $(TB_BUILD)/run/$*.log || true
