@@ -610,7 +610,11 @@ sequencer. A reset drops every transaction in flight and clears every queue,
 buffer, counter and register. The stack is not reset. While ``rst_ni`` is low
 and until initialization ends, no AXI port accepts a transfer. APB holds
 ``pready`` low in the first two cycles after ``rst_ni`` rises, behind the
-reset synchronizer, and answers from the third (Registers).
+reset synchronizer, and answers from the third (Registers). A write command
+that is on ``phy_cmd_o`` fewer than ``WL`` cycles before ``rst_ni`` falls
+gets no data on ``phy_wdata_o``. If the stack executed it, its line holds
+undefined data until it is written again, like any other write that the
+reset drops.
 
 After reset the sequencer requests PHY initialization (``phy_init_start_o``)
 and waits for ``phy_init_done_i``. It waits the programmed settle time, long
