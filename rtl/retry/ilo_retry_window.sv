@@ -156,6 +156,11 @@ module ilo_retry_window
 
   assign keep_reads = fatal_now_i || (fatal_hold_q != '0);
 
+  // Nothing but a read or a refresh becomes owed from the fatal alert's cycle
+  logic fatal_any;
+
+  assign fatal_any = fatal_i || fatal_now_i;
+
   // Ages, horizon flags and error marks per row
   logic [WIN_DEPTH-1:0] col_settled;
   logic [WIN_DEPTH-1:0] mnt_settled;
@@ -282,8 +287,14 @@ module ilo_retry_window
 
       // A replay on the PHY takes the stamp of this cycle, and is owed
       // again if the stack is still dropping
-      if (replayed_col_i) col_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i;
-      if (replayed_mnt_i) mnt_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i;
+      if (replayed_col_i) begin
+        col_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i &&
+                                      (!fatal_now_i || col_is_rd[replayed_ptr_i]);
+      end
+      if (replayed_mnt_i) begin
+        mnt_owed_q[replayed_ptr_i] <= insert_owed && !fatal_i &&
+                                      (!fatal_now_i || mnt_is_ref[replayed_ptr_i]);
+      end
 
       if (ref_back) begin
         mnt_valid_q[ref_ptr] <= 1'b0;
@@ -301,8 +312,8 @@ module ilo_retry_window
         col_valid_q[tail_q] <= ins_col;
         mnt_valid_q[tail_q] <= ins_mnt;
         col_owed_q[tail_q] <= ins_col && insert_owed &&
-                              (!fatal_i || (keep_reads && (col_cmd_i.cmd == CMD_RD)));
-        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && (!fatal_i || is_refresh(mnt_cmd_i));
+                              (!fatal_any || (keep_reads && (col_cmd_i.cmd == CMD_RD)));
+        mnt_owed_q[tail_q] <= ins_mnt && insert_owed && (!fatal_any || is_refresh(mnt_cmd_i));
         col_old_q[tail_q] <= 1'b0;
         mnt_old_q[tail_q] <= 1'b0;
         resends_q[tail_q] <= '0;
