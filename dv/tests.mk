@@ -75,7 +75,7 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
               large:drain_limit_short:1 large:drain_limit_short:2
 TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
                       ) large:fatal_assert_enq:2
-TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s))
+TB_KNOWN_REFRESH :=
 TB_KNOWN_SCHED   :=
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
