@@ -692,10 +692,20 @@ the PHY in half the cases, a clearing write fails now and then while it is
 owed, and the retry harness alone is reset every 400 cycles or so, so that
 ``ret_replay`` checks 24 replays of the marked command with seed 1. Since
 the engine's fix ``ret_replay`` passes there, as do the invariants of the
-replay limit. ``FV_SIM_KNOWN`` of
-``dv/formal/formal.mk`` lists assertions that fail on the design as it
-stands, so that the run goes on past them and reports their count. It is
-empty at present, and any failing assertion fails the target.
+replay limit.
+
+The refresh stimulus raises the locked-write hold (``ref_hold``) at random,
+but only in cycles in which ``ref_env_lock`` allows it, that is while no
+urgent refresh could wait for it. The stimulus reads the manager's urgent and
+spare flags for that, which are registers and so settled when the inputs
+change. Before it did, the hold also came while an urgent refresh could
+wait, and ``ref_env_lock`` failed in 74 cycles with seed 1. Now the run
+reports how many cycles the hold was high and in how many of them it kept a
+non-urgent refresh back (1,160 and 17 with seed 1), and seeds 1 to 5 pass.
+
+``FV_SIM_KNOWN`` of ``dv/formal/formal.mk`` lists assertions that fail on
+the design as it stands, so that the run goes on past them and reports their
+count. It is empty at present, and any failing assertion fails the target.
 
 What is not proved
 ------------------

@@ -24,7 +24,7 @@ FV_KNOWN_TIMEOUT := 300
 # Assertions of the simulation run that fail on the design as it stands,
 # reported like FORMAL_KNOWN. The run goes on past them, and any other error
 # still fails the target.
-FV_SIM_KNOWN := ref_env_lock
+FV_SIM_KNOWN :=
 
 # Harnesses whose tasks share one read of the design. Reading and preparing
 # the retry engine takes about a minute, so it is done once and every task
@@ -76,7 +76,7 @@ FORCE:
 
 formal-sim: $(FV_BUILD)/sim/Vilo_fv_sim
 	@log=$(FV_BUILD)/sim/run.log; $< +SEED=1 +verilator+error+limit+1000000 > $$log 2>&1; rc=$$?; \
-	  grep "^retry:" $$log; tail -2 $$log; known="$(FV_SIM_KNOWN)"; \
+	  grep -E "^(refresh|retry):" $$log; tail -2 $$log; known="$(FV_SIM_KNOWN)"; \
 	  for a in $$known; do n=$$(grep -c "Assertion failed in [^:]*\.$$a:" $$log); \
 	    if [ $$n -eq 0 ]; then echo "formal-sim $$a FIXED"; else echo "formal-sim $$a KNOWN-FAIL in $$n cycles"; fi; \
 	  done; \

@@ -285,7 +285,7 @@ module ilo_fv_sim
     ref_all_bank   = 1'($urandom);
     ref_init_done  = rst_n && ($urandom % 50 != 0 || u_refresh.init_q);
     ref_hold       = ($urandom % 8 == 0);
-    ref_ref_hold   = ($urandom % 16 == 0);
+    ref_ref_hold   = ($urandom % 16 == 0) && ref_lock_allowed();
     ref_alert      = !u_refresh.block_q && u_refresh.gap_q >= 7'd64 && ($urandom % 100 == 0);
     ref_prea       = u_refresh.block_q && (u_refresh.block_run_q >= 3'd1 || $urandom % 3 == 0);
     ref_replay_end = u_refresh.replay_q && (u_refresh.replay_run_q >= 4'd2 || $urandom % 4 == 0);
@@ -301,6 +301,15 @@ module ilo_fv_sim
     ref_other_mrw      = !u_refresh.block_q && ($urandom % 16 == 0);
     ref_back           = ($urandom % 2 == 0);
   endtask
+
+  // A locked write holds refreshes only while no urgent refresh could wait
+  // for it (ref_env_lock). The terms are registered state of the manager, so
+  // they are settled when the inputs are driven.
+  function automatic logic ref_lock_allowed();
+    return (u_refresh.u_dut.urgent & u_refresh.u_dut.spare) == '0
+           && !(u_refresh.u_dut.urgent_all && u_refresh.u_dut.spare_all)
+           && !(u_refresh.u_dut.ref_urgent_q && u_refresh.u_dut.ref_spare_q);
+  endfunction
 
   // Grants follow the requests of this cycle, after the inputs have settled,
   // and activates keep out of the granted commands
@@ -359,6 +368,19 @@ module ilo_fv_sim
     if (u_retry.first_owed_q && u_retry.col_first && u_retry.executed[SLOT_COL]) rty_replays++;
   end
 
+  // Cycles of locked-write hold, and those in which the manager kept a
+  // non-urgent refresh back for it
+  int unsigned ref_holds = 0;
+  int unsigned ref_held = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && ref_ref_hold) begin
+      ref_holds++;
+      if (u_refresh.u_dut.ref_valid_q && !u_refresh.u_dut.ref_gnt_q && !u_refresh.block_q
+          && !ref_hold && !u_refresh.ref_valid) ref_held++;
+    end
+  end
+
   initial begin
     int unsigned seed;
     ref_other_act = 1'b0;
@@ -386,6 +408,8 @@ module ilo_fv_sim
         rst_n = 1'b1;
       end
     end
+    $display("refresh: %0d cycles of locked-write hold, %0d with a refresh held back",
+             ref_holds, ref_held);
     $display("retry: %0d replays of a followed command checked", rty_replays);
     $display("PASS ilo_fv_sim %0d cycles", Cycles);
     $finish;

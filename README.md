@@ -381,10 +381,9 @@ Targets and features:
   harness lets the stack fail a command in any cycle, `retry-replay` has not
   been decided within its 20-minute limit (`make formal`, listed in
   `FORMAL_KNOWN`), so the replay limit is checked only by simulation.
-- The refresh proof's environment now assumes that a locked write holds
-  refreshes only while no urgent refresh could wait (`ref_env_lock`). The
-  random stimulus of `formal-sim` does not keep that assumption, so it fails
-  there in 74 cycles and is listed in `FV_SIM_KNOWN`. Urgent refreshes held
+- The refresh proof's environment assumes that a locked write holds
+  refreshes only while no urgent refresh could wait (`ref_env_lock`), and
+  the stimulus of `formal-sim` keeps that assumption. Urgent refreshes held
   for a locked write are checked only by the testbench's refresh limit.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
