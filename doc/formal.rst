@@ -31,7 +31,7 @@ covers the case. Any result other than PASS (a failure, a time-out after
 ``FORMAL_KNOWN`` of ``dv/formal/formal.mk``. These run with a 5-minute limit
 and report ``KNOWN`` while they are not proved and ``FIXED`` once they pass,
 and neither result fails the target. No proof is listed at present. The
-three retry proofs start from one netlist that the target reads and prepares
+four retry proofs start from one netlist that the target reads and prepares
 once, because reading the retry engine takes about a minute.
 
 Results
@@ -578,21 +578,35 @@ fails ``ret_replay`` at step 11 with ``abc bmc3`` (a run outside ``make
 formal``, on a copy of the old ``ilo_retry`` outside the repository, 35
 seconds), so the proof below does not pass by a weaker environment.
 
-``retry-replay`` proves ``ret_replay`` unbounded, by k-induction at depth 3
-with ``smtbmc`` and bitwuzla. The property alone is not inductive, so the
-proof also asserts the invariants of ``ret_once`` and ``ret_order`` above
-and four more. They follow every owed command of the list, not only the
-marked ones, and count the phase of a recovery by the cycles W since the
-last failure (``fail_wait_q``). Two registers of the harness serve them: a
-failure since reset, and the window row to which each pick of the list was
-written when it was first on the PHY.
+``ret_replay`` is proved unbounded, by k-induction at depth 3 with
+``smtbmc`` and bitwuzla, in two proofs. The property alone is not inductive,
+so the harness states four more invariants. They follow every owed command
+of the list, not only the marked ones, and count the phase of a recovery by
+the cycles W since the last failure (``fail_wait_q``). Two registers of the
+harness serve them: a failure since reset, and the window row to which each
+pick of the list was written when it was first on the PHY.
+
+``retry-rank`` proves ``ret_rank_slots``, ``ret_rank_list`` and
+``ret_rank_phase`` and assumes the invariants of ``ret_once`` and
+``ret_order`` (``ret_inv_*``). ``retry-replay`` proves ``ret_replay`` and
+``ret_rank_limit`` and assumes all of those. Every assumed invariant is
+proved by another proof of the same harness and environment (``retry-once``
+proves ``ret_inv_*``, ``retry-rank`` the three rank invariants), and none of
+those assumes anything from the proofs that use it. An assumption that holds
+in every reachable state removes no run, so the split proves what one proof
+of all the assertions would, but the three proofs count only together, and
+``make formal`` passes only if each of them passes.
 
 ==================== ========================================================
 Invariant            Statement
 ==================== ========================================================
 ``ret_rank_slots``   at most one command is on the PHY in a cycle, each in
                      its slot, precharges, activates and column commands go
-                     to bank 0 or 1, and activates carry a one-bit row
+                     to bank 0 or 1, and activates carry a one-bit row. The
+                     engine's current pick and its look-ahead registers hold
+                     banks 0 and 1 and one-bit rows while they are valid. A
+                     picker column command on the PHY carries the latest
+                     sequence number and comes only while the engine is idle
 ``ret_rank_list``    an owed list entry sits in the row taken for it, with
                      its bank, row and sequence number, and that row is owed,
                      on the PHY as a replay, or will be marked by an alert on
@@ -603,7 +617,13 @@ Invariant            Statement
                      row was on the PHY one to three cycles ago (four for a
                      write), or is now as a replay, and a column row holds a
                      one-bit row. The
-                     first marked command, while owed, is its list entry
+                     first marked command, while owed, is its list entry.
+                     Owed rows are among the last three picks by their
+                     whole sequence number too. A picker column command on
+                     the PHY has the bank and row of its list entry, and the
+                     first marked command keeps its entry. While the engine
+                     is idle with its alert register empty, at most one
+                     entry is owed, and only at W = 0
 ``ret_rank_phase``   the stack's alert register is valid exactly at W = 0 and
                      the engine's at W = 1 and never later, the engine is in
                      its clear state at W = 2 and its precharge-all state at
@@ -611,8 +631,10 @@ Invariant            Statement
                      the PHY. From W = 4 on neither the stack nor the window
                      drops commands, and the engine replays while anything
                      is owed. From W = 3 on it has a current pick exactly when
-                     a row is owed. Before the first failure nothing is owed
-                     or on its way
+                     a row is owed. The engine is idle only while nothing is
+                     owed and no replay is on the PHY. Before the first
+                     failure nothing is owed or on its way, and the engine
+                     is idle
 ``ret_rank_limit``   while the first marked command is owed: until W = 3 the
                      limit is at least 5 plus the cost of the owed list from
                      closed banks, and from W = 4 on W plus the cost of the
@@ -620,6 +642,11 @@ Invariant            Statement
                      on the PHY and from the bank state after the commands on
                      the PHY, is below the limit
 ==================== ========================================================
+
+Beyond the registers named for ``ret_once`` and ``ret_order``, the rank
+invariants read the engine's ``cur_cmd_q`` and ``cur_row_q`` and its
+look-ahead registers (``next_valid_q``, ``next_bank_q``, ``next_row_q``, and
+the same of ``chk`` and ``far``).
 
 ``ret_rank_limit`` is the ranking. At W = 4 the precharge-all has closed
 every bank, so the cost is the one that the limit was taken from, and W plus
@@ -663,12 +690,30 @@ the same, list of four picks                     PASS, 547 s on its own,
                                                  424 s in ``make``
 k-induction (``smtbmc yices``, depth 3), list    no result after 18 minutes,
 of eight picks                                   stopped
+one proof, without the window-room assumption    PASS, 1,137 s (``make``
+(``make`` rule, 1,200 s limit)                   rule, load about 12)
+the same, split into ``retry-rank`` and          PASS, 846 s and 155 s, side
+``retry-replay`` as below                        by side (load about 16)
+``retry-rank`` at depth 1                        no induction at all, fails
+                                                 in about a minute
+``retry-rank`` at depth 2, adding invariants     a new induction failure
+from its traces                                  every 1 to 3 minutes, nine
+                                                 in all; with all of them no
+                                                 result after 7 minutes,
+                                                 stopped
+``retry-rank`` at depth 3 with those invariants  PASS, 625 s (load about 15)
 ================================================ ===========================
 
 So the proving of ``ret_once`` and ``ret_order`` is not what takes the
-time, and ``retry-replay`` proves every invariant it uses. At depth 2 the
-invariants of those two are not inductive (``ret_inv_rows`` fails), so the
-depth stays 3.
+time. Without the window-room assumption the one proof passed only just
+inside its limit, and on a machine with a load of about 30 it did not. Most
+of its time goes into the rank invariants other than the ranking itself:
+with them assumed, ``ret_replay`` and ``ret_rank_limit`` take under three
+minutes, which is why the proof is split there. At depth 2 the invariants of
+``ret_once`` and ``ret_order`` are not inductive (``ret_inv_rows`` fails), so
+those proofs stay at depth 3. Note that an assertion here is checked on the
+values of the cycle before, so depth 1 assumes nothing and depth 2 is
+induction over one step.
 
 Every induction failure on the way was read from its trace. Three started
 from states that cannot be reached and needed an invariant: an owed pick
@@ -678,6 +723,24 @@ strongly: two failures one cycle apart leave both alert registers valid, so
 the engine's alert is valid at W = 0 too. A check that a column command on
 the PHY carries a valid tag was dropped, because it needs an invariant on
 the tags of the rows and the ranking does not use it.
+
+The one-step runs of ``retry-rank`` stopped at nine more induction
+failures in turn, all from states that cannot be reached. Seven led to the
+new parts of the rank invariants in the table above: a pick on the PHY
+without the latest sequence number, two owed entries while the engine was
+idle, a pick on the PHY whose list entry had another bank and row, an idle
+engine with an owed row and a current pick whose row had more than one bit,
+an owed row four picks older than its list entry, a look-ahead register
+(``chk_*``, ``far_*``) holding a row that had retired, and an engine in its
+replay state before any failure. The look-ahead invariant was first stated
+as equality with the window row, which is too strong, because a row can be
+replayed and retire while the look-ahead still holds it, so it now states
+only that the bank and row are in range. The last two failures (a pick on
+the PHY with the sequence number of an owed row, and a replay on the PHY
+behind an older owed row while the stack is not in error) got invariants of
+their own, and with them the one-step run had no result after 7 minutes.
+They are not in the harness, because the proof at depth 3 does not need
+them.
 
 Simulation
 ----------

@@ -6,19 +6,21 @@ FV_BUILD   := $(abspath $(BUILD))/formal
 FV_SRC     := $(foreach h,$(FV_HARNESS),dv/formal/ilo_$(h)_fv.sv) dv/formal/ilo_fv_sim.sv
 
 # One proof per sby task, named harness-task. Each runs on its own, so
-# make -j runs them side by side.
+# make -j runs them side by side. retry-rank and retry-replay assume
+# invariants that retry-once and retry-rank prove, so they count only
+# together with those.
 FV_PROOFS  := fifo age rr \
               rob-order rob-last rob-alloc rob-leak rob-progress \
               hazard-hold hazard-release hazard-waited hazard-line \
               refresh-debt \
-              retry-once retry-order retry-replay
+              retry-once retry-order retry-rank retry-replay
 
 FV_TIMEOUT := 1200
 
 # Proofs that are not decided on the design as it stands. Each still runs,
 # with a short limit, and reports KNOWN while it is undecided or fails and
 # FIXED once it passes (then take it off this list). Neither fails the target.
-FORMAL_KNOWN := retry-replay
+FORMAL_KNOWN :=
 FV_KNOWN_TIMEOUT := 300
 
 # Assertions of the simulation run that fail on the design as it stands,

@@ -800,11 +800,29 @@ module ilo_retry_fv
           && !(age >= stamp_t'(1)
                && age <= ((u_dut.u_window.rows_q[i].col_cmd.cmd == CMD_WR) ? stamp_t'(4) : stamp_t'(3))))
         list_ok = 1'b0;
+      // Owed rows are among the last three picks by their whole sequence number
+      if (row_owes[i]
+          && SeqW'(seq_q - u_dut.u_window.rows_q[i].col_tag.rd.entry[SeqW-1:0] - 1'b1) > SeqW'(2))
+        list_ok = 1'b0;
       if (row_owes[i] && !(list_owed_q[e] && list_ptr_q[e] == ptr_t'(i))) list_ok = 1'b0;
       // Rows of column commands hold the open row of their bank
       if (row_valid[i] && col_valid[i] && u_dut.u_window.rows_q[i].col_row[ROW_W-1:1] != '0)
         list_ok = 1'b0;
     end
+    // The first marked command keeps the list entry it was picked into
+    if (col_first && !u_dut.rep_col_q && col_seq != first_seq_q) list_ok = 1'b0;
+    if (here[0] && u_dut.u_window.rows_q[row[0]].col_tag.rd.entry[ListW-1:0] != first_seq_q)
+      list_ok = 1'b0;
+    // A picker column command on the PHY matches its list entry
+    if (slots_q[SLOT_COL].valid && !u_dut.rep_col_q
+        && (slots_q[SLOT_COL].bank[0] != list_bank_q[col_seq]
+            || row_q[slots_q[SLOT_COL].bank[0]] != list_row_q[col_seq]))
+      list_ok = 1'b0;
+    // The picker runs while anything is owed only in the cycle after a
+    // failure, which dropped the one command on the PHY
+    if (u_dut.state_q == StateIdle && !u_dut.alert_q.valid && list_owed_q != '0
+        && !(fail_wait_q == '0 && (list_owed_q & (list_owed_q - 1'b1)) == '0))
+      list_ok = 1'b0;
     // The first marked command, while owed, is its list entry
     if (first_owed_q && !(list_owed_q[first_seq_q] && here[0] && list_ptr_q[first_seq_q] == row[0]))
       list_ok = 1'b0;
@@ -827,6 +845,26 @@ module ilo_retry_fv
                                      && slots_q[SLOT_ACT].row[ROW_W-1:1] == '0))
       slots_ok = 1'b0;
     if (slots_q[SLOT_COL].valid && slots_q[SLOT_COL].bank[BANK_W-1:1] != '0) slots_ok = 1'b0;
+    // Registered picks and look-aheads of the engine hold banks 0 and 1 and
+    // one-bit rows, as the window rows that they were taken from
+    if (u_dut.cur_valid_q && (u_dut.cur_cmd_q.bank[BANK_W-1:1] != '0
+                              || u_dut.cur_row_q[ROW_W-1:1] != '0))
+      slots_ok = 1'b0;
+    if (u_dut.next_valid_q && (u_dut.next_bank_q[BANK_W-1:1] != '0
+                               || u_dut.next_row_q[ROW_W-1:1] != '0))
+      slots_ok = 1'b0;
+    if (u_dut.chk_valid_q && (u_dut.chk_bank_q[BANK_W-1:1] != '0
+                              || u_dut.chk_row_q[ROW_W-1:1] != '0))
+      slots_ok = 1'b0;
+    if (u_dut.far_valid_q && (u_dut.far_bank_q[BANK_W-1:1] != '0
+                              || u_dut.far_row_q[ROW_W-1:1] != '0))
+      slots_ok = 1'b0;
+    // A picker column command on the PHY was picked in the last cycle, while
+    // the engine was idle
+    if (slots_q[SLOT_COL].valid && !u_dut.rep_col_q
+        && (col_issue_q.rd.entry != rd_tag_t'(SeqW'(seq_q - 1'b1))
+            || u_dut.state_q != StateIdle))
+      slots_ok = 1'b0;
   end
 
   // Phase of the recovery, by the cycles since the last failure F: the
@@ -854,9 +892,13 @@ module ilo_retry_fv
       if (fail_wait_q >= WaitW'(4) && list_owed_q != '0 && u_dut.state_q != StateReplay)
         phase_ok = 1'b0;
       if (fail_wait_q >= WaitW'(3) && u_dut.cur_valid_q != replay_any) phase_ok = 1'b0;
+      // The engine is idle only with nothing owed and no replay under way
+      if (u_dut.state_q == StateIdle && (replay_any || u_dut.cur_valid_q || u_dut.rep_col_q))
+        phase_ok = 1'b0;
     end else begin
       if (alert_q.valid || u_dut.alert_q.valid || error_q || list_owed_q != '0 || first_owed_q)
         phase_ok = 1'b0;
+      if (u_dut.state_q != StateIdle) phase_ok = 1'b0;
     end
   end
 

@@ -377,10 +377,9 @@ Targets and features:
   from the column commands.
 - The retry proofs run with every spacing at one cycle, for command-parity
   alerts only, and the refresh proof with tREFI scaled to 1,024 cycles and
-  its environment's bounds scaled with it (`doc/formal.rst`). Since its
-  harness lets the stack fail a command in any cycle, `retry-replay` has not
-  been decided within its 20-minute limit (`make formal`, listed in
-  `FORMAL_KNOWN`), so the replay limit is checked only by simulation.
+  its environment's bounds scaled with it (`doc/formal.rst`). The replay
+  limit is proved in two proofs (`retry-rank`, `retry-replay`) that assume
+  invariants proved by the other retry proofs, so they count only together.
 - The refresh proof's environment assumes that a locked write holds
   refreshes only while no urgent refresh could wait (`ref_env_lock`), and
   the stimulus of `formal-sim` keeps that assumption. Urgent refreshes held
