@@ -287,8 +287,39 @@ With ``REF_POSTPONE`` at 0 every due refresh is urgent. All-bank mode works
 the same way with the channel count, with a PREA instead of the PRE and a
 REFAB instead of the REFPB.
 
-Non-urgent refreshes wait (``hold``) while the sequencer runs a command
-sequence other than a training handshake. Urgent refreshes never wait.
+Non-urgent refreshes wait (``hold``) while any of these holds:
+
+- the sequencer runs a command sequence other than a training handshake
+  (``seq_ref_hold``),
+- the retry engine owes commands (``ref_wait`` of ``ilo_retry``), from the
+  registered alert or write-parity error until the last owed command is
+  replayed or resent, and never in the fatal state,
+- an idle read is on its way, from its AR handshake until the first RD is on
+  the PHY. A read is idle here when the front ends and the scheduler hold no
+  other read or write at its handshake and neither the sequencer nor the
+  retry engine is busy.
+
+Urgent refreshes never wait, so the limit holds whatever the hold does.
+
+The Retry engine document (Alert recovery) explains the retry case.
+
+The read case is what the idle-latency figure needs. The handshake cycle
+itself counts, because a refresh granted in that cycle is on the PHY before
+the read reaches the scheduler, so it is the one combinational term of the
+hold (``ar_valid_i`` through the front end's ``ar_ready_o``). While the read
+is on its way ``ilo_channel`` also masks ``ref_block`` to the scheduler, so
+the read may open a bank that owes a non-urgent refresh, and that refresh
+follows once the bank closes again. The hold ends as soon as the sequencer
+or the retry engine becomes busy, because the read is then no longer idle.
+Otherwise a read accepted while the sequencer waits for a training request
+would keep non-urgent refreshes back, and the request, which waits for no
+refresh to be owed, could not rise.
+
+Take the test timing set and a read to a bank whose REFPB is requested in
+the cycle of the AR handshake. Without the hold the REFPB is on the PHY in
+the next cycle, and the read waits ``t_rfc_pb`` for it (88 cycles to the
+first R beat against 26). With the hold the read opens the bank, and once
+nothing waits for the bank the manager precharges it and sends the REFPB.
 
 While a locked register write waits for the channel to drain (``ref_hold``
 from the register block), every refresh that can wait is held. That is
@@ -359,6 +390,7 @@ Signal                        From                 To
 ``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
 ``block``                     ``ilo_cmd_issue``    scheduler (stage two)
 ``busy``                      ``ilo_retry``        ``hold`` of the pickers
+``ref_wait``                  ``ilo_retry``        ``hold`` of ``ilo_refresh``
 ============================= ==================== =============================
 
 Assertions
@@ -372,12 +404,13 @@ bank, RD and WR to an open one, REFPB, REFAB and non-clearing MRW to closed
 banks) and that every same-bank timer had run out. ``ilo_timing`` asserts the
 same for the channel rules. Both assert the equality of the three checks
 described under Timers. ``ilo_refresh`` asserts that no count passes
-``REF_POSTPONE + 1``, that every refresh request has a refresh owed, that
-its REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its
-own grants, that it precharges a bank again only after an activate, and
-that nothing but an urgent request that cannot wait leaves it during
-``hold`` or ``ref_hold``. ``ilo_retry`` asserts that a confirmation is never
-early and never follows an unhandled error.
+``REF_POSTPONE + 1``, that every refresh request has a refresh owed, that its
+REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its own
+grants, that it precharges a bank again only after an activate, and that
+nothing but an urgent request that cannot wait leaves it during ``hold`` or
+``ref_hold``. ``ilo_channel`` asserts that no non-urgent refresh is granted
+while an idle read is on its way. ``ilo_retry`` asserts that a confirmation
+is never early and never follows an unhandled error.
 
 Unit testbench
 --------------

@@ -173,6 +173,15 @@ alert, so the issue stage drops it at the slot register (``alert_i`` of
 last gate, not the refresh requests, the pick blocks or the picks. A refresh
 after the precharge-all waits tRP like any other command.
 
+Non-urgent refreshes wait while anything is owed (``ref_wait_o``), from the
+registered alert or write-parity error until the last owed command is
+replayed or resent, and not in the fatal state. Right after the
+precharge-all every bank is closed, and without the hold the refresh
+manager would refresh a bank that owes a refresh even when an owed command
+needs it, so the first replay and every one behind it would wait
+``t_rfc_pb``. Urgent refreshes do not wait, so the refresh limit holds. The
+flag is an OR of engine registers and adds nothing to the request path.
+
 Write parity
 ------------
 
@@ -267,6 +276,7 @@ Port                 Dir   Purpose
 ``alert_enable_i``   in    alerts are taken only while it is high (the
                            initialization clearing write is out)
 ``busy_o``           out   holds the pickers during a recovery
+``ref_wait_o``       out   holds non-urgent refreshes while anything is owed
 ``fatal_o``          out   the channel is fatal until reset
 ``cmd_event_o``      out   alert, wpe_replay, wpe_exhausted and fatal events
 ``wpe_entry_o``,     out,  write entry of a write-parity event and its line

@@ -76,8 +76,7 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
 TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
                       large:reset_alert_init:$(s) large:train_alert_seq:$(s) small:train_alert_seq:$(s)) \
                     small:reset_alert_init:2
-TB_KNOWN_REFRESH := $(foreach s,1 2,large:idle_ar_refresh:$(s) small:idle_ar_refresh:$(s) \
-                      large:alert_wpe_refresh:$(s))
+TB_KNOWN_REFRESH := $(foreach s,1 2,small:idle_ar_refresh:$(s) large:alert_wpe_refresh:$(s))
 TB_KNOWN_SCHED   := $(foreach s,1 2,large:tras_short:$(s) small:tras_short:$(s))
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 

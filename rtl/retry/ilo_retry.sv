@@ -32,6 +32,7 @@ module ilo_retry
     output logic                          win_room_o,
     output logic                          win_empty_o,
     output logic                          busy_o,
+    output logic                          ref_wait_o,
     output logic                          fatal_o,
     output cmd_event_t                    cmd_event_o,
     // Line of the write of a write-parity event, from the hazard table
@@ -608,6 +609,12 @@ module ilo_retry
 
   assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
   assign fatal_o = fatal_q;
+
+  // Non-urgent refreshes wait from an alert or write-parity error until
+  // nothing is owed. After the precharge-all a refresh would otherwise take
+  // the closed bank of an owed command, and every replay behind it would
+  // wait t_rfc_pb. Urgent refreshes do not wait.
+  assign ref_wait_o = !fatal_q && (busy_o || wpe_q || mark_pending_q || cur_valid_q);
 
   // No refresh from the alert until the recovery precharge-all is on the PHY.
   // The issue stage drops refreshes of the alert cycle itself.

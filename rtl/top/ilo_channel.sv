@@ -152,6 +152,9 @@ module ilo_channel
   logic                ref_urgent;
   phy_cmd_t            ref_cmd;
   logic                ref_gnt;
+  logic                ref_wait;
+  logic                idle_read;
+  logic                idle_read_q;
 
   // Picks and issue
   col_pick_t      col_pick;
@@ -187,6 +190,7 @@ module ilo_channel
   logic                win_room;
   logic                win_empty;
   logic                rty_busy;
+  logic                rty_ref_wait;
   logic                recovery_block;
   phy_cmd_t            owed_back;
   logic [NumBanks-1:0] ref_cancel;
@@ -409,7 +413,7 @@ module ilo_channel
       .prea_legal_i    (prea_legal),
       .refab_legal_i   (refab_legal),
       .init_done_i     (pc_refresh_on_i),
-      .hold_i          (seq_ref_hold_i),
+      .hold_i          (ref_wait),
       .ref_hold_i      (ref_hold_i),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
@@ -426,10 +430,37 @@ module ilo_channel
       .ref_gnt_i       (ref_gnt)
   );
 
+  // Idle reads. A read whose AR handshake finds the PC idle holds back new
+  // non-urgent refreshes until the first RD is on the PHY, and the banks that
+  // owe one stay open to it, so its latency meets no refresh that started
+  // after the handshake. The handshake cycle counts too, because a refresh
+  // granted then is on the PHY before the read reaches the scheduler. The
+  // sequencer and a recovery end the hold, since the read is then no longer
+  // idle and the sequencer's training waits for the refreshes.
+  logic rd_on_phy;
+
+  assign idle_read = ar_valid_i && ar_ready_o && rd_fe_idle && wr_fe_idle && sched_idle &&
+                     !seq_busy_i && !rty_busy;
+  assign rd_on_phy = slots[SLOT_COL].valid && (slots[SLOT_COL].cmd == CMD_RD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_read_q <= 1'b0;
+    end else if (idle_read) begin
+      idle_read_q <= 1'b1;
+    end else if (rd_on_phy || seq_busy_i || rty_busy || rty_fatal) begin
+      idle_read_q <= 1'b0;
+    end
+  end
+
+  // Non-urgent refreshes also wait while the retry engine owes commands
+  assign ref_wait = seq_ref_hold_i || rty_ref_wait || idle_read || idle_read_q;
+
   // A locked write holds the refreshes that can wait until the channel
   // drains, so a read waiting on such a refresh would never drain. Its bank is
-  // let open while the hold lasts. Claimed banks stay closed to the scheduler.
-  assign ref_block_sched = ref_hold_i ? '0 : ref_block;
+  // let open while the hold lasts, and so is every bank while an idle read is
+  // on its way. Claimed banks stay closed to the scheduler.
+  assign ref_block_sched = (ref_hold_i || idle_read_q) ? '0 : ref_block;
 
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
@@ -539,6 +570,7 @@ module ilo_channel
       .win_room_o       (win_room),
       .win_empty_o      (win_empty),
       .busy_o           (rty_busy),
+      .ref_wait_o       (rty_ref_wait),
       .fatal_o          (rty_fatal),
       .cmd_event_o      (cmd_event),
       .wpe_entry_o      (wpe_entry),
@@ -576,5 +608,6 @@ module ilo_channel
   `ILO_ASSERT_KNOWN(chan_phy_cmd_known, phy_cmd_o)
   `ILO_ASSERT(chan_no_issue_in_hold_from_pickers,
               !(hold && (col_gnt || act_gnt || pre_gnt)))
+  `ILO_ASSERT(chan_idle_read_before_refresh, (idle_read || idle_read_q) && ref_gnt |-> ref_urgent)
 
 endmodule

@@ -53,7 +53,7 @@ module tb_issue
   logic rty_valid, rty_gnt;
   phy_cmd_t   rty_cmd;
   col_issue_t rty_col;
-  logic win_room, win_empty, rty_busy, rty_fatal, recovery_block;
+  logic win_room, win_empty, rty_busy, rty_ref_wait, rty_fatal, recovery_block;
   cmd_event_t rty_event;
   rd_tag_t     owed_query;
   logic        owed_hit;
@@ -161,7 +161,7 @@ module tb_issue
       .prea_legal_i    (prea_legal),
       .refab_legal_i   (refab_legal),
       .init_done_i     (init_done),
-      .hold_i          (hold),
+      .hold_i          (hold || rty_ref_wait),
       .ref_hold_i      (1'b0),
       .recovery_block_i(recovery_block),
       .owed_back_i     (owed_back),
@@ -241,6 +241,7 @@ module tb_issue
       .win_room_o       (win_room),
       .win_empty_o      (win_empty),
       .busy_o           (rty_busy),
+      .ref_wait_o       (rty_ref_wait),
       .fatal_o          (rty_fatal),
       .cmd_event_o      (rty_event),
       .wpe_entry_o      (wpe_entry),

@@ -257,24 +257,19 @@ Failing tests:
   at the fatal alert, and its traffic has none by then, so the case it was
   written for (a write at its horizon in the first fatal cycle) is not
   shown to be reached.
-- `idle_ar_refresh` (both builds, seeds 1 and 2): a non-urgent per-bank
-  refresh issued 3 to 4 cycles after an idle read's AR handshake makes the
-  read miss the idle latency of 12 + `t_rcd` + `RL` (27 cycles against 26
-  for another bank of the stack ID, 88 for the read's own bank), because the
-  refresh manager does not know of a read accepted but not yet at the
-  scheduler. A hold of non-urgent refreshes from such a handshake to the
-  read's RD, together with a hold while the retry engine is busy, was tried
-  and broke `train_traffic` (a RD on the PHY in the cycle the training
-  request rose), so it is not in the tree. The test also stops at its own
-  check "per-bank rotation not seen on the PHY" on the small build although
-  refreshes run at the normal rate there, a fault of the test not yet found.
-- `alert_wpe_refresh` (large build, seeds 1 and 2): with write-parity
-  resends pending, a non-urgent refresh after the recovery's precharge-all
-  can take the bank of an owed resend, and every owed replay waits
-  `t_rfc_pb` behind it (first replay 91 cycles after the alert against
-  64). The same hold as above would have kept such refreshes back. After a
-  replayed resend the next owed replay to the same bank can also come one
-  cycle later than `t_ccd_l` allows, which was not looked into.
+- `alert_wpe_refresh` (large build, seeds 1 and 2): besides its timing
+  checks the test requires a replay pair right after a write-parity resend
+  that the stack dropped, and its stimulus never makes one. The write that
+  fails command parity follows the one that fails write parity by 2 cycles
+  (`t_ccd_l`) in every round, so the alert is registered in the first cycle
+  in which the resend could be requested, and the resend goes out only in
+  the replay. Every timing check passes on seeds 1 to 8: each checked replay
+  pair is in its first legal cycle, the first replay comes 24 or 25 cycles
+  after the alert, and no bank of an owed command is refreshed. A replay one
+  cycle later than `t_ccd_l` after a replayed resend was reported before the
+  refresh hold of the retry engine. It did not show in the 14 same-bank
+  pairs after a replayed resend of those runs, which the test does not
+  check.
 - `reset_alert_init` (large build, seeds 1 and 2, small build seed 2): the
   stack model reports WDATA_MISSING for a WR whose data the reset cut off
   (the failing column command is a WR and the reset falls before its data
