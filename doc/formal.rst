@@ -63,20 +63,20 @@ Proof                Properties                Engine   Depth     Result    Time
                      ``haz_wr_line``
 ``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      422 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      478 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      336 s
-``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded undecided 1,200 s
-                     ranking
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      327 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      414 s
+``retry-rank``       ``ret_rank_slots``,       smtbmc   unbounded PASS      696 s
+                     ``ret_rank_list``,
+                     ``ret_rank_phase``
+``retry-replay``     ``ret_replay``,           smtbmc   unbounded PASS      262 s
+                     ``ret_rank_limit``
 ==================== ========================= ======== ========= ========= ======
 
-The ``refresh-debt`` and retry times are from one ``make -j4`` run of
-those four status targets on the present harnesses and RTL, beside two
-testbench builds. ``retry-replay`` reached its 20-minute limit there, and
-since the window-room assumption was taken out of its harness it has not
-been decided, so it is listed in ``FORMAL_KNOWN`` and runs with the short
-limit. The shared read of the retry engine takes about 35 seconds before
-its three proofs start, and each of them then spends about 35 seconds
-preparing its own netlist. The simulation run passes its 20,000 cycles
+The ``refresh-debt`` and retry times are from ``make`` runs of those five
+status targets on the present harnesses and RTL, two proofs at a time, on
+the shared machine while other jobs kept its load average at about 20 to 26.
+The shared read of the retry engine takes about 75 seconds under that load
+before its four proofs start. The simulation run passes its 20,000 cycles
 (see Simulation).
 
 Harnesses
@@ -448,10 +448,11 @@ read's. Write parity, refreshes and the fatal limit are off.
 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
 ``ret_order`` within 10 minutes, and yices did not finish the induction step
 within 8 minutes, while bitwuzla took about 6 minutes for each proof with
-three proofs running at once on the RTL before the engine's fix, and takes
-about 2 minutes on the present RTL. The harness states these invariants
-over the state of ``ilo_retry`` and proves them with each of the three
-properties. They name the two marked commands as followed commands, and the
+three proofs running at once on the RTL before the engine's fix (see
+Results for the present times). The harness states these invariants
+over the state of ``ilo_retry`` and proves them with ``ret_once`` and again
+with ``ret_order``, and the two proofs of the replay limit assume them. They
+name the two marked commands as followed commands, and the
 harness keeps, for each of them, the cycles since it was last on the PHY.
 
 ==================== ========================================================
@@ -692,8 +693,8 @@ k-induction (``smtbmc yices``, depth 3), list    no result after 18 minutes,
 of eight picks                                   stopped
 one proof, without the window-room assumption    PASS, 1,137 s (``make``
 (``make`` rule, 1,200 s limit)                   rule, load about 12)
-the same, split into ``retry-rank`` and          PASS, 846 s and 155 s, side
-``retry-replay`` as below                        by side (load about 16)
+the same, split into ``retry-rank`` and          PASS, 846 s and 155 s (load
+``retry-replay`` as above                        about 12 to 16)
 ``retry-rank`` at depth 1                        no induction at all, fails
                                                  in about a minute
 ``retry-rank`` at depth 2, adding invariants     a new induction failure
@@ -707,13 +708,13 @@ from its traces                                  every 1 to 3 minutes, nine
 So the proving of ``ret_once`` and ``ret_order`` is not what takes the
 time. Without the window-room assumption the one proof passed only just
 inside its limit, and on a machine with a load of about 30 it did not. Most
-of its time goes into the rank invariants other than the ranking itself:
-with them assumed, ``ret_replay`` and ``ret_rank_limit`` take under three
-minutes, which is why the proof is split there. At depth 2 the invariants of
-``ret_once`` and ``ret_order`` are not inductive (``ret_inv_rows`` fails), so
-those proofs stay at depth 3. Note that an assertion here is checked on the
-values of the cycle before, so depth 1 assumes nothing and depth 2 is
-induction over one step.
+of its time goes into the rank invariants other than the ranking itself.
+With them assumed, ``ret_replay`` and ``ret_rank_limit`` took 155 s on a
+lightly loaded machine, which is why the proof is split there. At depth 2
+the invariants of ``ret_once`` and ``ret_order`` are not inductive
+(``ret_inv_rows`` fails), so those proofs stay at depth 3. Note that an
+assertion here is checked on the values of the cycle before, so depth 1
+assumes nothing and depth 2 is induction over one step.
 
 Every induction failure on the way was read from its trace. Three started
 from states that cannot be reached and needed an invariant: an owed pick
@@ -731,8 +732,9 @@ without the latest sequence number, two owed entries while the engine was
 idle, a pick on the PHY whose list entry had another bank and row, an idle
 engine with an owed row and a current pick whose row had more than one bit,
 an owed row four picks older than its list entry, a look-ahead register
-(``chk_*``, ``far_*``) holding a row that had retired, and an engine in its
-replay state before any failure. The look-ahead invariant was first stated
+(``chk_*``, ``far_*``) pointing past the window, and one holding a row that
+had retired while the engine was in its replay state before any failure.
+The look-ahead invariant was first stated
 as equality with the window row, which is too strong, because a row can be
 replayed and retire while the look-ahead still holds it, so it now states
 only that the bank and row are in range. The last two failures (a pick on

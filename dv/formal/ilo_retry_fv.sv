@@ -117,6 +117,7 @@ module ilo_retry_fv
   logic        win_room;
   logic        win_empty;
   logic        busy;
+  logic        ref_wait;
   logic        fatal;
   cmd_event_t  cmd_event;
   wr_tag_t     wpe_entry;
@@ -150,6 +151,7 @@ module ilo_retry_fv
       .win_room_o      (win_room),
       .win_empty_o     (win_empty),
       .busy_o          (busy),
+      .ref_wait_o      (ref_wait),
       .fatal_o         (fatal),
       .cmd_event_o     (cmd_event),
       .wpe_entry_o     (wpe_entry),
