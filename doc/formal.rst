@@ -61,7 +61,7 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      422 s
+``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      424 s
                      strengthening
 ``retry-once``       ``ret_once``              smtbmc   unbounded PASS      327 s
 ``retry-order``      ``ret_order``             smtbmc   unbounded PASS      414 s
@@ -368,7 +368,8 @@ took 316 seconds (the induction step 313 and the base case 271, side by
 side). It is unbounded and no longer in ``FORMAL_KNOWN``. With the locked-write
 assumption above, one run of the same rule passed in 1,184 seconds on a
 machine with a load average of about 30, close to the rule's 1,200-second
-limit.
+limit, and on the present RTL one run passed in 424 seconds with a load
+average of about 20.
 
 The proof took three attempts, and the first two gave no result:
 
@@ -597,6 +598,15 @@ those assumes anything from the proofs that use it. An assumption that holds
 in every reachable state removes no run, so the split proves what one proof
 of all the assertions would, but the three proofs count only together, and
 ``make formal`` passes only if each of them passes.
+
+The assumptions of ``retry-replay`` keep the recovery runs. With the base of
+the limit cut from 5 to 4 cycles on a copy of the harness, a bounded run of
+its task to depth 12 with the same assumptions fails ``ret_replay`` at step
+9 (88 seconds, outside ``make formal``). An activate of bank 0 fails in
+cycle 2, the marked write to bank 0 is dropped in cycle 4, the clearing
+write is on the PHY in cycle 6 and the precharge-all in cycle 7, the
+activate in cycle 8 and the write in cycle 9, one cycle past the cut limit
+and in time for the real one.
 
 ==================== ========================================================
 Invariant            Statement
