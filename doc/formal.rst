@@ -11,8 +11,9 @@ tracker beside it. The harnesses bind to the ports of the block only, except
 the FIFO, reorder buffer, retry engine and refresh manager harnesses, which
 also read the state inside the block to strengthen their induction. A
 harness may do that because it is verification code only, and every
-invariant that it states over that state is proved along with the
-properties.
+invariant that it states over that state is proved, along with the
+properties or, for the replay limit of the retry engine, by an earlier
+proof of the same harness.
 
 Properties are written as clocked single-expression assertions, which is the
 form that Yosys with slang reads, and every auxiliary state (models, counters,
