@@ -11,8 +11,9 @@ tracker beside it. The harnesses bind to the ports of the block only, except
 the FIFO, reorder buffer, retry engine and refresh manager harnesses, which
 also read the state inside the block to strengthen their induction. A
 harness may do that because it is verification code only, and every
-invariant that it states over that state is proved along with the
-properties.
+invariant that it states over that state is proved, along with the
+properties or, for the replay limit of the retry engine, by an earlier
+proof of the same harness.
 
 Properties are written as clocked single-expression assertions, which is the
 form that Yosys with slang reads, and every auxiliary state (models, counters,
@@ -31,7 +32,7 @@ covers the case. Any result other than PASS (a failure, a time-out after
 ``FORMAL_KNOWN`` of ``dv/formal/formal.mk``. These run with a 5-minute limit
 and report ``KNOWN`` while they are not proved and ``FIXED`` once they pass,
 and neither result fails the target. No proof is listed at present. The
-three retry proofs start from one netlist that the target reads and prepares
+four retry proofs start from one netlist that the target reads and prepares
 once, because reading the retry engine takes about a minute.
 
 Results
@@ -61,22 +62,22 @@ Proof                Properties                Engine   Depth     Result    Time
 ``hazard-waited``    ``haz_waited``            pdr      unbounded PASS      1 s
 ``hazard-line``      ``haz_rd_line``,          pdr      unbounded PASS      1 s
                      ``haz_wr_line``
-``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      422 s
+``refresh-debt``     ``ref_debt`` and its      smtbmc   unbounded PASS      424 s
                      strengthening
-``retry-once``       ``ret_once``              smtbmc   unbounded PASS      478 s
-``retry-order``      ``ret_order``             smtbmc   unbounded PASS      336 s
-``retry-replay``     ``ret_replay`` and its    smtbmc   unbounded undecided 1,200 s
-                     ranking
+``retry-once``       ``ret_once``              smtbmc   unbounded PASS      327 s
+``retry-order``      ``ret_order``             smtbmc   unbounded PASS      414 s
+``retry-rank``       ``ret_rank_slots``,       smtbmc   unbounded PASS      696 s
+                     ``ret_rank_list``,
+                     ``ret_rank_phase``
+``retry-replay``     ``ret_replay``,           smtbmc   unbounded PASS      262 s
+                     ``ret_rank_limit``
 ==================== ========================= ======== ========= ========= ======
 
-The ``refresh-debt`` and retry times are from one ``make -j4`` run of
-those four status targets on the present harnesses and RTL, beside two
-testbench builds. ``retry-replay`` reached its 20-minute limit there, and
-since the window-room assumption was taken out of its harness it has not
-been decided, so it is listed in ``FORMAL_KNOWN`` and runs with the short
-limit. The shared read of the retry engine takes about 35 seconds before
-its three proofs start, and each of them then spends about 35 seconds
-preparing its own netlist. The simulation run passes its 20,000 cycles
+The ``refresh-debt`` and retry times are from ``make`` runs of those five
+status targets on the present harnesses and RTL, two proofs at a time, on
+the shared machine while other jobs kept its load average at about 20 to 26.
+The shared read of the retry engine takes about 75 seconds under that load
+before its four proofs start. The simulation run passes its 20,000 cycles
 (see Simulation).
 
 Harnesses
@@ -368,7 +369,8 @@ took 316 seconds (the induction step 313 and the base case 271, side by
 side). It is unbounded and no longer in ``FORMAL_KNOWN``. With the locked-write
 assumption above, one run of the same rule passed in 1,184 seconds on a
 machine with a load average of about 30, close to the rule's 1,200-second
-limit.
+limit, and on the present RTL one run passed in 424 seconds with a load
+average of about 20.
 
 The proof took three attempts, and the first two gave no result:
 
@@ -448,10 +450,11 @@ read's. Write parity, refreshes and the fatal limit are off.
 3 with ``smtbmc`` and bitwuzla. ``abc pdr`` reached no result on
 ``ret_order`` within 10 minutes, and yices did not finish the induction step
 within 8 minutes, while bitwuzla took about 6 minutes for each proof with
-three proofs running at once on the RTL before the engine's fix, and takes
-about 2 minutes on the present RTL. The harness states these invariants
-over the state of ``ilo_retry`` and proves them with each of the three
-properties. They name the two marked commands as followed commands, and the
+three proofs running at once on the RTL before the engine's fix (see
+Results for the present times). The harness states these invariants
+over the state of ``ilo_retry`` and proves them with ``ret_once`` and again
+with ``ret_order``, and the two proofs of the replay limit assume them. They
+name the two marked commands as followed commands, and the
 harness keeps, for each of them, the cycles since it was last on the PHY.
 
 ==================== ========================================================
@@ -578,21 +581,44 @@ fails ``ret_replay`` at step 11 with ``abc bmc3`` (a run outside ``make
 formal``, on a copy of the old ``ilo_retry`` outside the repository, 35
 seconds), so the proof below does not pass by a weaker environment.
 
-``retry-replay`` proves ``ret_replay`` unbounded, by k-induction at depth 3
-with ``smtbmc`` and bitwuzla. The property alone is not inductive, so the
-proof also asserts the invariants of ``ret_once`` and ``ret_order`` above
-and four more. They follow every owed command of the list, not only the
-marked ones, and count the phase of a recovery by the cycles W since the
-last failure (``fail_wait_q``). Two registers of the harness serve them: a
-failure since reset, and the window row to which each pick of the list was
-written when it was first on the PHY.
+``ret_replay`` is proved unbounded, by k-induction at depth 3 with
+``smtbmc`` and bitwuzla, in two proofs. The property alone is not inductive,
+so the harness states four more invariants. They follow every owed command
+of the list, not only the marked ones, and count the phase of a recovery by
+the cycles W since the last failure (``fail_wait_q``). Two registers of the
+harness serve them: a failure since reset, and the window row to which each
+pick of the list was written when it was first on the PHY.
+
+``retry-rank`` proves ``ret_rank_slots``, ``ret_rank_list`` and
+``ret_rank_phase`` and assumes the invariants of ``ret_once`` and
+``ret_order`` (``ret_inv_*``). ``retry-replay`` proves ``ret_replay`` and
+``ret_rank_limit`` and assumes all of those. Every assumed invariant is
+proved by another proof of the same harness and environment (``retry-once``
+proves ``ret_inv_*``, ``retry-rank`` the three rank invariants), and none of
+those assumes anything from the proofs that use it. An assumption that holds
+in every reachable state removes no run, so the split proves what one proof
+of all the assertions would, but the three proofs count only together, and
+``make formal`` passes only if each of them passes.
+
+The assumptions of ``retry-replay`` keep the recovery runs. With the base of
+the limit cut from 5 to 4 cycles on a copy of the harness, a bounded run of
+its task to depth 12 with the same assumptions fails ``ret_replay`` at step
+9 (88 seconds, outside ``make formal``). An activate of bank 0 fails in
+cycle 2, the marked write to bank 0 is dropped in cycle 4, the clearing
+write is on the PHY in cycle 6 and the precharge-all in cycle 7, the
+activate in cycle 8 and the write in cycle 9, one cycle past the cut limit
+and in time for the real one.
 
 ==================== ========================================================
 Invariant            Statement
 ==================== ========================================================
 ``ret_rank_slots``   at most one command is on the PHY in a cycle, each in
                      its slot, precharges, activates and column commands go
-                     to bank 0 or 1, and activates carry a one-bit row
+                     to bank 0 or 1, and activates carry a one-bit row. The
+                     engine's current pick and its look-ahead registers hold
+                     banks 0 and 1 and one-bit rows while they are valid. A
+                     picker column command on the PHY carries the latest
+                     sequence number and comes only while the engine is idle
 ``ret_rank_list``    an owed list entry sits in the row taken for it, with
                      its bank, row and sequence number, and that row is owed,
                      on the PHY as a replay, or will be marked by an alert on
@@ -603,7 +629,13 @@ Invariant            Statement
                      row was on the PHY one to three cycles ago (four for a
                      write), or is now as a replay, and a column row holds a
                      one-bit row. The
-                     first marked command, while owed, is its list entry
+                     first marked command, while owed, is its list entry.
+                     Owed rows are among the last three picks by their
+                     whole sequence number too. A picker column command on
+                     the PHY has the bank and row of its list entry, and the
+                     first marked command keeps its entry. While the engine
+                     is idle with its alert register empty, at most one
+                     entry is owed, and only at W = 0
 ``ret_rank_phase``   the stack's alert register is valid exactly at W = 0 and
                      the engine's at W = 1 and never later, the engine is in
                      its clear state at W = 2 and its precharge-all state at
@@ -611,8 +643,10 @@ Invariant            Statement
                      the PHY. From W = 4 on neither the stack nor the window
                      drops commands, and the engine replays while anything
                      is owed. From W = 3 on it has a current pick exactly when
-                     a row is owed. Before the first failure nothing is owed
-                     or on its way
+                     a row is owed. The engine is idle only while nothing is
+                     owed and no replay is on the PHY. Before the first
+                     failure nothing is owed or on its way, and the engine
+                     is idle
 ``ret_rank_limit``   while the first marked command is owed: until W = 3 the
                      limit is at least 5 plus the cost of the owed list from
                      closed banks, and from W = 4 on W plus the cost of the
@@ -620,6 +654,11 @@ Invariant            Statement
                      on the PHY and from the bank state after the commands on
                      the PHY, is below the limit
 ==================== ========================================================
+
+Beyond the registers named for ``ret_once`` and ``ret_order``, the rank
+invariants read the engine's ``cur_cmd_q`` and ``cur_row_q`` and its
+look-ahead registers (``next_valid_q``, ``next_bank_q``, ``next_row_q``, and
+the same of ``chk`` and ``far``).
 
 ``ret_rank_limit`` is the ranking. At W = 4 the precharge-all has closed
 every bank, so the cost is the one that the limit was taken from, and W plus
@@ -663,12 +702,30 @@ the same, list of four picks                     PASS, 547 s on its own,
                                                  424 s in ``make``
 k-induction (``smtbmc yices``, depth 3), list    no result after 18 minutes,
 of eight picks                                   stopped
+one proof, without the window-room assumption    PASS, 1,137 s (``make``
+(``make`` rule, 1,200 s limit)                   rule, load about 12)
+the same, split into ``retry-rank`` and          PASS, 846 s and 155 s (load
+``retry-replay`` as above                        about 12 to 16)
+``retry-rank`` at depth 1                        no induction at all, fails
+                                                 in about a minute
+``retry-rank`` at depth 2, adding invariants     a new induction failure
+from its traces                                  every 1 to 3 minutes, nine
+                                                 in all; with all of them no
+                                                 result after 7 minutes,
+                                                 stopped
+``retry-rank`` at depth 3 with those invariants  PASS, 625 s (load about 15)
 ================================================ ===========================
 
 So the proving of ``ret_once`` and ``ret_order`` is not what takes the
-time, and ``retry-replay`` proves every invariant it uses. At depth 2 the
-invariants of those two are not inductive (``ret_inv_rows`` fails), so the
-depth stays 3.
+time. Without the window-room assumption the one proof passed only just
+inside its limit, and on a machine with a load of about 30 it did not. Most
+of its time goes into the rank invariants other than the ranking itself.
+With them assumed, ``ret_replay`` and ``ret_rank_limit`` took 155 s on a
+lightly loaded machine, which is why the proof is split there. At depth 2
+the invariants of ``ret_once`` and ``ret_order`` are not inductive
+(``ret_inv_rows`` fails), so those proofs stay at depth 3. Note that an
+assertion here is checked on the values of the cycle before, so depth 1
+assumes nothing and depth 2 is induction over one step.
 
 Every induction failure on the way was read from its trace. Three started
 from states that cannot be reached and needed an invariant: an owed pick
@@ -678,6 +735,25 @@ strongly: two failures one cycle apart leave both alert registers valid, so
 the engine's alert is valid at W = 0 too. A check that a column command on
 the PHY carries a valid tag was dropped, because it needs an invariant on
 the tags of the rows and the ranking does not use it.
+
+The one-step runs of ``retry-rank`` stopped at nine more induction
+failures in turn, all from states that cannot be reached. Seven led to the
+new parts of the rank invariants in the table above: a pick on the PHY
+without the latest sequence number, two owed entries while the engine was
+idle, a pick on the PHY whose list entry had another bank and row, an idle
+engine with an owed row and a current pick whose row had more than one bit,
+an owed row four picks older than its list entry, a look-ahead register
+(``chk_*``, ``far_*``) pointing past the window, and one holding a row that
+had retired while the engine was in its replay state before any failure.
+The look-ahead invariant was first stated
+as equality with the window row, which is too strong, because a row can be
+replayed and retire while the look-ahead still holds it, so it now states
+only that the bank and row are in range. The last two failures (a pick on
+the PHY with the sequence number of an owed row, and a replay on the PHY
+behind an older owed row while the stack is not in error) got invariants of
+their own, and with them the one-step run had no result after 7 minutes.
+They are not in the harness, because the proof at depth 3 does not need
+them.
 
 Simulation
 ----------
@@ -692,10 +768,20 @@ the PHY in half the cases, a clearing write fails now and then while it is
 owed, and the retry harness alone is reset every 400 cycles or so, so that
 ``ret_replay`` checks 24 replays of the marked command with seed 1. Since
 the engine's fix ``ret_replay`` passes there, as do the invariants of the
-replay limit. ``FV_SIM_KNOWN`` of
-``dv/formal/formal.mk`` lists assertions that fail on the design as it
-stands, so that the run goes on past them and reports their count. It is
-empty at present, and any failing assertion fails the target.
+replay limit.
+
+The refresh stimulus raises the locked-write hold (``ref_hold``) at random,
+but only in cycles in which ``ref_env_lock`` allows it, that is while no
+urgent refresh could wait for it. The stimulus reads the manager's urgent and
+spare flags for that, which are registers and so settled when the inputs
+change. Before it did, the hold also came while an urgent refresh could
+wait, and ``ref_env_lock`` failed in 74 cycles with seed 1. Now the run
+reports how many cycles the hold was high and in how many of them it kept a
+non-urgent refresh back (1,160 and 17 with seed 1), and seeds 1 to 5 pass.
+
+``FV_SIM_KNOWN`` of ``dv/formal/formal.mk`` lists assertions that fail on
+the design as it stands, so that the run goes on past them and reports their
+count. It is empty at present, and any failing assertion fails the target.
 
 What is not proved
 ------------------
