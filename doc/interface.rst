@@ -312,7 +312,12 @@ row it takes at most 12 cycles plus ``RL`` (plus ``E``). The figure holds for re
 refresh under way at the AR handshake. A read whose bank has a per-bank or
 all-bank refresh under way at its AR handshake waits for that refresh
 first, which no controller can shorten, so such a read is not an idle read
-in this sense.
+in this sense. A refresh that has not started by the AR handshake of an
+idle read does not delay it. From the handshake until the read's RD is on
+the PHY, the controller starts no refresh that its bank may still
+postpone, and the read may open a bank whose refresh is due. The figure
+assumes that no bank of the read's stack ID owes ``REF_POSTPONE``
+refreshes at the handshake, because such a refresh is never held.
 
 Stack rules
 -----------
@@ -369,7 +374,13 @@ pays every bank's. A refresh of a bank that owes none pays nothing ahead.
 A bank may postpone up to ``CTRL.REF_POSTPONE`` refreshes
 (at most 8). The stack model allows one more interval for the phase
 difference between its count and the controller's, so a bank that owes more
-than ``REF_POSTPONE + 1`` is a violation.
+than ``REF_POSTPONE + 1`` is a violation. The controller may hold back a
+refresh that its bank may still postpone (the bank owes fewer than
+``REF_POSTPONE``) while an idle read is on its way, from its AR handshake
+until its RD is on the PHY, and from an alert or a write-parity error
+until every owed command has been replayed or resent. A refresh is never
+held once its bank owes ``REF_POSTPONE``, so no bank owes more than
+``REF_POSTPONE + 1``.
 
 Errors at the stack
 ~~~~~~~~~~~~~~~~~~~
@@ -521,7 +532,9 @@ command, because that refresh was on the PHY before the failing command:
 after an alert that comes ``ALERT_LAT`` (6) cycles after a later command. In
 all-bank refresh mode an all-bank refresh that the stack executed just
 before the failing command holds every bank for ``t_rfc_ab`` (140), and the
-first replay waits for it. No controller can shorten that wait.
+first replay waits for it. No controller can shorten that wait. The
+figure holds also with write-parity resends owed, because no refresh that
+its bank may still postpone starts between the alert and the last replay.
 
 Read link
 ~~~~~~~~~
