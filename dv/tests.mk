@@ -73,17 +73,12 @@ TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1
 TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2
-TB_KNOWN_FATAL   := $(foreach s,1 2,large:fatal_assert_replay:$(s) small:fatal_assert_replay:$(s) \
-                      ) large:fatal_assert_enq:2
-TB_KNOWN_REFRESH :=
-TB_KNOWN_SCHED   :=
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
-TB_KNOWN_FAIL += $(TB_KNOWN_FATAL) $(TB_KNOWN_REFRESH) $(TB_KNOWN_SCHED)
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

@@ -238,32 +238,6 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `fatal_assert_replay` (both builds, seeds 1 and 2): ALERT_FATAL 2 with the
-  replay of the last owed write failing. No design assertion fires and every
-  burst is answered, but the test also requires a burst still owed an answer
-  at the fatal alert, and its traffic has none by then, so the case it was
-  written for (a write at its horizon in the first fatal cycle) is not
-  shown to be reached.
-- `alert_wpe_refresh` (large build, seeds 1 and 2): besides its timing
-  checks the test requires a replay pair right after a write-parity resend
-  that the stack dropped, and its stimulus never makes one. The write that
-  fails command parity follows the one that fails write parity by 2 cycles
-  (`t_ccd_l`) in every round, so the alert is registered in the first cycle
-  in which the resend could be requested, and the resend goes out only in
-  the replay. Every timing check passes on seeds 1 to 8: each checked replay
-  pair is in its first legal cycle, the first replay comes 24 or 25 cycles
-  after the alert, and no bank of an owed command is refreshed. A replay one
-  cycle later than `t_ccd_l` after a replayed resend was reported before the
-  refresh hold of the retry engine. It did not show in the 14 same-bank
-  pairs after a replayed resend of those runs, which the test does not
-  check.
-- `reset_alert_init` (large build, seeds 1 and 2, small build seed 2): the
-  stack model reports WDATA_MISSING for a WR whose data the reset cut off
-  (the failing column command is a WR and the reset falls before its data
-  is due). The
-  command order the test checks after the reset is right on the small
-  build. Whether the stack model or the test must allow a WR cut by a reset
-  is not settled.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
@@ -365,6 +339,25 @@ Targets and features:
   The enqueue same-cycle retire case has no directed test that forces that
   exact cycle (`hazard_retire_same_cycle` sweeps the write over 24 cycles
   around it).
+- Weaknesses found by reading the RTL, not seen in a failing run:
+  after an aged claim's activate the row-hit rule still applies, so if the
+  mode turns during the `t_rcd` wait, a miss of the other class can close
+  the row before its entry's column command (seen once in the scheduler
+  unit test, both entries served). Write-parity resends while the retry
+  engine is idle are not recoveries, so they can come between sequencer
+  steps, and a resend that opens bank 0 on another row would hold the
+  alignment activate until its grant time-out. A software mode-register
+  write that is dropped after its grant is replayed after `mrw_done` has
+  already pulsed. A refresh catch-up repeated after an alert, with the
+  dropped REFAB also handed back by the retry engine, can leave the refresh
+  manager owing one refresh more than the stack, which costs one extra
+  refresh. The idle-read refresh hold ends at the first RD on the PHY, so
+  a later read to an open row can end it before the idle read's RD.
+- The refresh hold for an idle read starts in the AR handshake cycle, so
+  `ar_valid` reaches the hold through the front end's `ar_ready`
+  combinationally. It was not timed on its own.
+- `retry-rank` took 696 s against the 1,200 s limit of `make formal` with
+  other work on the machine, the closest of the proofs to its limit.
 - `timing_program` requires a command pair at exactly its programmed
   spacing for eight timing rules only (test plan, `timing_program`). For
   the others the stack model catches a spacing shorter than programmed, but
