@@ -537,30 +537,30 @@ Results of make netlist-check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist checked here was mapped from the present RTL by the flow's
-synthesis with ``syn/small.mk``, the step that ``make netlist-synth`` runs.
-``make netlist-check`` then found it up to date, wrote only its
-database (34 s) and ran both checks, which passed. The netlist has 10,440
-flops with an asynchronous reset (``DFFASRHQNx1``), 16,175 without one
-(``DFFHQx4``) and 49 register-file macros, against 10,420, 16,175 and 49
-in the netlist checked before.
+synthesis with ``syn/small.mk``, in the same run that gave the layout
+budgets (``make pnr-budget-check``), and ``make netlist-check
+NETLIST=<path>`` ran both checks on it, which passed. The netlist has
+10,457 flops with an asynchronous reset (``DFFASRHQNx1``), 16,207 without
+one (``DFFHQx4``) and 49 register-file macros, against 10,440, 16,175 and
+49 in the netlist checked before.
 
 ================================== ========= =====================================================
 Step                               Result    Figures
 ================================== ========= =====================================================
-``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,325 cycles as on the
-                                             RTL, 11 alerts, 10 replay lines, 21 link retries,
-                                             10 s of simulation after a 15:43 build at 4.3 GiB
-                                             peak
+``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,385 cycles as on the
+                                             RTL, 12 alerts, 10 replay lines, 35 link retries,
+                                             18 s of simulation after a 22:33 build at 4.3 GiB
+                                             peak, beside layout runs
 ``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 6 cycles of initialization
-                                             request, 34 commands, 0 unknown outputs, 184 s of
-                                             simulation
+                                             request, 34 commands, 0 unknown outputs, 317 s with
+                                             the build, beside layout runs
 ================================== ========= =====================================================
 
 The testbench prints a replay line only for a recovery in which a dropped
 read or write was executed again, which is why there are fewer lines than
-alerts. The netlist checked before, from older RTL, gave 17,528 cycles,
-14 alerts and 36 link retries in ``make netlist-sim`` after a 27:04 build,
-and 232 s in ``make netlist-reset``. Both netlists matched the RTL run of
+alerts. The netlist checked before, from older RTL, gave 17,325 cycles,
+11 alerts and 21 link retries in ``make netlist-sim`` after a 15:43 build,
+and 184 s in ``make netlist-reset``. Both netlists matched the RTL run of
 their own tree.
 
 Verilator runs the two flop types from ``syn/models/asap7_dff.v``, not from
@@ -594,11 +594,11 @@ TB_ARGS="+LINK_RATE=0.01 +verilator+rand+reset+2"``):
 ==== ======== ============= ==================== ===============
 Seed Cycles   ``CNT_ALERT`` ``CNT_LINK_RETRY``   Result
 ==== ======== ============= ==================== ===============
-1    17,325   11            21                   pass
+1    17,385   12            35                   pass
 ==== ======== ============= ==================== ===============
 
-Seeds 2 and 3, which passed on the older RTL, were not run again, and the
-number of injected link errors was not recorded for this run.
+The run injected 35 link errors. Seeds 2 and 3, which passed on older
+RTL, were not run again.
 
 Replay and sequencer grants
 ---------------------------

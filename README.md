@@ -207,15 +207,15 @@ the older RTL and budgets:
 | `ilo_retry` | no record: not run under the committed budgets | | | |
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks), on the RTL before the present round of fixes
-(not run again): `random_recovery` seed 1 with link errors added
-runs on the synthesized netlist under the top-level testbench in Verilator
-and passes with the same 17,325 cycles, 11 alerts and 21 link retries as the
-RTL. Started from unknown values in Icarus, the netlist leaves reset with
-every checked control output known for 2,000 cycles (pass). Verilator runs
-the flops of the netlist from our nonblocking models
-(`syn/models/asap7_dff.v`), because with the PDK's UDP tables it let a value
-pass two flops in one edge, which made the earlier netlist run hang.
+document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
+link errors added runs on the synthesized netlist under the top-level
+testbench in Verilator and passes with the same 17,385 cycles, 12 alerts,
+10 replays and 35 link retries as the RTL. Started from unknown values in
+Icarus, the netlist leaves reset with every checked control output known
+for 2,000 cycles (pass). Verilator runs the flops of the netlist from our
+nonblocking models (`syn/models/asap7_dff.v`), because with the PDK's UDP
+tables it let a value pass two flops in one edge, which made an earlier
+netlist run hang.
 
 ## Release
 
