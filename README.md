@@ -111,12 +111,12 @@ Figures from `make test` on the large build with the test timing set
 
 | figure | measured | target | test |
 |---|---|---|---|
-| streaming reads across bank groups, data-bus utilization | 100.0 % | at least 90 % | `perf_stream` |
+| streaming reads across bank groups, data-bus utilization | 99.7 % | at least 90 % | `perf_stream` |
 | streaming reads with a marked dead pin, data-bus utilization | 99.8 % | at least 90 % | `dead_pin_stream` (large) |
-| 2:1 random 64-byte reads and writes, data-bus utilization | 89.2 % | at least 70 % | `perf_mixed` |
+| 2:1 random 64-byte reads and writes, data-bus utilization, worse PC | 88.8 % | at least 70 % | `perf_mixed` |
 | idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
-| idle read latency, worst of 8 reads on banks without a refresh | 26 cycles | at most 26 | `perf_latency` |
-| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 82 cycles, 20 after the refresh ended | none | `perf_latency` |
+| idle read latency, worst of 8 reads on banks without a refresh | 24 cycles | at most 26 | `perf_latency` |
+| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 81 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency over a clean read of another column of its row, worst of 8 pairs that met no maintenance | 4 cycles | at most 6 | `ecc_latency` |
 | alert to first replayed command (both builds) | 22 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
 | replayed commands with every spacing at one cycle, each in the first cycle the replay rule allows (interface specification, Alert recovery) | all, 0 off their cycle (large and small, seeds 1 and 2) | all | `alert_replay_tight` |
@@ -143,9 +143,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (563 of 568) | at least 90 % |
-| branches (Verilator branch points) | 98.8 % (762 of 771) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 107 of 107 hit | all |
+| lines (Verilator line points) | 99.1 % (569 of 574) | at least 90 % |
+| branches (Verilator branch points) | 98.9 % (796 of 805) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 126 of 126 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
@@ -154,20 +154,17 @@ counter after the return and never counts them.
 
 Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
-setup uncertainty, before placement; `doc/synthesis.rst`). These figures
-are of the RTL before the present round of fixes (retry window, refresh
-holds, sequencer levels and redo, front end after a fatal error, dead-pin
-writes, drain timer) and have not been measured again:
+setup uncertainty, before placement; `doc/synthesis.rst`), on the present RTL:
 
 | figure | measured | target |
 |---|---|---|
-| cells, area | 1,014,648 cells, 139,903.4 um2 (500,862 cells per channel) | none |
+| cells, area | 1,008,506 cells, 139,378.8 um2 (498,097 cells per channel) | none |
 | RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
 | worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
-| worst register-to-register slack | +283.7 ps (issue stage, bank state, timing, retry engine, issue stage, into the retry engine's look-ahead) | positive |
-| stage-two pick (slot registers through the queues back to the slot registers) | +333.1 ps | positive |
-| largest units per channel | read queue 151,240 cells, write queue 65,656, bank state 43,016, reorder buffer 42,278, hazard chains 41,824 | none |
-| run time | 1 h 16 min for the channel's mapping, with layouts and a regression beside it | none |
+| worst hold slack | +45.6 ps | positive |
+| worst register-to-register slack | +126.0 ps (issue stage, bank state, timing, retry engine, issue stage, into the sequencer's step register) | positive |
+| largest units per channel | read queue 150,824 cells, write queue 63,671, bank state 42,313, reorder buffer 42,278, hazard chains 41,811 | none |
+| run time | 1 h 28 min for the channel's mapping, with layouts and a CI run beside it | none |
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, against the committed port budgets of
@@ -279,19 +276,16 @@ Targets and features:
   missed setup after routing by 5.0 ps, and by 8.2 ps with setup repair to a
   20 ps margin (`doc/layout.rst`, Budgets).
 - The large build's margin before placement does not cover the wire loss.
-  Its worst register-to-register slack is +283.7 ps (into the retry
-  engine's look-ahead), the stage-two pick +333.1 ps and the sequencer
-  grant +353.3 ps (`make synth`), while after global routing in the
-  small build the retry engine's worst flop-to-flop endpoints lost a median
-  of 769.7 ps and the scheduler's 354.2 ps on older RTL
-  (`make pnr-grt-ilo_retry`, `make pnr-grt-ilo_sched`), and the
-  scheduler's 388.2 ps after detailed routing on the present RTL
-  (`make pnr-ilo_sched`; `doc/layout.rst`, Wire loss). The first round
-  of changes (the replay grant off the window's owed marks, the sequencer
-  grant off its status) raised the worst path from +129.7 ps. A second
-  round was not made, and why the large units lose so much was not
-  found.
-- The logic of the large build is still large: 500,862 cells per channel
+  Its worst register-to-register slack is +126.0 ps, on the sequencer's
+  grant path from the issue stage's slot registers through the bank state,
+  the timing unit, the retry engine and the issue stage into the
+  sequencer (`make synth`), while the units laid out in the small build
+  lose a median of 18 to 394 ps on their 50 worst flop-to-flop endpoints
+  between placement and routing (`doc/layout.rst`, Results). The grant
+  path lost 227 ps of margin when the issue stage began to hold the
+  sequencer during a recovery (+353.3 ps before). Why the large units lose
+  so much was not found.
+- The logic of the large build is still large: 498,097 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
   cells when the per-entry bank selects and compares gave way to one bank
   decode per entry and stage-two compares (Scheduler document,
