@@ -181,9 +181,82 @@ timing step from ``/usr/bin/time`` in ``syn/synth.mk``.
 Results of make synth
 ---------------------
 
-The figures below are from one ``make synth`` run on the present RTL,
-started from a clean build folder, so every step ran. Since the last whole
-run (Replay and sequencer grants), the pick blocks of the issue stage were
+The present RTL was synthesized by one ``make synth`` run from a clean
+build folder, with a CI run and unit layouts beside it. Since the run
+described further down, the retry window takes no write as owed from the
+fatal alert's cycle, the refresh manager holds refreshes for an idle read
+and for owed replays, the issue stage keeps the sequencer out of alert
+recoveries, and the scheduler masks aged precharges of a bank whose claimed
+activate is on the PHY.
+
+=========================== ========== ===========
+Step                        Run time   Peak memory
+=========================== ========== ===========
+channel read                0:50       0.62 GiB
+channel synthesis           1:27:44    1.72 GiB
+top read                    0:09       0.36 GiB
+top synthesis               0:44       0.18 GiB
+join (read and netlists)    0:01       0.03 GiB
+netlist to database         1:28       2.55 GiB
+timing (``sta.tcl``)        6:24       4.16 GiB
+=========================== ========== ===========
+
+It gives 1,008,506 cells and 139,378.8 um2 of cell and macro area, with
+498,097 cells and 68,882.7 um2 per channel by the Yosys report, and the
+same 90 macros as before.
+
+=============================== ==========
+Timing at the slow corner       This run
+=============================== ==========
+worst setup slack               +92.0 ps
+TNS                             0.0 ps
+failing endpoints               0
+worst register-to-register      +126.0 ps
+worst hold slack (ideal clock)  +45.6 ps
+=============================== ==========
+
+``make synth`` meets the 2,500 ps target before placement, with the 100 ps
+setup uncertainty. The worst path is still ``apb_i`` to ``apb_o`` through
+the register block (+92.0 ps). The worst register-to-register path is now
+the sequencer's grant. It starts at the slot registers of ``u_cmd_issue``
+and runs through ``u_bank_state``, ``u_timing``, the replay request of
+``u_retry`` and the grant of ``u_cmd_issue`` into the step register of
+``u_phy_seq`` (54 levels, +126.0 ps, against +353.3 ps for the sequencer
+grant in the run before). The issue stage's grant to the sequencer now
+also depends on the alert and on the retry engine's busy state (Issue
+stage document). We did not split the loss further. The worst path ending
+in each unit with registers, channel 0 and the top:
+
+=============================== ========= ====================================================
+Unit                            Slack ps  Route
+=============================== ========= ====================================================
+``u_phy_seq``                   +126.0    issue, bank state, timing, retry, issue, sequencer
+``u_cmd_issue``                 +221.2    issue, bank state, timing, retry, issue
+``u_dead_pin``                  +247.9    APB port, error log, registers, error log, dead pin
+``u_retry``                     +298.7    issue, bank state, timing, retry, issue, retry
+``u_refresh``                   +351.3    issue, bank state, timing, retry, issue, refresh
+``u_sched.u_wrq``               +618.7    issue, sched, rdq, sched, issue, sched, wrq
+``u_sched``                     +623.0    issue, sched, rdq, sched, rdq, sched
+``u_wr_data``                   +641.7    dead pin, read return, write data
+``u_retry.u_window``            +642.4    regs, retry, window
+``u_sched.u_rdq``               +653.2    issue, sched, rdq, sched, issue, sched, rdq
+``u_rd_return``                 +926.8    within the unit
+``u_axi_rd.u_rob``              +965.0    dead pin, read return, ROB
+``u_axi_wr``                    +985.7    port, write front end
+``u_bank_state``                +1,439.2  issue, bank state
+``u_timing``                    +1,633.0  issue, timing
+``u_enq``                       +1,917.4  retry, write front end, enqueue
+=============================== ========= ====================================================
+
+The dead-pin detector's path is the DEAD_PIN write, which now reaches the
+detector's flops in its APB access phase (Registers, dead pin).
+
+The run before
+~~~~~~~~~~~~~~
+
+The rest of this section gives the ``make synth`` run before the present
+fixes, on its own RTL. Since the whole run before it (Replay and sequencer
+grants), the pick blocks of the issue stage were
 registered, the refresh manager keeps a bank with a refresh on the PHY out
 of its candidates (the bank state and issue document, Issue stage and
 Refresh), and the retry engine looks up its banks through the slot
