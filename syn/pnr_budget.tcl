@@ -77,24 +77,26 @@ proc worst_timing {pins} {
 # before that time. At WC the slack is shared in proportion to the delay on
 # each side, as if every delay on the path were stretched to fill the cycle,
 # so a unit in the middle of a path keeps a share too. Each side gets at
-# least the setup guard that check_budgets.py takes out of its share (25 ps
-# on the 5 ps grid), or half where the slack is short. Otherwise a grant that
-# arrives late and is registered at once gets about 10 ps and fails before
-# placement. At BC each side gets half, because hold is lost to clock skew
-# at the ends and not along the path. A port that faces only the block's
-# own pins leaves the unit the whole slack, as the block's IO budgets are
-# fixed.
-set guard_band 30.0
+# least 100 ps, or half where the slack is short. That covers the setup
+# guard that check_budgets.py takes out of its share (25 ps on the 5 ps
+# grid) and the port buffer and wire that the flow adds at the unit's edge.
+# With the guard alone, a short input path at the end of a long APB decode
+# (cfg_i of ilo_dead_pin, 20 ps inside the unit) failed setup by 17.5 ps
+# after routing. At BC each side gets half, because hold is lost to clock
+# skew at the ends and not along the path. A port that faces only the
+# block's own pins leaves the unit the whole slack, as the block's IO
+# budgets are fixed.
+set least_share 100.0
 
 proc driver_slack {direction arrival slack shared} {
-  global corner cycle guard_band
+  global corner cycle least_share
   if {!$shared} {
     return [expr {$direction eq "input" ? 0.0 : $slack}]
   }
   if {$corner eq "BC"} {
     return [expr {$slack / 2.0}]
   }
-  set least [expr {min($guard_band, $slack / 2.0)}]
+  set least [expr {min($least_share, $slack / 2.0)}]
   set share [expr {$cycle - $slack > 0 ? $slack * $arrival / ($cycle - $slack) : 0.0}]
   return [expr {min(max($share, $least), $slack - $least)}]
 }

@@ -69,7 +69,7 @@ ilo_budget input -max 1030 {ar_i[59]}
 ilo_budget input -max 1030 {ar_i[60]}
 ilo_budget input -max 1030 {ar_i[61]}
 ilo_budget input -max 1030 {ar_valid_i}
-ilo_budget input -max 275 {fatal_i}
+ilo_budget input -max 295 {fatal_i}
 ilo_budget input -max 1030 {r_ready_i}
 ilo_budget input -max 585 {rd_line_ready_i}
 ilo_budget input -max 1995 {rob_wr_i[0]}

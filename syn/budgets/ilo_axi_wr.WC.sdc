@@ -68,7 +68,7 @@ ilo_budget input -max 1035 {aw_i[60]}
 ilo_budget input -max 1035 {aw_i[61]}
 ilo_budget input -max 1030 {aw_valid_i}
 ilo_budget input -max 1035 {b_ready_i}
-ilo_budget input -max 275 {fatal_i}
+ilo_budget input -max 295 {fatal_i}
 ilo_budget input -max 1030 {w_i[1]}
 ilo_budget input -max 1030 {w_i[2]}
 ilo_budget input -max 1030 {w_i[3]}

@@ -12,10 +12,10 @@ ilo_untimed output {enq_o[7]}
 ilo_untimed output {enq_o[31]}
 ilo_untimed output {enq_o[32]}
 ilo_budget input -max 410 {bank_hash_i}
-ilo_budget input -max 205 {enq_rd_ready_i}
-ilo_budget input -max 205 {enq_scrub_ready_i}
-ilo_budget input -max 210 {enq_wr_ready_i}
-ilo_budget input -max 205 {fill_ready_i}
+ilo_budget input -max 235 {enq_rd_ready_i}
+ilo_budget input -max 235 {enq_scrub_ready_i}
+ilo_budget input -max 240 {enq_wr_ready_i}
+ilo_budget input -max 235 {fill_ready_i}
 ilo_budget input -max 425 {rd_line_addr_i[0]}
 ilo_budget input -max 430 {rd_line_addr_i[1]}
 ilo_budget input -max 560 {rd_line_addr_i[2]}
@@ -70,7 +70,7 @@ ilo_budget input -max 485 {scrub_line_i[19]}
 ilo_budget input -max 455 {scrub_line_i[20]}
 ilo_budget input -max 445 {scrub_line_i[21]}
 ilo_budget input -max 430 {scrub_line_i[22]}
-ilo_budget input -max 280 {scrub_valid_i}
+ilo_budget input -max 295 {scrub_valid_i}
 ilo_budget input -max 745 {wr_free_entry_i[0]}
 ilo_budget input -max 810 {wr_free_entry_i[1]}
 ilo_budget input -max 770 {wr_free_entry_i[2]}

@@ -572,7 +572,7 @@ ilo_budget input -max 1035 {sched_cfg_i[57]}
 ilo_budget input -max 835 {sched_cfg_i[58]}
 ilo_budget input -max 705 {sched_cfg_i[59]}
 ilo_budget input -max 665 {sched_cfg_i[60]}
-ilo_budget input -max 2130 {seq_gnt_i}
+ilo_budget input -max 2085 {seq_gnt_i}
 ilo_budget input -max 1240 {settle_cycles_i[0]}
 ilo_budget input -max 1185 {settle_cycles_i[1]}
 ilo_budget input -max 1235 {settle_cycles_i[2]}
@@ -649,5 +649,5 @@ ilo_budget output -max 575 {seq_cmd_o[42]}
 ilo_budget output -max 685 {seq_timeout_o}
 ilo_budget output -max 1415 {seq_valid_o}
 ilo_budget output -max 2080 {train_busy_o}
-ilo_budget output -max 195 {train_done_o}
-ilo_budget output -max 160 {train_timeout_o}
+ilo_budget output -max 220 {train_done_o}
+ilo_budget output -max 195 {train_timeout_o}

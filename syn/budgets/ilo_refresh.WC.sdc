@@ -549,9 +549,9 @@ ilo_budget input -max 1970 {pre_legal_i[14]}
 ilo_budget input -max 1965 {pre_legal_i[15]}
 ilo_budget input -max 2200 {prea_legal_i}
 ilo_budget input -max 735 {recovery_block_i}
-ilo_budget input -max 2365 {ref_gnt_i}
+ilo_budget input -max 2295 {ref_gnt_i}
 ilo_budget input -max 310 {ref_hold_i}
-ilo_budget input -max 2375 {ref_pre_gnt_i}
+ilo_budget input -max 2305 {ref_pre_gnt_i}
 ilo_budget input -max 2140 {refab_legal_i}
 ilo_budget input -max 2200 {refpb_legal_i[0]}
 ilo_budget input -max 2200 {refpb_legal_i[1]}

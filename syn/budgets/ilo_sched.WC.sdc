@@ -13,7 +13,7 @@ ilo_budget_port input -max 1015 {enq_valid_i}
 ilo_budget_port input -max 790 {hold_i}
 ilo_budget_port input -max 1010 {idle_expired_i}
 ilo_budget_port input -max 1020 {merge_done_i}
-ilo_budget_port input -max 2155 {pre_gnt_i}
+ilo_budget_port input -max 2150 {pre_gnt_i}
 ilo_budget_port input -max 1335 {pre_ok_i}
 ilo_budget_port input -max 1450 {rd_done_i}
 ilo_budget_port input -max 1800 {rd_ok_i}
@@ -28,9 +28,9 @@ ilo_budget_port input -max 730 {wr_pick_hold_i}
 ilo_budget_port output -max 790 {act_pick_o}
 ilo_budget_port output -max 1245 {bank_pending_o}
 ilo_budget_port output -max 715 {col_pick_o}
-ilo_budget_port output -max 2250 {enq_rd_ready_o}
-ilo_budget_port output -max 2250 {enq_scrub_ready_o}
-ilo_budget_port output -max 2245 {enq_wr_ready_o}
+ilo_budget_port output -max 2220 {enq_rd_ready_o}
+ilo_budget_port output -max 2220 {enq_scrub_ready_o}
+ilo_budget_port output -max 2215 {enq_wr_ready_o}
 ilo_budget_port output -max 2085 {idle_o}
 ilo_budget_port output -max 730 {pre_pick_o}
 ilo_budget_port output -max 365 {rd_done_line_o}

@@ -77,4 +77,4 @@ ilo_budget output -max 1970 {scrub_line_o[19]}
 ilo_budget output -max 2000 {scrub_line_o[20]}
 ilo_budget output -max 2010 {scrub_line_o[21]}
 ilo_budget output -max 2025 {scrub_line_o[22]}
-ilo_budget output -max 2175 {scrub_valid_o}
+ilo_budget output -max 2160 {scrub_valid_o}

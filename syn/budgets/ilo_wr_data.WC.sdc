@@ -1331,7 +1331,7 @@ ilo_budget input -max 890 {timing_i[14]}
 ilo_budget input -max 895 {timing_i[15]}
 ilo_budget input -max 900 {timing_i[16]}
 ilo_budget input -max 1075 {timing_i[17]}
-ilo_budget output -max 2250 {fill_ready_o}
+ilo_budget output -max 2215 {fill_ready_o}
 ilo_budget output -max 2060 {merge_done_o[0]}
 ilo_budget output -max 1435 {merge_done_o[1]}
 ilo_budget output -max 1875 {merge_done_o[2]}
