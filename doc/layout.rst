@@ -134,11 +134,15 @@ time at which the path crosses it:
   placement. That is where the path would cross if every delay on it were
   stretched to fill the cycle, so a unit that a path only passes through
   (``ilo_enq`` on the merged line) keeps a share too, which half each
-  would not give it. Each side gets at least 30 ps, the guard with its
-  grid, or half the slack where that is less, so the guard always comes out
-  of a unit's own share. Without that floor ``ilo_refresh`` would get
-  10.6 ps of the 517 ps on ``ref_gnt_i``, which arrives after 1,844 ps and
-  is registered 39 ps later.
+  would not give it. Each side gets at least 100 ps, or half the slack
+  where that is less. The floor holds the 25 ps guard, which always comes
+  out of a unit's own share, and the input or output buffer and the wire
+  that the flow adds at the unit's edge. Without a floor ``ilo_refresh``
+  would get 10.6 ps of the 517 ps on ``ref_gnt_i``, which arrives after
+  1,844 ps and is registered 39 ps later. With a floor of only the guard
+  (30 ps), ``ilo_dead_pin`` missed setup by 17.5 ps at WC after routing on
+  ``cfg_i``, which comes at the end of the APB decode with 588 ps of slack
+  and is registered 20 ps later in the unit.
 - At BC each side gets half the hold slack, because hold is lost to clock
   skew at either end, not along the path.
 - A port that faces only the block's own pins leaves the unit the whole
