@@ -101,6 +101,21 @@ proc driver_slack {direction arrival slack shared} {
   return [expr {min(max($share, $least), $slack - $least)}]
 }
 
+# Slice of a path's slack that a pass-through unit takes from each
+# neighbour: at WC a quarter up to 50 ps, at BC a third up to 30 ps. With
+# the plain split the merged line through ilo_enq had no hold margin at all
+# inside the unit, and its clock-tree step stopped at the resizer's buffer
+# limit with 524 hold violations of up to 24 ps.
+set through_units [expr {[info exists ::env(BUDGET_THROUGH)] ? $::env(BUDGET_THROUGH) : {}}]
+
+proc through_shift {slack} {
+  global corner
+  if {$corner eq "WC"} {
+    return [expr {max(0.0, min(50.0, $slack / 4.0))}]
+  }
+  return [expr {max(0.0, min(30.0, $slack / 3.0))}]
+}
+
 # Leaf drivers of every unit's outputs and leaf loads of its inputs, so that
 # the far end of a port can be named
 set port_of_leaf [dict create]
@@ -196,6 +211,25 @@ foreach {unit path} $::env(BUDGET_UNITS) {
       set slack 0.0
     }
     set share [driver_slack $direction $arrival $slack $shared]
+
+    # A unit that passes paths straight through sits between two shares
+    # that meet at its own ports, so it takes a further slice from each
+    # neighbour. Both ends of a net apply the same shift.
+    if {$shared} {
+      set far_through 0
+      foreach far_port $far_units {
+        if {[lindex $far_port 0] in $through_units} {
+          set far_through 1
+        }
+      }
+      set shift [through_shift $slack]
+      set own_through [expr {$unit in $through_units}]
+      if {$direction eq "input"} {
+        set share [expr {$share - $own_through * $shift + $far_through * $shift}]
+      } else {
+        set share [expr {$share + $own_through * $shift - $far_through * $shift}]
+      }
+    }
     set time [expr {$corner eq "WC" ? $arrival + $share : $arrival - $share}]
     if {$direction eq "input"} {
       dict lappend budgets [list input $name] $time

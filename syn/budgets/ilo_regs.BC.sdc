@@ -530,7 +530,7 @@ ilo_budget output -min -5 {sched_cfg_o[52]}
 ilo_budget output -min -10 {sched_cfg_o[53]}
 ilo_budget output -min -10 {sched_cfg_o[54]}
 ilo_budget output -min -20 {sched_cfg_o[55]}
-ilo_budget output -min -20 {sched_cfg_o[56]}
+ilo_budget output -min -50 {sched_cfg_o[56]}
 ilo_budget output -min -25 {sched_cfg_o[57]}
 ilo_budget output -min -25 {sched_cfg_o[58]}
 ilo_budget output -min -15 {sched_cfg_o[59]}

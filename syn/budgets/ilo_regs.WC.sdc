@@ -530,7 +530,7 @@ ilo_budget output -max 1380 {sched_cfg_o[52]}
 ilo_budget output -max 2070 {sched_cfg_o[53]}
 ilo_budget output -max 2035 {sched_cfg_o[54]}
 ilo_budget output -max 1680 {sched_cfg_o[55]}
-ilo_budget output -max 2045 {sched_cfg_o[56]}
+ilo_budget output -max 2095 {sched_cfg_o[56]}
 ilo_budget output -max 2110 {sched_cfg_o[57]}
 ilo_budget output -max 2090 {sched_cfg_o[58]}
 ilo_budget output -max 2155 {sched_cfg_o[59]}
