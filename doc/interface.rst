@@ -309,9 +309,10 @@ An idle read takes at most 12 cycles plus ``t_rcd`` plus ``RL`` (plus ``E``
 where it is not zero) from its AR handshake to its first R beat, with
 ``PHY_RD_DELAY`` 0, a closed bank and no other request in the PC. To an open
 row it takes at most 12 cycles plus ``RL`` (plus ``E``). The figure holds for reads whose bank has no
-refresh under way at the AR handshake. A read that meets a per-bank or
-all-bank refresh of its bank waits for that refresh first, which no
-controller can shorten, so such a read is not an idle read in this sense.
+refresh under way at the AR handshake. A read whose bank has a per-bank or
+all-bank refresh under way at its AR handshake waits for that refresh
+first, which no controller can shorten, so such a read is not an idle read
+in this sense.
 
 Stack rules
 -----------
@@ -494,6 +495,12 @@ recovery protocol check (recovery model document, section Decisions):
   ``phy_alert_i``. A missing read that the stack dropped is still taken as
   dropped, so it is not a link failure and is not counted in
   ``CNT_LINK_RETRY``.
+- No sequencer command is on the PHY of a PC from the cycle of an alert on
+  it until its recovery has ended. A sequencer step whose commands the
+  stack may have dropped is repeated after a precharge-all of its own.
+  After an alert from the precharge-all that closes a retraining up to the
+  training acknowledge, the alignment of that PC starts with a
+  precharge-all.
 
 Replays go back to back. The engine adds no cycle of its own between two
 replayed commands. A replayed read or write whose row is open in the
@@ -603,7 +610,11 @@ sequencer. A reset drops every transaction in flight and clears every queue,
 buffer, counter and register. The stack is not reset. While ``rst_ni`` is low
 and until initialization ends, no AXI port accepts a transfer. APB holds
 ``pready`` low in the first two cycles after ``rst_ni`` rises, behind the
-reset synchronizer, and answers from the third (Registers).
+reset synchronizer, and answers from the third (Registers). A write command
+that is on ``phy_cmd_o`` fewer than ``WL`` cycles before ``rst_ni`` falls
+gets no data on ``phy_wdata_o``. If the stack executed it, its line holds
+undefined data until it is written again, like any other write that the
+reset drops.
 
 After reset the sequencer requests PHY initialization (``phy_init_start_o``)
 and waits for ``phy_init_done_i``. It waits the programmed settle time, long

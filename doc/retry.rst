@@ -173,6 +173,15 @@ alert, so the issue stage drops it at the slot register (``alert_i`` of
 last gate, not the refresh requests, the pick blocks or the picks. A refresh
 after the precharge-all waits tRP like any other command.
 
+Non-urgent refreshes wait while anything is owed (``ref_wait_o``), from the
+registered alert or write-parity error until the last owed command is
+replayed or resent, and not in the fatal state. Right after the
+precharge-all every bank is closed, and without the hold the refresh
+manager would refresh a bank that owes a refresh even when an owed command
+needs it, so the first replay and every one behind it would wait
+``t_rfc_pb``. Urgent refreshes do not wait, so the refresh limit holds. The
+flag is an OR of engine registers and adds nothing to the request path.
+
 Write parity
 ------------
 
@@ -267,6 +276,7 @@ Port                 Dir   Purpose
 ``alert_enable_i``   in    alerts are taken only while it is high (the
                            initialization clearing write is out)
 ``busy_o``           out   holds the pickers during a recovery
+``ref_wait_o``       out   holds non-urgent refreshes while anything is owed
 ``fatal_o``          out   the channel is fatal until reset
 ``cmd_event_o``      out   alert, wpe_replay, wpe_exhausted and fatal events
 ``wpe_entry_o``,     out,  write entry of a write-parity event and its line
@@ -343,9 +353,10 @@ Test               Stimulus
                    stack runs a per-bank refresh of the bank of the oldest
                    owed command, and the first replay must still come within
                    64 cycles. The refresh goes to the bank of the youngest
-                   owed command from the sequencer port as the replay
+                   owed command from the refresh port as the replay
                    starts, and once that command is the oldest owed one a
-                   precharge of another open bank fails command parity.
+                   precharge of another open bank, also from the refresh
+                   port, fails command parity.
 ``alert_wpe``      a write fails write parity and a column command between
                    it and its resend fails command parity, so the resend is
                    dropped behind younger owed commands and must replay
@@ -359,13 +370,13 @@ replay comes 27 cycles after the alert (``make unit-issue``, ``alert``): the
 clearing write is on the PHY 3 cycles after the alert, the precharge-all
 waits for tRAS of the last activate before the freeze, and the first replay
 then needs tRP and tRCD. In ``replay_full`` 33 owed column commands replay in
-65 cycles (121 before the deeper look-ahead, 62 before the pick blocks of
+61 cycles (121 before the deeper look-ahead, 62 before the pick blocks of
 the issue stage were registered, where we have not found which cycles the
 registered blocks cost, and 69 before the bank lookup through the slot
 registers, where we have not traced which cycles that change saved). Nearly every owed command
 there needs its own activate after the precharge-all, and the engine sends
 one command per cycle, so two cycles per command is the bound. In
-``alert_refresh`` the first replay comes 39 cycles after the alert, whose
+``alert_refresh`` the first replay comes 45 cycles after the alert, whose
 recovery restarted 25 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
 

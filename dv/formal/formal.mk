@@ -6,25 +6,27 @@ FV_BUILD   := $(abspath $(BUILD))/formal
 FV_SRC     := $(foreach h,$(FV_HARNESS),dv/formal/ilo_$(h)_fv.sv) dv/formal/ilo_fv_sim.sv
 
 # One proof per sby task, named harness-task. Each runs on its own, so
-# make -j runs them side by side.
+# make -j runs them side by side. retry-rank and retry-replay assume
+# invariants that retry-once and retry-rank prove, so they count only
+# together with those.
 FV_PROOFS  := fifo age rr \
               rob-order rob-last rob-alloc rob-leak rob-progress \
               hazard-hold hazard-release hazard-waited hazard-line \
               refresh-debt \
-              retry-once retry-order retry-replay
+              retry-once retry-order retry-rank retry-replay
 
 FV_TIMEOUT := 1200
 
 # Proofs that are not decided on the design as it stands. Each still runs,
 # with a short limit, and reports KNOWN while it is undecided or fails and
 # FIXED once it passes (then take it off this list). Neither fails the target.
-FORMAL_KNOWN := retry-replay
+FORMAL_KNOWN :=
 FV_KNOWN_TIMEOUT := 300
 
 # Assertions of the simulation run that fail on the design as it stands,
 # reported like FORMAL_KNOWN. The run goes on past them, and any other error
 # still fails the target.
-FV_SIM_KNOWN := ref_env_lock
+FV_SIM_KNOWN :=
 
 # Harnesses whose tasks share one read of the design. Reading and preparing
 # the retry engine takes about a minute, so it is done once and every task
@@ -76,7 +78,7 @@ FORCE:
 
 formal-sim: $(FV_BUILD)/sim/Vilo_fv_sim
 	@log=$(FV_BUILD)/sim/run.log; $< +SEED=1 +verilator+error+limit+1000000 > $$log 2>&1; rc=$$?; \
-	  grep "^retry:" $$log; tail -2 $$log; known="$(FV_SIM_KNOWN)"; \
+	  grep -E "^(refresh|retry):" $$log; tail -2 $$log; known="$(FV_SIM_KNOWN)"; \
 	  for a in $$known; do n=$$(grep -c "Assertion failed in [^:]*\.$$a:" $$log); \
 	    if [ $$n -eq 0 ]; then echo "formal-sim $$a FIXED"; else echo "formal-sim $$a KNOWN-FAIL in $$n cycles"; fi; \
 	  done; \

@@ -130,9 +130,9 @@ when their rows must be opened again (large build, seed 1). Before the
 deeper bank look-ahead of the retry engine the same run gave 38 to 55
 cycles, with outliers of 100 and 173 cycles where a replay waited behind a
 refresh. The issue-stage unit test (`make unit-issue`, run `replay_full`)
-replays 33 owed column commands in 65 cycles (69 before the retry engine
+replays 33 owed column commands in 61 cycles (69 before the retry engine
 looked up banks through the slot registers, 62 before the pick blocks of
-the issue stage were registered), and its run `alert_refresh` measures 39
+the issue stage were registered), and its run `alert_refresh` measures 45
 cycles from the alert to the first replay when the stack is
 refreshing the bank of the oldest owed command (refresh 25 cycles before
 the alert, target 64).
@@ -156,8 +156,8 @@ Synthesis of the large build (`make synth`: the ASAP7 flow maps one
 channel and joins it twice to the top; slow corner, 2,500 ps with 100 ps of
 setup uncertainty, before placement; `doc/synthesis.rst`). These figures
 are of the RTL before the present round of fixes (retry window, refresh
-holds, sequencer levels, front end after a fatal error, dead-pin writes,
-drain timer) and have not been measured again:
+holds, sequencer levels and redo, front end after a fatal error, dead-pin
+writes, drain timer) and have not been measured again:
 
 | figure | measured | target |
 |---|---|---|
@@ -220,8 +220,7 @@ pass two flops in one edge, which made the earlier netlist run hang.
 ## Release
 
 No release is made. Release 1.0 needs what the present tree does not
-have: the failing tests of the known-issues list fixed (among them a
-scheduler hang with `t_ras` below `t_rcd`), then on the frozen RTL
+have: the failing tests of the known-issues list fixed, then on the frozen RTL
 `make synth` and `make netlist-check` again, budgets written by
 `make pnr-budgets` with the split, and every unit laid out against them so
 that `make pnr` passes. `make model` was last run on the RTL before the
@@ -239,42 +238,25 @@ report `KNOWN` without failing it.
 
 Failing tests:
 
-- `tras_short` (both builds, seeds 1 and 2), a hang: with `t_ras` below
-  `t_rcd` (t_rcd 9, t_ras 2) an aged read and an aged write to different
-  rows of one bank close each other's row before either column command
-  goes, and a read stays unanswered (`make tb-run TB_B=small
-  TB_T=tras_short TB_S=2`: a read accepted at cycle 12,907 is not answered
-  3,000 cycles later). The aged claim of a bank is released in the cycle
-  after its activate, and in that cycle the other aged entry may still pick
-  a precharge. Masking every precharge of a row opened under a claim until
-  its first column command was tried, and starved the patrol scrubber under
-  partial-write traffic beside the drain-timer change (`scrub_traffic` seed
-  2: 32 scrubs in 12,000 cycles against at least 93), so it is not in the
-  tree. A release blocker.
 - `fatal_assert_replay` (both builds, seeds 1 and 2): ALERT_FATAL 2 with the
   replay of the last owed write failing. No design assertion fires and every
   burst is answered, but the test also requires a burst still owed an answer
   at the fatal alert, and its traffic has none by then, so the case it was
   written for (a write at its horizon in the first fatal cycle) is not
   shown to be reached.
-- `idle_ar_refresh` (both builds, seeds 1 and 2): a non-urgent per-bank
-  refresh issued 3 to 4 cycles after an idle read's AR handshake makes the
-  read miss the idle latency of 12 + `t_rcd` + `RL` (27 cycles against 26
-  for another bank of the stack ID, 88 for the read's own bank), because the
-  refresh manager does not know of a read accepted but not yet at the
-  scheduler. A hold of non-urgent refreshes from such a handshake to the
-  read's RD, together with a hold while the retry engine is busy, was tried
-  and broke `train_traffic` (a RD on the PHY in the cycle the training
-  request rose), so it is not in the tree. The test also stops at its own
-  check "per-bank rotation not seen on the PHY" on the small build although
-  refreshes run at the normal rate there, a fault of the test not yet found.
-- `alert_wpe_refresh` (large build, seeds 1 and 2): with write-parity
-  resends pending, a non-urgent refresh after the recovery's precharge-all
-  can take the bank of an owed resend, and every owed replay waits
-  `t_rfc_pb` behind it (first replay 91 cycles after the alert against
-  64). The same hold as above would have kept such refreshes back. After a
-  replayed resend the next owed replay to the same bank can also come one
-  cycle later than `t_ccd_l` allows, which was not looked into.
+- `alert_wpe_refresh` (large build, seeds 1 and 2): besides its timing
+  checks the test requires a replay pair right after a write-parity resend
+  that the stack dropped, and its stimulus never makes one. The write that
+  fails command parity follows the one that fails write parity by 2 cycles
+  (`t_ccd_l`) in every round, so the alert is registered in the first cycle
+  in which the resend could be requested, and the resend goes out only in
+  the replay. Every timing check passes on seeds 1 to 8: each checked replay
+  pair is in its first legal cycle, the first replay comes 24 or 25 cycles
+  after the alert, and no bank of an owed command is refreshed. A replay one
+  cycle later than `t_ccd_l` after a replayed resend was reported before the
+  refresh hold of the retry engine. It did not show in the 14 same-bank
+  pairs after a replayed resend of those runs, which the test does not
+  check.
 - `reset_alert_init` (large build, seeds 1 and 2, small build seed 2): the
   stack model reports WDATA_MISSING for a WR whose data the reset cut off
   (the failing column command is a WR and the reset falls before its data
@@ -282,14 +264,6 @@ Failing tests:
   command order the test checks after the reset is right on the small
   build. Whether the stack model or the test must allow a WR cut by a reset
   is not settled.
-- `train_alert_seq` (both builds, seeds 1 and 2; large seed 1 passes): a
-  sequencer command can go out between an alert and the recovery's
-  precharge-all, and the
-  sequencer does not learn that the stack dropped its alignment ACT, so a
-  RD can reach a closed bank. Keeping the sequencer out of the issue stage
-  from the alert to the end of the recovery, with a redo of the dropped
-  steps, made the test pass but stopped the issue-stage unit test
-  `alert_refresh` from reaching its refresh case, so it is not in the tree.
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
   read when its replay is due, is not reached on the small build, so its
@@ -372,19 +346,17 @@ Targets and features:
   the RAM table of the plan. Both come out as `fakeregfile_32x46` tiles in
   `make synth`.
 - Replays to closed banks run at about half the column rate (33 owed column
-  commands in 65 cycles in `make unit-issue`), because the retry engine has
+  commands in 61 cycles in `make unit-issue`), because the retry engine has
   one request per cycle at the issue stage, so each activate takes a cycle
   from the column commands.
 - The retry proofs run with every spacing at one cycle, for command-parity
   alerts only, and the refresh proof with tREFI scaled to 1,024 cycles and
-  its environment's bounds scaled with it (`doc/formal.rst`). Since its
-  harness lets the stack fail a command in any cycle, `retry-replay` has not
-  been decided within its 20-minute limit (`make formal`, listed in
-  `FORMAL_KNOWN`), so the replay limit is checked only by simulation.
-- The refresh proof's environment now assumes that a locked write holds
-  refreshes only while no urgent refresh could wait (`ref_env_lock`). The
-  random stimulus of `formal-sim` does not keep that assumption, so it fails
-  there in 74 cycles and is listed in `FV_SIM_KNOWN`. Urgent refreshes held
+  its environment's bounds scaled with it (`doc/formal.rst`). The replay
+  limit is proved in two proofs (`retry-rank`, `retry-replay`) that assume
+  invariants proved by the other retry proofs, so they count only together.
+- The refresh proof's environment assumes that a locked write holds
+  refreshes only while no urgent refresh could wait (`ref_env_lock`), and
+  the stimulus of `formal-sim` keeps that assumption. Urgent refreshes held
   for a locked write are checked only by the testbench's refresh limit.
 - The Murphi models run only at very small sizes, cut so that `make model`
   finishes within its five-minute limit per model (recovery model document,
