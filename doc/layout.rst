@@ -145,6 +145,20 @@ time at which the path crosses it:
   and is registered 20 ps later in the unit.
 - At BC each side gets half the hold slack, because hold is lost to clock
   skew at either end, not along the path.
+- A unit that passes a path straight from an input to an output sits
+  between two such shares, which meet at its own ports, so it would keep
+  no margin of its own while the guard is taken at both of them. Such a
+  unit takes a further slice from the neighbour at each end, a quarter of
+  the slack up to 100 ps at WC and a third up to 30 ps at BC.
+  ``PNR_THROUGH`` in ``syn/pnr.mk`` names these units, or only their
+  pass-through ports. ``ilo_enq`` passes the merged line from
+  ``wr_line_data_i`` to ``fill_data_o`` and is named whole, and
+  ``ilo_axi_wr`` gates ``wr_line_valid_o`` with ``fatal_i`` and is named
+  for those two ports. Without the slice, the clock-tree step of
+  ``ilo_enq`` met 524 hold violations of up to 24 ps and stopped at the
+  resizer's buffer limit (``RSZ-0060``). With only ``ilo_enq`` named, and a
+  slice of up to 50 ps at WC, ``ilo_axi_wr`` missed setup by 107.8 ps at WC
+  after routing on the path from ``fatal_i`` to ``wr_line_valid_o``.
 - A port that faces only the block's own pins leaves the unit the whole
   slack, because the block's IO budgets do not move.
 

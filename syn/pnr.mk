@@ -60,9 +60,10 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 	done
 	touch $@
 
-# Units that pass paths straight from an input to an output, which take a
-# slice of those paths' slack from both neighbours (syn/pnr_budget.tcl)
-PNR_THROUGH := ilo_enq
+# Units, or unit ports, that pass paths straight from an input to an
+# output, which take a slice of those paths' slack from both neighbours
+# (syn/pnr_budget.tcl)
+PNR_THROUGH := ilo_enq ilo_axi_wr:fatal_i:wr_line_valid_o
 
 # Committed budgets (syn/budgets), the derived ones with a guard band. Only
 # units whose budgets no longer hold, or have none, get new files, because

@@ -101,17 +101,33 @@ proc driver_slack {direction arrival slack shared} {
   return [expr {min(max($share, $least), $slack - $least)}]
 }
 
-# Slice of a path's slack that a pass-through unit takes from each
-# neighbour: at WC a quarter up to 50 ps, at BC a third up to 30 ps. With
-# the plain split the merged line through ilo_enq had no hold margin at all
-# inside the unit, and its clock-tree step stopped at the resizer's buffer
-# limit with 524 hold violations of up to 24 ps.
-set through_units [expr {[info exists ::env(BUDGET_THROUGH)] ? $::env(BUDGET_THROUGH) : {}}]
+# Slice of a path's slack that a unit passing it straight from an input to
+# an output takes from each neighbour: at WC a quarter up to 100 ps, at BC
+# a third up to 30 ps. Such a unit sits between two shares that meet at its
+# own ports, and with the plain split it keeps no margin of its own while the
+# guard is taken at both of its ports. The merged line through ilo_enq then
+# had 524 hold violations of up to 24 ps after the clock tree, and the fatal
+# gate of ilo_axi_wr from fatal_i to wr_line_valid_o missed setup by
+# 107.8 ps after routing. An entry names a unit (every port) or a unit and
+# the ports of its pass-through paths (ilo_axi_wr:fatal_i:wr_line_valid_o).
+set through_ports [expr {[info exists ::env(BUDGET_THROUGH)] ? $::env(BUDGET_THROUGH) : {}}]
+
+proc is_through {unit bit} {
+  global through_ports
+  set port [regsub {\[[0-9]+\]$} $bit {}]
+  foreach entry $through_ports {
+    set fields [split $entry :]
+    if {[lindex $fields 0] eq $unit && ([llength $fields] == 1 || $port in [lrange $fields 1 end])} {
+      return 1
+    }
+  }
+  return 0
+}
 
 proc through_shift {slack} {
   global corner
   if {$corner eq "WC"} {
-    return [expr {max(0.0, min(50.0, $slack / 4.0))}]
+    return [expr {max(0.0, min(100.0, $slack / 4.0))}]
   }
   return [expr {max(0.0, min(30.0, $slack / 3.0))}]
 }
@@ -218,12 +234,12 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     if {$shared} {
       set far_through 0
       foreach far_port $far_units {
-        if {[lindex $far_port 0] in $through_units} {
+        if {[is_through {*}$far_port]} {
           set far_through 1
         }
       }
       set shift [through_shift $slack]
-      set own_through [expr {$unit in $through_units}]
+      set own_through [is_through $unit $bit]
       if {$direction eq "input"} {
         set share [expr {$share - $own_through * $shift + $far_through * $shift}]
       } else {
