@@ -15,7 +15,7 @@ ilo_untimed input {aw_i[11]}
 ilo_untimed input {w_i[0]}
 ilo_untimed output {wr_line_addr_o[23]}
 ilo_untimed output {wr_line_addr_o[24]}
-ilo_budget input -min 45 {accept_i}
+ilo_budget input -min 40 {accept_i}
 ilo_budget input -min 100 {aw_i[12]}
 ilo_budget input -min 100 {aw_i[13]}
 ilo_budget input -min 105 {aw_i[14]}
@@ -68,7 +68,7 @@ ilo_budget input -min 100 {aw_i[60]}
 ilo_budget input -min 100 {aw_i[61]}
 ilo_budget input -min 100 {aw_valid_i}
 ilo_budget input -min 100 {b_ready_i}
-ilo_budget input -min 10 {fatal_i}
+ilo_budget input -min 50 {fatal_i}
 ilo_budget input -min 100 {w_i[1]}
 ilo_budget input -min 100 {w_i[2]}
 ilo_budget input -min 100 {w_i[3]}
@@ -645,8 +645,8 @@ ilo_budget input -min 100 {w_i[573]}
 ilo_budget input -min 100 {w_i[574]}
 ilo_budget input -min 100 {w_i[575]}
 ilo_budget input -min 100 {w_i[576]}
-ilo_budget input -min 105 {w_valid_i}
-ilo_budget input -min 10 {wr_line_ready_i}
+ilo_budget input -min 100 {w_valid_i}
+ilo_budget input -min 20 {wr_line_ready_i}
 ilo_budget output -min -50 {aw_ready_o}
 ilo_budget output -min -50 {b_o[0]}
 ilo_budget output -min -50 {b_o[1]}
@@ -657,11 +657,11 @@ ilo_budget output -min -50 {b_o[5]}
 ilo_budget output -min -50 {b_o[6]}
 ilo_budget output -min -50 {b_o[7]}
 ilo_budget output -min -50 {b_valid_o}
-ilo_budget output -min -15 {idle_o}
+ilo_budget output -min -20 {idle_o}
 ilo_budget output -min -50 {w_ready_o}
 ilo_budget output -min -20 {wr_line_addr_o[0]}
-ilo_budget output -min -20 {wr_line_addr_o[1]}
-ilo_budget output -min -25 {wr_line_addr_o[2]}
+ilo_budget output -min -15 {wr_line_addr_o[1]}
+ilo_budget output -min -30 {wr_line_addr_o[2]}
 ilo_budget output -min -30 {wr_line_addr_o[3]}
 ilo_budget output -min -30 {wr_line_addr_o[4]}
 ilo_budget output -min -35 {wr_line_addr_o[5]}
@@ -1214,14 +1214,14 @@ ilo_budget output -min -40 {wr_line_strb_o[16]}
 ilo_budget output -min -45 {wr_line_strb_o[17]}
 ilo_budget output -min -45 {wr_line_strb_o[18]}
 ilo_budget output -min -45 {wr_line_strb_o[19]}
-ilo_budget output -min -40 {wr_line_strb_o[20]}
+ilo_budget output -min -45 {wr_line_strb_o[20]}
 ilo_budget output -min -45 {wr_line_strb_o[21]}
-ilo_budget output -min -40 {wr_line_strb_o[22]}
+ilo_budget output -min -45 {wr_line_strb_o[22]}
 ilo_budget output -min -45 {wr_line_strb_o[23]}
 ilo_budget output -min -45 {wr_line_strb_o[24]}
 ilo_budget output -min -45 {wr_line_strb_o[25]}
 ilo_budget output -min -45 {wr_line_strb_o[26]}
-ilo_budget output -min -45 {wr_line_strb_o[27]}
+ilo_budget output -min -40 {wr_line_strb_o[27]}
 ilo_budget output -min -45 {wr_line_strb_o[28]}
 ilo_budget output -min -45 {wr_line_strb_o[29]}
 ilo_budget output -min -45 {wr_line_strb_o[30]}
@@ -1241,7 +1241,7 @@ ilo_budget output -min -40 {wr_line_strb_o[43]}
 ilo_budget output -min -40 {wr_line_strb_o[44]}
 ilo_budget output -min -40 {wr_line_strb_o[45]}
 ilo_budget output -min -40 {wr_line_strb_o[46]}
-ilo_budget output -min -40 {wr_line_strb_o[47]}
+ilo_budget output -min -45 {wr_line_strb_o[47]}
 ilo_budget output -min -40 {wr_line_strb_o[48]}
 ilo_budget output -min -40 {wr_line_strb_o[49]}
 ilo_budget output -min -40 {wr_line_strb_o[50]}
@@ -1249,8 +1249,8 @@ ilo_budget output -min -40 {wr_line_strb_o[51]}
 ilo_budget output -min -40 {wr_line_strb_o[52]}
 ilo_budget output -min -40 {wr_line_strb_o[53]}
 ilo_budget output -min -40 {wr_line_strb_o[54]}
-ilo_budget output -min -45 {wr_line_strb_o[55]}
-ilo_budget output -min -45 {wr_line_strb_o[56]}
+ilo_budget output -min -40 {wr_line_strb_o[55]}
+ilo_budget output -min -40 {wr_line_strb_o[56]}
 ilo_budget output -min -40 {wr_line_strb_o[57]}
 ilo_budget output -min -40 {wr_line_strb_o[58]}
 ilo_budget output -min -40 {wr_line_strb_o[59]}
@@ -1258,4 +1258,4 @@ ilo_budget output -min -40 {wr_line_strb_o[60]}
 ilo_budget output -min -40 {wr_line_strb_o[61]}
 ilo_budget output -min -40 {wr_line_strb_o[62]}
 ilo_budget output -min -45 {wr_line_strb_o[63]}
-ilo_budget output -min -45 {wr_line_valid_o}
+ilo_budget output -min -25 {wr_line_valid_o}

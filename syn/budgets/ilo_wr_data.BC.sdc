@@ -209,7 +209,7 @@ ilo_budget input -min 0 {col_issue_i[30]}
 ilo_budget input -min 0 {col_issue_i[31]}
 ilo_budget input -min 30 {dead_pin_i[0]}
 ilo_budget input -min 35 {dead_pin_i[1]}
-ilo_budget input -min 35 {dead_pin_i[2]}
+ilo_budget input -min 30 {dead_pin_i[2]}
 ilo_budget input -min 35 {dead_pin_i[3]}
 ilo_budget input -min 35 {dead_pin_i[4]}
 ilo_budget input -min 35 {dead_pin_i[5]}
@@ -728,7 +728,7 @@ ilo_budget input -min 30 {fill_data_i[509]}
 ilo_budget input -min 30 {fill_data_i[510]}
 ilo_budget input -min 30 {fill_data_i[511]}
 ilo_budget input -min -20 {fill_entry_i[0]}
-ilo_budget input -min -15 {fill_entry_i[1]}
+ilo_budget input -min -20 {fill_entry_i[1]}
 ilo_budget input -min -20 {fill_entry_i[2]}
 ilo_budget input -min -20 {fill_entry_i[3]}
 ilo_budget input -min -25 {fill_entry_i[4]}
@@ -798,8 +798,8 @@ ilo_budget input -min 30 {fill_strb_i[61]}
 ilo_budget input -min 30 {fill_strb_i[62]}
 ilo_budget input -min 30 {fill_strb_i[63]}
 ilo_budget input -min -20 {fill_valid_i}
-ilo_budget input -min 5 {merge_data_i[0]}
-ilo_budget input -min 25 {merge_data_i[1]}
+ilo_budget input -min 15 {merge_data_i[0]}
+ilo_budget input -min 20 {merge_data_i[1]}
 ilo_budget input -min 15 {merge_data_i[2]}
 ilo_budget input -min 45 {merge_data_i[3]}
 ilo_budget input -min 45 {merge_data_i[4]}
@@ -1319,7 +1319,7 @@ ilo_budget input -min 5 {merge_data_i[517]}
 ilo_budget input -min 5 {merge_data_i[518]}
 ilo_budget input -min 5 {merge_data_i[519]}
 ilo_budget input -min 5 {merge_data_i[520]}
-ilo_budget input -min 125 {merge_data_i[521]}
+ilo_budget input -min 100 {merge_data_i[521]}
 ilo_budget input -min 100 {phy_wpe_i}
 ilo_budget input -min 20 {timing_i[3]}
 ilo_budget input -min 10 {timing_i[4]}
@@ -1329,8 +1329,8 @@ ilo_budget input -min 20 {timing_i[7]}
 ilo_budget input -min 15 {timing_i[13]}
 ilo_budget input -min 20 {timing_i[14]}
 ilo_budget input -min 15 {timing_i[15]}
-ilo_budget input -min 15 {timing_i[16]}
-ilo_budget input -min 20 {timing_i[17]}
+ilo_budget input -min 10 {timing_i[16]}
+ilo_budget input -min 15 {timing_i[17]}
 ilo_budget output -min -35 {fill_ready_o}
 ilo_budget output -min 0 {merge_done_o[0]}
 ilo_budget output -min -15 {merge_done_o[1]}
