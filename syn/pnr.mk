@@ -54,16 +54,11 @@ $(PNR_BUDGETS): $(SMALL_NETLIST) syn/pnr_budget.tcl syn/constraint.sdc
 	  BUDGET_DIR=$(@D) BUDGET_CORNER=$$corner SMALL_NETLIST=$(SMALL_NETLIST) \
 	  BLOCK_SDC=$(abspath syn/constraint.sdc) \
 	  BUDGET_LIBS="$$(test $$corner = WC && echo '$(BUDGET_LIBS_WC)' || echo '$(BUDGET_LIBS_BC)')" \
-	  BUDGET_UNITS="$(foreach u,$(PNR_UNITS),$(u) $(call pnr_path,$(u)))" BUDGET_BY_PORT="ilo_sched" BUDGET_THROUGH="$(PNR_THROUGH)" \
+	  BUDGET_UNITS="$(foreach u,$(PNR_UNITS),$(u) $(call pnr_path,$(u)))" BUDGET_BY_PORT="ilo_sched" \
 	    sta -no_splash -exit syn/pnr_budget.tcl > $(@D)/budget_$$corner.log 2>&1 || exit 1; \
 	  grep '^budget ' $(@D)/budget_$$corner.log; \
 	done
 	touch $@
-
-# Units, or unit ports, that pass paths straight from an input to an
-# output, which take a slice of those paths' slack from both neighbours
-# (syn/pnr_budget.tcl)
-PNR_THROUGH := ilo_enq ilo_axi_wr:fatal_i:wr_line_valid_o
 
 # Committed budgets (syn/budgets), the derived ones with a guard band. Only
 # units whose budgets no longer hold, or have none, get new files, because

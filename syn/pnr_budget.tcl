@@ -105,19 +105,16 @@ proc driver_slack {direction arrival slack shared} {
 # an output takes from each neighbour: at WC a quarter up to 100 ps, at BC
 # a third up to 30 ps. Such a unit sits between two shares that meet at its
 # own ports, and with the plain split it keeps no margin of its own while the
-# guard is taken at both of its ports. The merged line through ilo_enq then
-# had 524 hold violations of up to 24 ps after the clock tree, and the fatal
-# gate of ilo_axi_wr from fatal_i to wr_line_valid_o missed setup by
-# 107.8 ps after routing. An entry names a unit (every port) or a unit and
-# the ports of its pass-through paths (ilo_axi_wr:fatal_i:wr_line_valid_o).
-set through_ports [expr {[info exists ::env(BUDGET_THROUGH)] ? $::env(BUDGET_THROUGH) : {}}]
+# guard is taken at both of its ports. A port passes paths through when its
+# combinational cone inside the unit reaches past another of the unit's
+# ports: an input whose fanout ends outside the unit, or an output whose
+# fanin starts outside it.
+set through [dict create]
 
-proc is_through {unit bit} {
-  global through_ports
-  set port [regsub {\[[0-9]+\]$} $bit {}]
-  foreach entry $through_ports {
-    set fields [split $entry :]
-    if {[lindex $fields 0] eq $unit && ([llength $fields] == 1 || $port in [lrange $fields 1 end])} {
+proc leaves_outside {pins path} {
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    if {[string first "$path/" $name] != 0} {
       return 1
     }
   }
@@ -152,6 +149,32 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     }
   }
 }
+
+# Ports that pass paths through their unit
+foreach {unit path} $::env(BUDGET_UNITS) {
+  set inst [get_cells -quiet $path]
+  foreach pin [get_pins -of_objects $inst] {
+    set bit [get_name $pin]
+    set net [get_nets -quiet "$path/$bit"]
+    if {$bit in {clk_i rst_ni} || [llength $net] != 1} {
+      continue
+    }
+    set direction [get_property $pin direction]
+    set ends [leaf_pins $net $direction]
+    if {![llength $ends]} {
+      continue
+    }
+    if {$direction eq "input"} {
+      set cone [get_fanout -from $ends -flat -endpoints_only]
+    } else {
+      set cone [get_fanin -to $ends -flat -startpoints_only]
+    }
+    if {[leaves_outside $cone $path]} {
+      dict set through [list $unit $bit] 1
+    }
+  }
+}
+puts "budget $corner: [dict size $through] port bits pass paths through their unit"
 
 # Unit-to-unit nets, driver output first, for the pairwise check
 if {$corner eq "WC"} {
@@ -234,16 +257,21 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     if {$shared} {
       set far_through 0
       foreach far_port $far_units {
-        if {[is_through {*}$far_port]} {
+        if {[dict exists $through $far_port]} {
           set far_through 1
         }
       }
       set shift [through_shift $slack]
-      set own_through [is_through $unit $bit]
+      set own_through [dict exists $through [list $unit $bit]]
       if {$direction eq "input"} {
         set share [expr {$share - $own_through * $shift + $far_through * $shift}]
       } else {
         set share [expr {$share + $own_through * $shift - $far_through * $shift}]
+      }
+      # The floor of each end still holds
+      if {$corner eq "WC"} {
+        set least [expr {min($least_share, $slack / 2.0)}]
+        set share [expr {min(max($share, $least), $slack - $least)}]
       }
     }
     set time [expr {$corner eq "WC" ? $arrival + $share : $arrival - $share}]

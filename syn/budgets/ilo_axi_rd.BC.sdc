@@ -19,7 +19,7 @@ ilo_untimed input {rob_wr_i[519]}
 ilo_untimed output {r_o[1]}
 ilo_untimed output {rd_line_rob_o[5]}
 ilo_untimed output {rd_line_rob_o[6]}
-ilo_budget input -min 25 {accept_i}
+ilo_budget input -min 50 {accept_i}
 ilo_budget input -min 100 {ar_i[12]}
 ilo_budget input -min 100 {ar_i[13]}
 ilo_budget input -min 100 {ar_i[14]}
@@ -69,10 +69,10 @@ ilo_budget input -min 100 {ar_i[59]}
 ilo_budget input -min 100 {ar_i[60]}
 ilo_budget input -min 100 {ar_i[61]}
 ilo_budget input -min 100 {ar_valid_i}
-ilo_budget input -min 10 {fatal_i}
+ilo_budget input -min 40 {fatal_i}
 ilo_budget input -min 100 {r_ready_i}
-ilo_budget input -min -15 {rd_line_ready_i}
-ilo_budget input -min 35 {rob_wr_i[0]}
+ilo_budget input -min 15 {rd_line_ready_i}
+ilo_budget input -min 5 {rob_wr_i[0]}
 ilo_budget input -min 55 {rob_wr_i[1]}
 ilo_budget input -min 55 {rob_wr_i[2]}
 ilo_budget input -min 55 {rob_wr_i[3]}
@@ -590,8 +590,8 @@ ilo_budget input -min 65 {rob_wr_i[514]}
 ilo_budget input -min 65 {rob_wr_i[515]}
 ilo_budget input -min 65 {rob_wr_i[516]}
 ilo_budget input -min 65 {rob_wr_i[517]}
-ilo_budget input -min 25 {rob_wr_i[520]}
-ilo_budget output -min -80 {ar_ready_o}
+ilo_budget input -min 0 {rob_wr_i[520]}
+ilo_budget output -min -60 {ar_ready_o}
 ilo_budget output -min -20 {idle_o}
 ilo_budget output -min -50 {r_o[0]}
 ilo_budget output -min -50 {r_o[2]}
@@ -1144,4 +1144,4 @@ ilo_budget output -min -100 {rd_line_rob_o[1]}
 ilo_budget output -min -95 {rd_line_rob_o[2]}
 ilo_budget output -min -90 {rd_line_rob_o[3]}
 ilo_budget output -min -90 {rd_line_rob_o[4]}
-ilo_budget output -min -50 {rd_line_valid_o}
+ilo_budget output -min -20 {rd_line_valid_o}

@@ -19,7 +19,7 @@ ilo_untimed input {rob_wr_i[519]}
 ilo_untimed output {r_o[1]}
 ilo_untimed output {rd_line_rob_o[5]}
 ilo_untimed output {rd_line_rob_o[6]}
-ilo_budget input -max 480 {accept_i}
+ilo_budget input -max 395 {accept_i}
 ilo_budget input -max 1035 {ar_i[12]}
 ilo_budget input -max 1035 {ar_i[13]}
 ilo_budget input -max 1030 {ar_i[14]}
@@ -71,8 +71,8 @@ ilo_budget input -max 1030 {ar_i[61]}
 ilo_budget input -max 1030 {ar_valid_i}
 ilo_budget input -max 325 {fatal_i}
 ilo_budget input -max 1030 {r_ready_i}
-ilo_budget input -max 730 {rd_line_ready_i}
-ilo_budget input -max 1980 {rob_wr_i[0]}
+ilo_budget input -max 630 {rd_line_ready_i}
+ilo_budget input -max 2080 {rob_wr_i[0]}
 ilo_budget input -max 1845 {rob_wr_i[1]}
 ilo_budget input -max 1845 {rob_wr_i[2]}
 ilo_budget input -max 1845 {rob_wr_i[3]}
@@ -590,8 +590,8 @@ ilo_budget input -max 830 {rob_wr_i[514]}
 ilo_budget input -max 850 {rob_wr_i[515]}
 ilo_budget input -max 855 {rob_wr_i[516]}
 ilo_budget input -max 860 {rob_wr_i[517]}
-ilo_budget input -max 1565 {rob_wr_i[520]}
-ilo_budget output -max 1500 {ar_ready_o}
+ilo_budget input -max 1665 {rob_wr_i[520]}
+ilo_budget output -max 1400 {ar_ready_o}
 ilo_budget output -max 2005 {idle_o}
 ilo_budget output -max 1025 {r_o[0]}
 ilo_budget output -max 1025 {r_o[2]}
@@ -1144,4 +1144,4 @@ ilo_budget output -max 675 {rd_line_rob_o[1]}
 ilo_budget output -max 710 {rd_line_rob_o[2]}
 ilo_budget output -max 705 {rd_line_rob_o[3]}
 ilo_budget output -max 720 {rd_line_rob_o[4]}
-ilo_budget output -max 2130 {rd_line_valid_o}
+ilo_budget output -max 2030 {rd_line_valid_o}

@@ -15,7 +15,7 @@ ilo_untimed input {aw_i[11]}
 ilo_untimed input {w_i[0]}
 ilo_untimed output {wr_line_addr_o[23]}
 ilo_untimed output {wr_line_addr_o[24]}
-ilo_budget input -min 40 {accept_i}
+ilo_budget input -min 55 {accept_i}
 ilo_budget input -min 100 {aw_i[12]}
 ilo_budget input -min 100 {aw_i[13]}
 ilo_budget input -min 105 {aw_i[14]}
@@ -646,7 +646,7 @@ ilo_budget input -min 100 {w_i[574]}
 ilo_budget input -min 100 {w_i[575]}
 ilo_budget input -min 100 {w_i[576]}
 ilo_budget input -min 100 {w_valid_i}
-ilo_budget input -min 20 {wr_line_ready_i}
+ilo_budget input -min 50 {wr_line_ready_i}
 ilo_budget output -min -50 {aw_ready_o}
 ilo_budget output -min -50 {b_o[0]}
 ilo_budget output -min -50 {b_o[1]}

@@ -15,7 +15,7 @@ ilo_untimed input {aw_i[11]}
 ilo_untimed input {w_i[0]}
 ilo_untimed output {wr_line_addr_o[23]}
 ilo_untimed output {wr_line_addr_o[24]}
-ilo_budget input -max 505 {accept_i}
+ilo_budget input -max 405 {accept_i}
 ilo_budget input -max 1035 {aw_i[12]}
 ilo_budget input -max 1030 {aw_i[13]}
 ilo_budget input -max 1040 {aw_i[14]}
@@ -68,7 +68,7 @@ ilo_budget input -max 1035 {aw_i[60]}
 ilo_budget input -max 1035 {aw_i[61]}
 ilo_budget input -max 1030 {aw_valid_i}
 ilo_budget input -max 1035 {b_ready_i}
-ilo_budget input -max 225 {fatal_i}
+ilo_budget input -max 325 {fatal_i}
 ilo_budget input -max 1030 {w_i[1]}
 ilo_budget input -max 1030 {w_i[2]}
 ilo_budget input -max 1030 {w_i[3]}
@@ -646,7 +646,7 @@ ilo_budget input -max 1030 {w_i[574]}
 ilo_budget input -max 1030 {w_i[575]}
 ilo_budget input -max 1030 {w_i[576]}
 ilo_budget input -max 1030 {w_valid_i}
-ilo_budget input -max 815 {wr_line_ready_i}
+ilo_budget input -max 715 {wr_line_ready_i}
 ilo_budget output -max 1025 {aw_ready_o}
 ilo_budget output -max 1025 {b_o[0]}
 ilo_budget output -max 1025 {b_o[1]}
@@ -659,17 +659,17 @@ ilo_budget output -max 1025 {b_o[7]}
 ilo_budget output -max 1025 {b_valid_o}
 ilo_budget output -max 2160 {idle_o}
 ilo_budget output -max 1025 {w_ready_o}
-ilo_budget output -max 2240 {wr_line_addr_o[0]}
+ilo_budget output -max 2215 {wr_line_addr_o[0]}
 ilo_budget output -max 2215 {wr_line_addr_o[1]}
 ilo_budget output -max 2100 {wr_line_addr_o[2]}
 ilo_budget output -max 2100 {wr_line_addr_o[3]}
 ilo_budget output -max 2075 {wr_line_addr_o[4]}
 ilo_budget output -max 2075 {wr_line_addr_o[5]}
-ilo_budget output -max 2250 {wr_line_addr_o[6]}
-ilo_budget output -max 2245 {wr_line_addr_o[7]}
-ilo_budget output -max 2235 {wr_line_addr_o[8]}
-ilo_budget output -max 2245 {wr_line_addr_o[9]}
-ilo_budget output -max 2240 {wr_line_addr_o[10]}
+ilo_budget output -max 2215 {wr_line_addr_o[6]}
+ilo_budget output -max 2215 {wr_line_addr_o[7]}
+ilo_budget output -max 2210 {wr_line_addr_o[8]}
+ilo_budget output -max 2215 {wr_line_addr_o[9]}
+ilo_budget output -max 2215 {wr_line_addr_o[10]}
 ilo_budget output -max 2215 {wr_line_addr_o[11]}
 ilo_budget output -max 2070 {wr_line_addr_o[12]}
 ilo_budget output -max 2075 {wr_line_addr_o[13]}
@@ -1230,25 +1230,25 @@ ilo_budget output -max 2195 {wr_line_strb_o[32]}
 ilo_budget output -max 2220 {wr_line_strb_o[33]}
 ilo_budget output -max 2225 {wr_line_strb_o[34]}
 ilo_budget output -max 2225 {wr_line_strb_o[35]}
-ilo_budget output -max 2230 {wr_line_strb_o[36]}
-ilo_budget output -max 2230 {wr_line_strb_o[37]}
-ilo_budget output -max 2230 {wr_line_strb_o[38]}
+ilo_budget output -max 2225 {wr_line_strb_o[36]}
+ilo_budget output -max 2225 {wr_line_strb_o[37]}
+ilo_budget output -max 2225 {wr_line_strb_o[38]}
 ilo_budget output -max 2200 {wr_line_strb_o[39]}
 ilo_budget output -max 2220 {wr_line_strb_o[40]}
 ilo_budget output -max 2215 {wr_line_strb_o[41]}
 ilo_budget output -max 2220 {wr_line_strb_o[42]}
 ilo_budget output -max 2215 {wr_line_strb_o[43]}
 ilo_budget output -max 2225 {wr_line_strb_o[44]}
-ilo_budget output -max 2230 {wr_line_strb_o[45]}
-ilo_budget output -max 2230 {wr_line_strb_o[46]}
+ilo_budget output -max 2225 {wr_line_strb_o[45]}
+ilo_budget output -max 2225 {wr_line_strb_o[46]}
 ilo_budget output -max 2200 {wr_line_strb_o[47]}
 ilo_budget output -max 2215 {wr_line_strb_o[48]}
 ilo_budget output -max 2215 {wr_line_strb_o[49]}
 ilo_budget output -max 2225 {wr_line_strb_o[50]}
 ilo_budget output -max 2215 {wr_line_strb_o[51]}
-ilo_budget output -max 2230 {wr_line_strb_o[52]}
+ilo_budget output -max 2225 {wr_line_strb_o[52]}
 ilo_budget output -max 2220 {wr_line_strb_o[53]}
-ilo_budget output -max 2230 {wr_line_strb_o[54]}
+ilo_budget output -max 2225 {wr_line_strb_o[54]}
 ilo_budget output -max 2225 {wr_line_strb_o[55]}
 ilo_budget output -max 2225 {wr_line_strb_o[56]}
 ilo_budget output -max 2215 {wr_line_strb_o[57]}

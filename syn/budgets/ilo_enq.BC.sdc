@@ -46,7 +46,7 @@ ilo_budget input -min 85 {rd_line_rob_i[1]}
 ilo_budget input -min 80 {rd_line_rob_i[2]}
 ilo_budget input -min 75 {rd_line_rob_i[3]}
 ilo_budget input -min 75 {rd_line_rob_i[4]}
-ilo_budget input -min 45 {rd_line_valid_i}
+ilo_budget input -min 15 {rd_line_valid_i}
 ilo_budget input -min 20 {scrub_line_i[0]}
 ilo_budget input -min 15 {scrub_line_i[1]}
 ilo_budget input -min 30 {scrub_line_i[2]}
@@ -1317,6 +1317,6 @@ ilo_budget output -min -35 {fill_strb_o[61]}
 ilo_budget output -min -35 {fill_strb_o[62]}
 ilo_budget output -min -35 {fill_strb_o[63]}
 ilo_budget output -min -20 {fill_valid_o}
-ilo_budget output -min 10 {rd_line_ready_o}
+ilo_budget output -min -20 {rd_line_ready_o}
 ilo_budget output -min -20 {scrub_ready_o}
-ilo_budget output -min -25 {wr_line_ready_o}
+ilo_budget output -min -55 {wr_line_ready_o}
