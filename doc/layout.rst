@@ -163,12 +163,12 @@ time at which the path crosses it:
   slack, because the block's IO budgets do not move.
 
 For example, ``bank_col_legal[4]`` runs from ``col_legal_o[4]`` of
-``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``. It arrives
-after 725.9 ps with 453.3 ps of slack, so the bank state gets 169.0 ps and
-the timing unit 284.3 ps, and ``make pnr-budgets`` writes -max 1,535 ps and
-920 ps (2,455 ps, both guards included) and -min 10 ps and -15 ps. The
-budgets before the split gave both units the whole slack, -max 1,260 and
-770 ps (2,030 ps) and -min 120 and 95 ps.
+``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``, and the
+path crosses it 861.9 ps after the clock by the split. ``make pnr-budgets``
+writes -max 1,565 ps at the bank state's output and 890 ps at the timing
+unit's input (2,455 ps, both guards included) and -min 15 ps and -20 ps.
+The budgets before the split gave both units the whole slack, -max 1,260
+and 770 ps (2,030 ps) and -min 120 and 95 ps.
 
 The driver's output delay plus the receiver's input delay is then at least
 the cycle less the setup uncertainty (2,400 ps) on every net between units,
