@@ -134,23 +134,41 @@ time at which the path crosses it:
   placement. That is where the path would cross if every delay on it were
   stretched to fill the cycle, so a unit that a path only passes through
   (``ilo_enq`` on the merged line) keeps a share too, which half each
-  would not give it. Each side gets at least 30 ps, the guard with its
-  grid, or half the slack where that is less, so the guard always comes out
-  of a unit's own share. Without that floor ``ilo_refresh`` would get
-  10.6 ps of the 517 ps on ``ref_gnt_i``, which arrives after 1,844 ps and
-  is registered 39 ps later.
+  would not give it. Each side gets at least 100 ps, or half the slack
+  where that is less. The floor holds the 25 ps guard, which always comes
+  out of a unit's own share, and the input or output buffer and the wire
+  that the flow adds at the unit's edge. Without a floor ``ilo_refresh``
+  would get 10.6 ps of the 517 ps on ``ref_gnt_i``, which arrives after
+  1,844 ps and is registered 39 ps later. With a floor of only the guard
+  (30 ps), ``ilo_dead_pin`` missed setup by 17.5 ps at WC after routing on
+  ``cfg_i``, which comes at the end of the APB decode with 588 ps of slack
+  and is registered 20 ps later in the unit.
 - At BC each side gets half the hold slack, because hold is lost to clock
   skew at either end, not along the path.
+- A unit that passes a path straight from an input to an output sits
+  between two such shares, which meet at its own ports, so it would keep
+  no margin of its own while the guard is taken at both of them. Such a
+  unit takes a further slice from the neighbour at each end, a quarter of
+  the slack up to 100 ps at WC and a third up to 30 ps at BC.
+  ``PNR_THROUGH`` in ``syn/pnr.mk`` names these units, or only their
+  pass-through ports. ``ilo_enq`` passes the merged line from
+  ``wr_line_data_i`` to ``fill_data_o`` and is named whole, and
+  ``ilo_axi_wr`` gates ``wr_line_valid_o`` with ``fatal_i`` and is named
+  for those two ports. Without the slice, the clock-tree step of
+  ``ilo_enq`` met 524 hold violations of up to 24 ps and stopped at the
+  resizer's buffer limit (``RSZ-0060``). With only ``ilo_enq`` named, and a
+  slice of up to 50 ps at WC, ``ilo_axi_wr`` missed setup by 107.8 ps at WC
+  after routing on the path from ``fatal_i`` to ``wr_line_valid_o``.
 - A port that faces only the block's own pins leaves the unit the whole
   slack, because the block's IO budgets do not move.
 
 For example, ``bank_col_legal[4]`` runs from ``col_legal_o[4]`` of
-``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``. It arrives
-after 725.9 ps with 453.3 ps of slack, so the bank state gets 169.0 ps and
-the timing unit 284.3 ps, and ``make pnr-budgets`` writes -max 1,535 ps and
-920 ps (2,455 ps, both guards included) and -min 10 ps and -15 ps. The
-budgets before the split gave both units the whole slack, -max 1,260 and
-770 ps (2,030 ps) and -min 120 and 95 ps.
+``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``, and the
+path crosses it 861.9 ps after the clock by the split. ``make pnr-budgets``
+writes -max 1,565 ps at the bank state's output and 890 ps at the timing
+unit's input (2,455 ps, both guards included) and -min 15 ps and -20 ps.
+The budgets before the split gave both units the whole slack, -max 1,260
+and 770 ps (2,030 ps) and -min 120 and 95 ps.
 
 The driver's output delay plus the receiver's input delay is then at least
 the cycle less the setup uncertainty (2,400 ps) on every net between units,

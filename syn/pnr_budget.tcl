@@ -77,26 +77,56 @@ proc worst_timing {pins} {
 # before that time. At WC the slack is shared in proportion to the delay on
 # each side, as if every delay on the path were stretched to fill the cycle,
 # so a unit in the middle of a path keeps a share too. Each side gets at
-# least the setup guard that check_budgets.py takes out of its share (25 ps
-# on the 5 ps grid), or half where the slack is short. Otherwise a grant that
-# arrives late and is registered at once gets about 10 ps and fails before
-# placement. At BC each side gets half, because hold is lost to clock skew
-# at the ends and not along the path. A port that faces only the block's
-# own pins leaves the unit the whole slack, as the block's IO budgets are
-# fixed.
-set guard_band 30.0
+# least 100 ps, or half where the slack is short. That covers the setup
+# guard that check_budgets.py takes out of its share (25 ps on the 5 ps
+# grid) and the port buffer and wire that the flow adds at the unit's edge.
+# With the guard alone, a short input path at the end of a long APB decode
+# (cfg_i of ilo_dead_pin, 20 ps inside the unit) failed setup by 17.5 ps
+# after routing. At BC each side gets half, because hold is lost to clock
+# skew at the ends and not along the path. A port that faces only the
+# block's own pins leaves the unit the whole slack, as the block's IO
+# budgets are fixed.
+set least_share 100.0
 
 proc driver_slack {direction arrival slack shared} {
-  global corner cycle guard_band
+  global corner cycle least_share
   if {!$shared} {
     return [expr {$direction eq "input" ? 0.0 : $slack}]
   }
   if {$corner eq "BC"} {
     return [expr {$slack / 2.0}]
   }
-  set least [expr {min($guard_band, $slack / 2.0)}]
+  set least [expr {min($least_share, $slack / 2.0)}]
   set share [expr {$cycle - $slack > 0 ? $slack * $arrival / ($cycle - $slack) : 0.0}]
   return [expr {min(max($share, $least), $slack - $least)}]
+}
+
+# Slice of a path's slack that a unit passing it straight from an input to
+# an output takes from each neighbour: at WC a quarter up to 100 ps, at BC
+# a third up to 30 ps. Such a unit sits between two shares that meet at its
+# own ports, and with the plain split it keeps no margin of its own while the
+# guard is taken at both of its ports. A port passes paths through when its
+# combinational cone inside the unit reaches past another of the unit's
+# ports: an input whose fanout ends outside the unit, or an output whose
+# fanin starts outside it.
+set through [dict create]
+
+proc leaves_outside {pins path} {
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    if {[string first "$path/" $name] != 0} {
+      return 1
+    }
+  }
+  return 0
+}
+
+proc through_shift {slack} {
+  global corner
+  if {$corner eq "WC"} {
+    return [expr {max(0.0, min(100.0, $slack / 4.0))}]
+  }
+  return [expr {max(0.0, min(30.0, $slack / 3.0))}]
 }
 
 # Leaf drivers of every unit's outputs and leaf loads of its inputs, so that
@@ -119,6 +149,32 @@ foreach {unit path} $::env(BUDGET_UNITS) {
     }
   }
 }
+
+# Ports that pass paths through their unit
+foreach {unit path} $::env(BUDGET_UNITS) {
+  set inst [get_cells -quiet $path]
+  foreach pin [get_pins -of_objects $inst] {
+    set bit [get_name $pin]
+    set net [get_nets -quiet "$path/$bit"]
+    if {$bit in {clk_i rst_ni} || [llength $net] != 1} {
+      continue
+    }
+    set direction [get_property $pin direction]
+    set ends [leaf_pins $net $direction]
+    if {![llength $ends]} {
+      continue
+    }
+    if {$direction eq "input"} {
+      set cone [get_fanout -from $ends -flat -endpoints_only]
+    } else {
+      set cone [get_fanin -to $ends -flat -startpoints_only]
+    }
+    if {[leaves_outside $cone $path]} {
+      dict set through [list $unit $bit] 1
+    }
+  }
+}
+puts "budget $corner: [dict size $through] port bits pass paths through their unit"
 
 # Unit-to-unit nets, driver output first, for the pairwise check
 if {$corner eq "WC"} {
@@ -194,6 +250,30 @@ foreach {unit path} $::env(BUDGET_UNITS) {
       set slack 0.0
     }
     set share [driver_slack $direction $arrival $slack $shared]
+
+    # A unit that passes paths straight through sits between two shares
+    # that meet at its own ports, so it takes a further slice from each
+    # neighbour. Both ends of a net apply the same shift.
+    if {$shared} {
+      set far_through 0
+      foreach far_port $far_units {
+        if {[dict exists $through $far_port]} {
+          set far_through 1
+        }
+      }
+      set shift [through_shift $slack]
+      set own_through [dict exists $through [list $unit $bit]]
+      if {$direction eq "input"} {
+        set share [expr {$share - $own_through * $shift + $far_through * $shift}]
+      } else {
+        set share [expr {$share + $own_through * $shift - $far_through * $shift}]
+      }
+      # The floor of each end still holds
+      if {$corner eq "WC"} {
+        set least [expr {min($least_share, $slack / 2.0)}]
+        set share [expr {min(max($share, $least), $slack - $least)}]
+      }
+    }
     set time [expr {$corner eq "WC" ? $arrival + $share : $arrival - $share}]
     if {$direction eq "input"} {
       dict lappend budgets [list input $name] $time
