@@ -148,17 +148,16 @@ time at which the path crosses it:
 - A unit that passes a path straight from an input to an output sits
   between two such shares, which meet at its own ports, so it would keep
   no margin of its own while the guard is taken at both of them. Such a
-  unit takes a further slice from the neighbour at each end, a quarter of
-  the slack up to 100 ps at WC and a third up to 30 ps at BC.
-  ``PNR_THROUGH`` in ``syn/pnr.mk`` names these units, or only their
-  pass-through ports. ``ilo_enq`` passes the merged line from
-  ``wr_line_data_i`` to ``fill_data_o`` and is named whole, and
-  ``ilo_axi_wr`` gates ``wr_line_valid_o`` with ``fatal_i`` and is named
-  for those two ports. Without the slice, the clock-tree step of
-  ``ilo_enq`` met 524 hold violations of up to 24 ps and stopped at the
-  resizer's buffer limit (``RSZ-0060``). With only ``ilo_enq`` named, and a
-  slice of up to 50 ps at WC, ``ilo_axi_wr`` missed setup by 107.8 ps at WC
-  after routing on the path from ``fatal_i`` to ``wr_line_valid_o``.
+  port takes a further slice from the neighbour, a quarter of the slack
+  up to 100 ps at WC and a third up to 30 ps at BC, and each end keeps its
+  floor at WC after the slice. The script finds these ports from their
+  cones in the whole build: an input whose combinational fanout ends
+  outside the unit, or an output whose fanin starts outside it (3,099 port
+  bits). Where both ends of a net pass the path on, the two slices cancel.
+  Without a slice, the clock-tree step of ``ilo_enq``, which passes the
+  merged line from ``wr_line_data_i`` to ``fill_data_o``, met 524 hold
+  violations of up to 24 ps and stopped at the resizer's buffer limit
+  (``RSZ-0060``).
 - A port that faces only the block's own pins leaves the unit the whole
   slack, because the block's IO budgets do not move.
 
