@@ -352,20 +352,10 @@ Results
 
 The results are the committed records in ``syn/pnr_records``. Each was
 written by ``make pnr-<unit>`` against the committed budgets of the present
-RTL, from one clone of the repository on the 8-core machine with 24 GB.
-Every record below is current (``python3 syn/pnr_record.py check`` against
-the present inputs) and passing. They were written against budgets that
-gave both ends of a path between units the whole slack of the path, so
-``make pnr-budget-check`` fails on them at every net between units, and
-they show each unit's share of a block path only once the units are laid
-out again against split budgets (Budgets). The
-units ran with two flow threads each (four for ``ilo_axi_rd``), up to four
-at a time, and for the later ones beside ``make synth``, a top-level
-regression or a CI run. ``ilo_sched``, ``ilo_rd_return`` and then
-``ilo_wr_data`` ran alone with eight threads, the first runs of units over
-30,000 instances with the machine to themselves. ``make pnr`` as a whole
-has not been run, and it would not pass, because ``ilo_retry`` has no
-record.
+RTL (Budgets), from one clone of the repository on the 8-core machine with
+24 GB. The units up to ``ilo_axi_wr`` in size ran with two flow threads
+each, up to three at a time, beside a CI run, ``make synth`` and top-level
+regressions. The write data path ran alone with eight threads, 52 minutes from RTL to its record. The retry engine also ran alone and was stopped in detailed routing, and the scheduler was stopped after global routing (both below). @RDRET@
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -373,101 +363,75 @@ of the 50 worst flop-to-flop endpoints before placement, read again on the
 same endpoints after routing (median and worst). Instances include the fill
 and tap cells.
 
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
+Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC Result
                                                                before   after    median worst
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
-``ilo_wr_data``    135,230   +497.0   +777.0   +50.2   +11.2   +1,314.0 +1,067.6 -402.4 189.1 0
-``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0
-``ilo_sched``      73,241    +187.0   +792.5   +67.0   +35.3   +1,506.5 +720.6   388.2  785.9 0
-``ilo_axi_rd``     51,184    +513.1   +679.6   +62.8   +23.6   +1,342.9 +798.5   252.9  434.4 0
-``ilo_bank_state`` 27,751    +259.6   +562.1   +90.7   +40.2   +1,765.0 +1,703.2 58.4   73.3  0
-``ilo_axi_wr``     24,166    +545.0   +820.1   +83.0   +18.9   +1,653.9 +1,092.0 313.1  556.0 0
-``ilo_regs``       18,054    +13.8    +201.5   +54.2   +13.2   +1,743.9 +1,424.4 127.3  224.6 0
-``ilo_cmd_issue``  9,933     +122.5   +504.4   +70.4   +16.7   +1,685.3 +1,518.1 139.4  197.5 0
-``ilo_timing``     9,636     +307.7   +375.9   +57.9   +46.4   +1,832.5 +1,759.2 65.0   73.9  0
-``ilo_refresh``    6,527     +506.7   +540.1   +66.4   +37.0   +1,679.8 +1,492.8 108.9  188.2 0
-``ilo_phy_seq``    3,880     +323.5   +492.4   +67.0   +30.9   +1,853.2 +1,626.4 151.9  244.9 0
-``ilo_scrub``      2,025     +779.1   +910.9   +84.5   +38.3   +1,742.7 +1,668.9 70.0   129.0 0
-``ilo_enq``        1,770     +613.4   +762.6   +22.6   +16.1   +2,122.6 +2,105.2 17.4   17.4  0
-``ilo_dead_pin``   801       +483.3   +782.9   +61.7   +47.8   +1,804.8 +1,772.6 27.7   53.6  0
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== ===
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
+``ilo_wr_data``    136,247   -45.1    +115.7   +44.2   +7.7    +1,314.0 +1,161.7 -404.4 172.9 0   fail
+``ilo_bank_state`` 27,821    -2.9     +97.8    +43.4   +16.6   +1,765.0 +1,711.9 45.1   62.5  0   fail
+``ilo_axi_wr``     24,160    -34.8    +8.0     +83.9   +19.0   +1,702.8 +1,036.8 366.0  533.7 0   fail
+``ilo_regs``       16,924    +0.5     +82.8    +34.8   +16.8   +1,627.3 +1,236.4 213.3  241.4 0   pass
+``ilo_cmd_issue``  9,897     -48.1    +7.6     +42.4   +13.8   +1,679.3 +1,555.7 90.0   137.1 0   fail
+``ilo_timing``     9,836     -103.9   -48.7    +33.0   -0.5    +1,832.5 +1,763.4 63.7   73.4  0   fail
+``ilo_refresh``    7,011     -6.9     +37.1    +12.6   +0.6    +1,674.3 +1,526.7 111.8  179.0 0   fail
+``ilo_phy_seq``    4,086     +19.6    +109.3   +35.6   +13.1   +1,851.6 +1,717.4 92.7   155.6 0   pass
+``ilo_scrub``      2,007     +13.8    +106.9   +56.6   +12.1   +1,742.7 +1,669.5 62.2   132.7 0   pass
+``ilo_enq``        1,754     +5.2     +81.6    +12.7   +6.1    +2,122.6 +2,083.8 38.8   38.8  0   pass
+``ilo_dead_pin``   845       +9.5     +89.2    +43.7   +24.0   +1,806.0 +1,694.9 29.2   111.1 0   pass
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
-Every net of these units is routed, the router left no DRC violation, and
-setup and hold are met at both corners. The worst setup slack is +13.8 ps
-at WC in ``ilo_regs``, on the APB path from ``apb_i`` to ``apb_o``, and the
-worst hold slack +11.2 ps at BC, in ``ilo_wr_data``. Against the records
-before the contract, the worst setup slack at WC fell by 8 to 105 ps
-(``ilo_cmd_issue`` +227.1 to +122.5 ps, ``ilo_scrub`` +803.7 to +779.1 ps),
-from the guard and from the budgets of the present RTL together.
+Every net of these units is routed and the router left no DRC violation.
+``ilo_regs``, ``ilo_phy_seq``, ``ilo_scrub``, ``ilo_enq`` and ``ilo_dead_pin`` meet setup and hold at both corners, so their share of every
+block path fits after routing and the clock tree. ``make pnr`` does not
+pass. The units that fail all miss setup at WC on a path that runs from one
+of their inputs straight to one of their outputs, between two other units:
 
-``ilo_sched``, ``ilo_rd_return``, ``ilo_wr_data``, ``ilo_axi_rd``,
-``ilo_axi_wr`` and ``ilo_bank_state`` had no passing record before. The
-write data path, at 15 % utilization with 8 um macro halos, finished in 20
-minutes alone, 10 of them in detailed routing at a peak of 18.6 GB, with
-its worst hold slack of all units (+11.2 ps at BC). The scheduler (reduced to
-16 read and 8 write entries) went from RTL to its final report in 25
-minutes alone, 14 of them in detailed routing at a peak of 11.5 GB. Its
-worst setup path now runs from ``slots_i`` to ``col_pick_o`` (+187.0 ps),
-where on the RTL before the pick blocks were registered a path from
-``block_i`` to ``col_pick_o`` missed by 52.5 ps after global routing. The
-read return path finished in 28 minutes alone, 15 of them in detailed
-routing at a peak of 14.7 GB, where earlier runs beside other work were
-stopped by the out-of-memory killer at 10.5 GB and by hand after 88
-minutes. ``ilo_axi_rd`` finished in 31 minutes beside a CI run, where its
-router had been stopped by the out-of-memory killer at 6 GB beside
-top-level builds, and by hand in its first iteration, in earlier sessions.
+- ``ilo_timing`` by 103.9 ps on ``bank_col_legal_i`` to ``rd_legal_o``, the
+  per-bank column legality from the bank state through the timing unit to
+  the scheduler. Its budgets leave 0 ps for it (input 800 ps, output
+  1,600 ps), against about 100 ps of buffers and gates. It also misses hold
+  by 0.5 ps at BC on ``bank_settled_i`` to ``refab_legal_o``.
+- ``ilo_cmd_issue`` by 48.1 ps on ``col_pick_i`` to ``col_now_o``.
+- ``ilo_axi_wr`` by 34.8 ps on ``fatal_i`` to ``wr_line_valid_o``.
+- ``ilo_refresh`` by 6.9 ps on ``hold_i`` to ``ref_pre_valid_o``. The hold
+  comes from the AR handshake of an idle read (the bank state and issue
+  document, Refresh), which arrives 1,335 ps into the cycle.
+- ``ilo_bank_state`` by 2.9 ps on the flop of ``bank_open_o`` to its port,
+  whose receivers pass the path on, so its share is the 100 ps floor.
+- ``ilo_wr_data`` by 45.1 ps on ``merge_data_i`` to a flop of its own (``pending_one_q``). That input comes from the decoder of the read return path 1,865 ps into the cycle, and the routes inside the unit cost more than its share of the path, although the median of its 50 worst flop-to-flop endpoints got faster.
+- ``ilo_retry`` has no record. With the machine to itself and eight threads it had -217.6 ps worst setup slack at WC after global routing (TNS -4.3 ns, -201.6 ps after the clock tree). Its router ended its first iteration with 13,357 violations and still had 10,124 halfway through its second, at a peak of 16.8 GB after 25 minutes, and we stopped it to leave time for the other large units.
+These paths cross several units in one cycle. The path through the bank
+state and timing unit, for example, starts at the slot registers of the
+issue stage and runs through ``ilo_bank_state``, ``ilo_timing``,
+``ilo_retry`` and ``ilo_cmd_issue`` into ``ilo_phy_seq``, with 303 ps of
+slack in the small build before placement. A unit gets a slice for a
+pass-through port only where the neighbour on that side does not pass the
+path on itself, so on such a chain the units in the middle keep only their
+part in proportion to their delay. A split that gives every unit on a path
+a fixed part needs the route of each port's path, which the budget script
+does not trace. The contract was tried in three steps (Budgets). With a
+floor of only the guard, ``ilo_dead_pin`` missed setup by 17.5 ps and
+``ilo_enq`` stopped at the resizer's buffer limit. With the 100 ps floor
+and a slice for ``ilo_enq`` alone, ``ilo_axi_wr`` missed by 107.8 ps. With a
+slice also for two ports of ``ilo_axi_wr``, ``ilo_scrub`` missed by 13.9 ps
+and ``ilo_timing`` by 100.8 ps. The records above have the slice for every
+pass-through port, found from the cones.
 
-Four units were tried under the contract before they passed:
+The scheduler is laid out at reduced sizes with budgets by port name, each
+the tightest over the bits of that port in the full scheduler. With the
+split, the latest input crossing of ``slots_i`` (1,145 ps) and the earliest
+output crossing of ``col_pick_o`` (780 ps) come from different bits, which
+leaves 475 ps for the stage-two pick of about 1,300 ps. Before the split
+the input budget was the arrival alone (300 ps). Its run was stopped after
+global routing at -542.0 ps worst setup slack at WC (TNS -974.0 ns after the
+clock tree), so it has no record of the present RTL, and the record in
+``syn/pnr_records`` is of the RTL and budgets before, and stale.
 
-- ``ilo_cmd_issue`` missed hold by 3.3 ps at BC with the first committed
-  budgets, whose hold budgets still had the 25 ps guard, and passed with
-  hold repair to a 20 ps margin (Flow settings).
-- ``ilo_enq`` stopped in its clock-tree step at the resizer's buffer limit
-  with the same budgets, and passed once the hold budgets had no guard
-  (Budgets).
-- ``ilo_regs`` missed setup by 5.0 ps at WC, and by 8.2 ps with setup repair
-  to a 20 ps margin, with the guard on its APB ports, and passed without it
-  (Budgets).
-- ``ilo_dead_pin`` passed with the first committed budgets too (+483.3 ps
-  setup, +21.9 ps hold at BC), and was laid out again because its hold
-  budgets changed.
-
-``ilo_retry`` has no record on the present RTL. It was not run under the
-contract, because its router needs the machine to itself.
-
-Earlier runs on older RTL got no further: the out-of-memory killer stopped
-the retry engine's detailed routing twice at 13.4 GB and the read return
-path's once at 10.5 GB, a third routing of the retry engine was cut off in
-its second iteration with 7,273 violations left at 60 %, the read return
-path's was stopped by hand after 88 minutes in its second iteration with
-5,068 violations left, and the scheduler's after 17 minutes in its first.
-None of these runs had the machine to itself, so none counts as an attempt.
-With the machine to itself the scheduler and the read return path each
-finished in under half an hour, so the retry engine gets the same, with no
-CI run or top-level build beside it.
-
-``make pnr-grt-<unit>`` times a unit that has reached global routing, with
-parasitics estimated from the routing guides. That is not a pass, but it
-gives the wire loss on the same endpoints. The figures below are from the
-older RTL, before the pick blocks of the issue stage were registered, and
-with the budgets before the contract.
-
-================== ========= ======== ======== ======= ======= ======== ======== ====== ======
-Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss
-                                                               before   after    median worst
-================== ========= ======== ======== ======= ======= ======== ======== ====== ======
-``ilo_retry``      56,277    +209.5   +541.7   +66.0   +16.9   +1,075.8 +246.7   769.7  841.4
-``ilo_rd_return``  37,535    +585.8   +680.8   +49.1   +9.3    +965.7   +819.9   -314.2 289.9
-``ilo_sched``      32,691    -52.5    +438.9   +79.3   +36.0   +1,490.7 +919.4   354.2  585.7
-================== ========= ======== ======== ======= ======= ======== ======== ====== ======
-
-On that RTL the scheduler missed setup by 52.5 ps (TNS -1,952.5 ps) on a
-path from ``block_i`` to ``col_pick_o``. The block now leaves registers in
-``ilo_cmd_issue`` (bank state and issue document, Issue stage), so ``block_i`` is
-no longer late, but the scheduler has not been laid out again. A negative
-loss means that the flow's repair made those endpoints faster than they
-were before placement.
+Earlier runs on older RTL, beside other work, were stopped by the
+out-of-memory killer or by hand in detailed routing (the retry engine's
+twice at 13.4 GB and once at 60 % of its second iteration, the read return
+path's at 10.5 GB and after 88 minutes). None of those had the machine to
+itself.
 
 Wire loss
 ---------
@@ -475,15 +439,12 @@ Wire loss
 The large build is not placed, so we take the loss that layout costs a path
 from the units of the small build. The figures above are for each unit's own
 worst flop-to-flop paths, which are not the cross-unit paths that limit the
-large build. For the path kinds that do (the retry engine's replay request
-and look-ahead, the scheduler's stage two and the issue stage), the retry
-engine lost a median of 770 ps and the scheduler 354 ps after global
-routing on older RTL, and the scheduler 388 ps after detailed routing on
-the present RTL, against 17 to 313 ps in the other units that were routed
-(Results). The
-AXI read path lost 356 ps after global routing and 253 ps after detailed
-routing. The issue stage lost a median of 139 ps on its own registered pick
-blocks.
+large build. On the present RTL the units lose a median of 29 to 366 ps on
+those endpoints between placement and routing (``ilo_dead_pin`` and
+``ilo_axi_wr``), and the write data path's got faster (Results). Earlier
+runs on older RTL gave a median loss of 770 ps for the retry engine and
+354 ps for the scheduler after global routing, and 388 ps for the scheduler
+after detailed routing.
 
 We have not found out why the large units lose so much more. In an earlier
 run of these units, the clock reached the flop that the port delays count
@@ -491,9 +452,7 @@ from after 334 ps in the retry engine and 217 ps in the scheduler, against
 29 ps in ``ilo_dead_pin``, so skew between launching and capturing flops
 over such deep trees is one candidate, and the long broadcast nets of the
 48-row window and of the entry arrays are another. Neither was measured.
-Either way, the worst flop-to-flop paths of the large build before
-placement (+283.7 ps into the retry engine's look-ahead, +333.1 ps on the
-stage-two pick and +353.3 ps on the sequencer grant, from ``make synth``)
-are below both losses, so the large build cannot be shown to
-keep 400 MHz after layout.
-
+Either way, the worst register-to-register path of the large build before
+placement (+126.0 ps on the sequencer grant, from ``make synth``) is below
+these losses, so the large build cannot be shown to keep 400 MHz after
+layout.

@@ -95,12 +95,12 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-two unit layouts sharing the machine for most of it, took 27.9 minutes: the
-test builds with coverage counters, the 318 top-level runs (312 pass, 6
-known), lint, elab, formal (16 proofs pass, none known), the coverage unit
-builds and `make test-ram-macro` in one parallel make run, then 5 minutes of
-`make mutants` (28 killed or proved equivalent, 2 waived). The longest
-proof, `retry-replay`, took 420 s.
+`make synth` and up to three unit layouts sharing the machine, took 63.4
+minutes: the test builds with coverage counters, the 378 top-level runs
+(376 pass, 2 known), lint, elab, formal (17 proofs pass, none known), the
+coverage unit builds and `make test-ram-macro` in one parallel make run,
+then 11 minutes of `make mutants` (28 killed or proved equivalent, 2
+waived). The longest proof, `retry-rank`, took 541 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -216,15 +216,15 @@ netlist run hang.
 
 ## Release
 
-No release is made. Release 1.0 needs what the present tree does not
-have: the failing tests of the known-issues list fixed, then on the frozen RTL
-`make synth` and `make netlist-check` again, budgets written by
-`make pnr-budgets` with the split, and every unit laid out against them so
-that `make pnr` passes. `make model` was last run on the RTL before the
-present fixes (`recovery_msg` 1,701,627 states in 41 s, `recovery_pipe`
-578,971 states in 23 s). The version register and the header already
-read 1.0 (`ILO_VERSION`), which is the version the first release will
-carry.
+No release is made. On the present RTL every top-level run passes except
+the two listed runs of `alert_refresh_owed`, `make synth` meets 400 MHz
+before placement and both netlist checks pass, but `make pnr` does not
+pass (Known issues), and release 1.0 needs every unit laid out clean
+against the committed budgets. `make model` was last run on the RTL before
+the present fixes (`recovery_msg` 1,701,627 states in 41 s,
+`recovery_pipe` 578,971 states in 23 s). The version register and the
+header already read 1.0 (`ILO_VERSION`), which is the version the first
+release will carry.
 
 ## Known issues
 
