@@ -355,7 +355,10 @@ written by ``make pnr-<unit>`` against the committed budgets of the present
 RTL (Budgets), from one clone of the repository on the 8-core machine with
 24 GB. The units up to ``ilo_axi_wr`` in size ran with two flow threads
 each, up to three at a time, beside a CI run, ``make synth`` and top-level
-regressions. The write data path ran alone with eight threads, 52 minutes from RTL to its record. The retry engine also ran alone and was stopped in detailed routing, and the scheduler was stopped after global routing (both below). @RDRET@
+regressions. The write data path ran alone with
+eight threads, 52 minutes from RTL to its record. The retry engine also ran
+alone and was stopped in detailed routing, and the scheduler was stopped
+after global routing (both below). The read return path and the AXI read path were not laid out again on the present RTL for lack of time, so their records in ``syn/pnr_records`` are of the RTL and budgets before, and stale.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -381,9 +384,10 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
 Every net of these units is routed and the router left no DRC violation.
-``ilo_regs``, ``ilo_phy_seq``, ``ilo_scrub``, ``ilo_enq`` and ``ilo_dead_pin`` meet setup and hold at both corners, so their share of every
-block path fits after routing and the clock tree. ``make pnr`` does not
-pass. The units that fail all miss setup at WC on a path that runs from one
+``ilo_regs``, ``ilo_phy_seq``, ``ilo_scrub``, ``ilo_enq`` and ``ilo_dead_pin``
+meet setup and hold at both corners, so their share of every block path
+fits after routing and the clock tree. ``make pnr`` does not pass. The
+units that fail miss setup at WC, most of them on a path that runs from one
 of their inputs straight to one of their outputs, between two other units:
 
 - ``ilo_timing`` by 103.9 ps on ``bank_col_legal_i`` to ``rd_legal_o``, the
@@ -398,9 +402,18 @@ of their inputs straight to one of their outputs, between two other units:
   document, Refresh), which arrives 1,335 ps into the cycle.
 - ``ilo_bank_state`` by 2.9 ps on the flop of ``bank_open_o`` to its port,
   whose receivers pass the path on, so its share is the 100 ps floor.
-- ``ilo_wr_data`` by 45.1 ps on ``merge_data_i`` to a flop of its own (``pending_one_q``). That input comes from the decoder of the read return path 1,865 ps into the cycle, and the routes inside the unit cost more than its share of the path, although the median of its 50 worst flop-to-flop endpoints got faster.
-- ``ilo_retry`` has no record. With the machine to itself and eight threads it had -217.6 ps worst setup slack at WC after global routing (TNS -4.3 ns, -201.6 ps after the clock tree). Its router ended its first iteration with 13,357 violations and still had 10,124 halfway through its second, at a peak of 16.8 GB after 25 minutes, and we stopped it to leave time for the other large units.
-These paths cross several units in one cycle. The path through the bank
+- ``ilo_wr_data`` by 45.1 ps on ``merge_data_i`` to a flop of its own
+  (``pending_one_q``). That input comes from the decoder of the read
+  return path 1,865 ps into the cycle, and the routes inside the unit cost
+  more than its share of the path, although the median of its 50 worst
+  flop-to-flop endpoints got faster.
+- ``ilo_retry`` has no record. With the machine to itself and eight
+  threads it had -217.6 ps worst setup slack at WC after global routing
+  (TNS -4.3 ns, -201.6 ps after the clock tree). Its router ended its first
+  iteration with 13,357 violations and still had 10,124 halfway through its
+  second, at a peak of 16.8 GB after 25 minutes, and we stopped it to leave
+  time for the other large units.
+The pass-through paths cross several units in one cycle. The path through the bank
 state and timing unit, for example, starts at the slot registers of the
 issue stage and runs through ``ilo_bank_state``, ``ilo_timing``,
 ``ilo_retry`` and ``ilo_cmd_issue`` into ``ilo_phy_seq``, with 303 ps of

@@ -169,39 +169,47 @@ setup uncertainty, before placement; `doc/synthesis.rst`), on the present RTL:
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, against the committed port budgets of
 `syn/budgets`; the scheduler at 16 read and 8 write entries, every other
-unit at full size; `doc/layout.rst`). The build has 220,952 cells, too many
-for one layout on this machine. `make pnr-budgets` now splits each path's
-slack between units between its two ends, in proportion to the delay on
-each side with at least 30 ps each at WC and half each at BC, and
-`make pnr-budget-check` also fails when a driver's output budget plus its
-receiver's input budget is below 2,400 ps, or their hold budgets add up to
-more than zero, on any net between units. The committed budgets and the
-records below were written before that split and before the present round
-of RTL fixes. They gave both ends of a path its whole slack, so
-`make pnr-budget-check` fails on them (4,610 of 4,610 nets at WC) and the
-records do not show that the block meets 400 MHz. Budgets derived by the
-split pass the check on every net (least margin 50 ps at WC, on the RTL
-before the fixes), and all 15 units' budgets change, so every unit is to be
-laid out again on the fixed RTL. `make pnr` has not passed. The records of
-the older RTL and budgets:
+unit at full size; `doc/layout.rst`). The build has over 200,000 cells, too many
+for one layout on this machine. `make pnr-budgets` splits each path's slack
+between units between its two ends, in proportion to the delay on each
+side with at least 100 ps each at WC and half each at BC, and a port that
+passes a path straight through its unit takes a further slice from the
+neighbour. `make pnr-budget-check` fails when a port bit is tighter than
+its committed budget, or when a driver's output budget plus its receiver's
+input budget is below 2,400 ps, or their hold budgets add up to more than
+zero, on any net between units. The committed budgets are those of the
+present RTL and pass the check on all 4,617 nets (least margin 50 ps at
+WC). The records of the present RTL and budgets (`make pnr-<unit>`):
 
-| unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC |
-|---|---|---|---|---|
-| `ilo_wr_data` | 135,230 | +497.0 / +777.0 | +50.2 / +11.2 | 0 |
-| `ilo_rd_return` | 95,705 | +566.8 / +668.8 | +45.2 / +13.8 | 0 |
-| `ilo_sched` | 73,241 | +187.0 / +792.5 | +67.0 / +35.3 | 0 |
-| `ilo_axi_rd` | 51,184 | +513.1 / +679.6 | +62.8 / +23.6 | 0 |
-| `ilo_bank_state` | 27,751 | +259.6 / +562.1 | +90.7 / +40.2 | 0 |
-| `ilo_axi_wr` | 24,166 | +545.0 / +820.1 | +83.0 / +18.9 | 0 |
-| `ilo_regs` | 18,054 | +13.8 / +201.5 | +54.2 / +13.2 | 0 |
-| `ilo_cmd_issue` | 9,933 | +122.5 / +504.4 | +70.4 / +16.7 | 0 |
-| `ilo_timing` | 9,636 | +307.7 / +375.9 | +57.9 / +46.4 | 0 |
-| `ilo_refresh` | 6,527 | +506.7 / +540.1 | +66.4 / +37.0 | 0 |
-| `ilo_phy_seq` | 3,880 | +323.5 / +492.4 | +67.0 / +30.9 | 0 |
-| `ilo_scrub` | 2,025 | +779.1 / +910.9 | +84.5 / +38.3 | 0 |
-| `ilo_enq` | 1,770 | +613.4 / +762.6 | +22.6 / +16.1 | 0 |
-| `ilo_dead_pin` | 801 | +483.3 / +782.9 | +61.7 / +47.8 | 0 |
-| `ilo_retry` | no record: not run under the committed budgets | | | |
+| unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | result |
+|---|---|---|---|---|---|
+| `ilo_wr_data` | 136,247 | -45.1 / +115.7 | +44.2 / +7.7 | 0 | fail |
+| `ilo_bank_state` | 27,821 | -2.9 / +97.8 | +43.4 / +16.6 | 0 | fail |
+| `ilo_axi_wr` | 24,160 | -34.8 / +8.0 | +83.9 / +19.0 | 0 | fail |
+| `ilo_regs` | 16,924 | +0.5 / +82.8 | +34.8 / +16.8 | 0 | pass |
+| `ilo_cmd_issue` | 9,897 | -48.1 / +7.6 | +42.4 / +13.8 | 0 | fail |
+| `ilo_timing` | 9,836 | -103.9 / -48.7 | +33.0 / -0.5 | 0 | fail |
+| `ilo_refresh` | 7,011 | -6.9 / +37.1 | +12.6 / +0.6 | 0 | fail |
+| `ilo_phy_seq` | 4,086 | +19.6 / +109.3 | +35.6 / +13.1 | 0 | pass |
+| `ilo_scrub` | 2,007 | +13.8 / +106.9 | +56.6 / +12.1 | 0 | pass |
+| `ilo_enq` | 1,754 | +5.2 / +81.6 | +12.7 / +6.1 | 0 | pass |
+| `ilo_dead_pin` | 845 | +9.5 / +89.2 | +43.7 / +24.0 | 0 | pass |
+
+`make pnr` does not pass. A passing record shows that the unit's share of
+every block path fits after routing and the clock tree at both corners.
+The failing units miss setup at WC: `ilo_timing` by 103.9 ps
+(per-bank column legality from the bank state through the unit to the
+scheduler), `ilo_cmd_issue` by 48.1 ps (`col_pick_i` to `col_now_o`),
+`ilo_wr_data` by 45.1 ps (`merge_data_i` from the read return path to
+a flop), `ilo_axi_wr` by 34.8 ps (`fatal_i` to `wr_line_valid_o`),
+`ilo_refresh` by 6.9 ps (the idle-read hold to its precharge request) and
+`ilo_bank_state` by 2.9 ps (`bank_open_o`). `ilo_retry` ran alone
+for the first time and had -217.6 ps after global routing, and its router
+still had 10,124 violations in its second iteration at 16.8 GB when it was
+stopped for time, so it has no record. The scheduler's run was stopped
+after global routing at -542.0 ps. `ilo_rd_return` and `ilo_axi_rd` were
+not laid out again on the present RTL, for lack of time, and their records
+are stale. Known issues below give the causes.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
@@ -258,18 +266,34 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` has not passed (`doc/layout.rst`, Results). The committed
-  budgets predate the split of each path's slack between its two units, so
-  `make pnr-budget-check` fails on them, and the fourteen records in
-  `syn/pnr_records` are of the RTL before the present fixes and of those
-  budgets. `ilo_retry` has no record: its router needs the machine to
-  itself and took about 13.5 GB in earlier runs. `make synth` and
-  `make netlist-check` were not run on the present RTL either. Every unit is
-  to be laid out again once the RTL is frozen.
-- The `dead_pin_cfg` set and clear now come from the APB access phase
-  without a register, from `ilo_errlog` in the register block to the flops
-  of `ilo_dead_pin`, so that a written mark decides a run that completes in
-  the same cycle. That port's budget changes and has not been timed.
+- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the fifteen units fail or have no record of the
+  present RTL: `ilo_timing` (-103.9 ps setup at WC), `ilo_cmd_issue`
+  (-48.1 ps), `ilo_wr_data` (-45.1 ps), `ilo_axi_wr` (-34.8 ps),
+  `ilo_refresh` (-6.9 ps) and `ilo_bank_state` (-2.9 ps) fail, and
+  `ilo_retry` and `ilo_sched` were stopped before their records
+  (-217.6 ps and -542.0 ps after global routing). `ilo_rd_return` and `ilo_axi_rd` were not laid out again, and their records are stale. Two attempts
+  at the split were made (`doc/layout.rst`, Budgets and Results), and
+  these are their best figures.
+  Each of these misses is on a path that runs straight through the unit
+  between two other units. On a path that passes through several units in
+  a row (from the issue stage's slot registers through the bank state,
+  the timing unit, the retry engine and the issue stage into the
+  sequencer, 303 ps of slack before placement) the middle units keep only
+  their share in proportion to their delay, which does not cover their
+  port buffers and the guard at both ports. A split that gives every unit
+  on such a path a fixed part would need each port's path traced, which
+  `syn/pnr_budget.tcl` does not do, or the RTL would need a register at
+  one of those unit edges. The reduced scheduler's budgets go by port
+  name, the tightest bit of each port, and with the split they leave
+  475 ps for its 1,300 ps stage-two pick: its run was stopped after global
+  routing at -542.0 ps, and its record in `syn/pnr_records` is of the RTL
+  and budgets before and stale.
+- The `dead_pin_cfg` set and clear come from the APB access phase without
+  a register, from `ilo_errlog` in the register block to the flops of
+  `ilo_dead_pin`, so that a written mark decides a run that completes in
+  the same cycle. That path has +247.9 ps in `make synth`, and
+  `ilo_dead_pin` and `ilo_regs` pass their layouts with it (+9.5 ps and
+  +0.5 ps worst setup at WC).
 - The APB ports of `ilo_regs` have no setup guard in their committed
   budgets, because they face the block's own pins and the APB read path
   runs through the unit from `apb_i` to `apb_o`. With the guard the unit
