@@ -266,18 +266,19 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the fifteen units fail or have no record of the
-  present RTL: `ilo_timing` (-103.9 ps setup at WC), `ilo_cmd_issue`
-  (-48.1 ps), `ilo_wr_data` (-45.1 ps), `ilo_axi_wr` (-34.8 ps),
-  `ilo_refresh` (-6.9 ps) and `ilo_bank_state` (-2.9 ps) fail, and
-  `ilo_retry` and `ilo_sched` were stopped before their records
-  (-217.6 ps and -542.0 ps after global routing). `ilo_rd_return` and `ilo_axi_rd` were not laid out again, and their records are stale. Two attempts
-  at the split were made (`doc/layout.rst`, Budgets and Results), and
-  these are their best figures.
-  Each of these misses is on a path that runs straight through the unit
-  between two other units. On a path that passes through several units in
-  a row (from the issue stage's slot registers through the bank state,
-  the timing unit, the retry engine and the issue stage into the
+- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the
+  fifteen units fail or have no record of the present RTL: `ilo_timing`
+  (-103.9 ps setup at WC), `ilo_cmd_issue` (-48.1 ps), `ilo_wr_data`
+  (-45.1 ps), `ilo_axi_wr` (-34.8 ps), `ilo_refresh` (-6.9 ps) and
+  `ilo_bank_state` (-2.9 ps) fail, `ilo_retry` and `ilo_sched` were
+  stopped before their records (-217.6 ps and -542.0 ps after global
+  routing), and `ilo_rd_return` and `ilo_axi_rd` were not laid out again,
+  so their records are stale. Two attempts at the split were made
+  (`doc/layout.rst`, Budgets and Results), and these are their best
+  figures. Most of these misses are on a path that runs straight through
+  the unit between two other units. On a path that passes through several
+  units in a row (from the issue stage's slot registers through the bank
+  state, the timing unit, the retry engine and the issue stage into the
   sequencer, 303 ps of slack before placement) the middle units keep only
   their share in proportion to their delay, which does not cover their
   port buffers and the guard at both ports. A split that gives every unit
@@ -285,9 +286,8 @@ Targets and features:
   `syn/pnr_budget.tcl` does not do, or the RTL would need a register at
   one of those unit edges. The reduced scheduler's budgets go by port
   name, the tightest bit of each port, and with the split they leave
-  475 ps for its 1,300 ps stage-two pick: its run was stopped after global
-  routing at -542.0 ps, and its record in `syn/pnr_records` is of the RTL
-  and budgets before and stale.
+  475 ps for its 1,300 ps stage-two pick, so its run was stopped after
+  global routing.
 - The `dead_pin_cfg` set and clear come from the APB access phase without
   a register, from `ilo_errlog` in the register block to the flops of
   `ilo_dead_pin`, so that a written mark decides a run that completes in
@@ -304,10 +304,10 @@ Targets and features:
   grant path from the issue stage's slot registers through the bank state,
   the timing unit, the retry engine and the issue stage into the
   sequencer (`make synth`), while the units laid out in the small build
-  lose a median of 18 to 394 ps on their 50 worst flop-to-flop endpoints
+  lose a median of 29 to 366 ps on their 50 worst flop-to-flop endpoints
   between placement and routing (`doc/layout.rst`, Results). The grant
-  path lost 227 ps of margin when the issue stage began to hold the
-  sequencer during a recovery (+353.3 ps before). Why the large units lose
+  path has 227 ps less than in the run before (+353.3 ps), in which the
+  issue stage did not yet hold the sequencer during a recovery. Why the large units lose
   so much was not found.
 - The logic of the large build is still large: 498,097 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
