@@ -379,8 +379,9 @@ refresh that its bank may still postpone (the bank owes fewer than
 ``REF_POSTPONE``) while an idle read is on its way, from its AR handshake
 until its RD is on the PHY, and from an alert or a write-parity error
 until every owed command has been replayed or resent. A refresh is never
-held once its bank owes ``REF_POSTPONE``, so no bank owes more than
-``REF_POSTPONE + 1``.
+held once its bank owes ``REF_POSTPONE``, except by a held locked write
+while its next tick is far enough away (Registers, Locked registers), so
+no bank owes more than ``REF_POSTPONE + 1``.
 
 Errors at the stack
 ~~~~~~~~~~~~~~~~~~~
