@@ -72,7 +72,8 @@ TB_FATAL   := $(foreach t,fatal_writes fatal_link_count fatal_assert_replay fata
 TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1:$(s)) $(foreach t,idle_ar_refresh lock_postpone1,$(foreach s,1 2,large:$(t):$(s) small:$(t):$(s))) $(foreach t,alert_wpe_refresh init_stuck_pc,large:$(t):1 large:$(t):2)
 TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
-              large:drain_limit_short:1 large:drain_limit_short:2
+              large:drain_limit_short:1 large:drain_limit_short:2 \
+              $(foreach s,1 2,large:turn_first_cmd:$(s) small:turn_first_cmd:$(s)) large:turn_first_cmd:3
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Runs that fail on the design as it stands, build:test:seed. Each is still

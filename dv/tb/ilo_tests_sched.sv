@@ -521,8 +521,135 @@ task automatic test_drain_limit_short();
   cov_drain_limit_short: cover (tb_errors == 0);
 endtask
 
+// A read turn or drain whose first command waits
+
+// Single-line reads of one row and single-line writes (some partial) of
+// another row of the same two banks, with a short drain limit and a write
+// age limit the writes reach while the reads hold the bus. Once a write has
+// aged, the read turn under way must still issue its reads, and the drain
+// after it its writes, so the bus never idles for long while reads wait:
+// each column command follows the one before within a bus turnaround, a row
+// change (t_rc from the row's activate, then t_rcd) and one per-bank refresh
+// of a bank in the way (interface specification, Stack rules). Seed 1 has
+// the watermarks, limits, banks and rows of the case that showed the fault,
+// seed 2 the longer age and drain limits of its second case, other seeds
+// draw them.
+localparam int unsigned SCH_TURN_CYCLES = 3000;
+int unsigned     sched_turn_banks[2];
+int unsigned     sched_turn_rows[2];
+longint unsigned sched_turn_gap;
+longint unsigned sched_turn_gap_at;
+longint unsigned sched_turn_last = 0;
+bit              sched_turn_on = 0;
+ilo_axi_txn      sched_turn_reads[$];
+
+// Line of a flat bank index {sid, bg, ba}, row and column
+function automatic longint unsigned sched_bank_line(int unsigned bank, int unsigned row, int unsigned column);
+  int unsigned sid = bank / BANKS_PER_SID;
+  int unsigned bg = (bank / 4) % 4;
+  int unsigned ba = bank % 4;
+  return (longint'(row) << SCH_ROW_LSB) | (longint'(sid) << 8) | (longint'(ba) << 6) | (longint'(column) << 2) |
+         longint'(bg);
+endfunction
+
+// Longest run of cycles without a column command on PC0 while a read waits
+always @(posedge clk) begin : sched_turn_watch
+  phy_cmd_t c;
+  bit waiting;
+  if (sched_turn_on) begin
+    c = phy_cmd[0][SLOT_COL];
+    waiting = 0;
+    foreach (sched_turn_reads[i]) if (sched_turn_reads[i].accepted && !sched_turn_reads[i].done) waiting = 1;
+    if ((c.valid && (c.cmd == CMD_RD || c.cmd == CMD_WR)) || !waiting) begin
+      sched_turn_last = cycle;
+    end else if (sched_turn_last != 0 && cycle - sched_turn_last > sched_turn_gap) begin
+      sched_turn_gap    = cycle - sched_turn_last;
+      sched_turn_gap_at = sched_turn_last;
+    end
+  end
+end
+
+task automatic test_turn_first_cmd();
+  timing_cfg_t     timing = test_timing();
+  int unsigned     bound;
+  int unsigned     rd_age = 256;
+  int unsigned     wr_age = 512;
+  int unsigned     drain = 31;
+  ilo_axi_txn      writes[$];
+  int unsigned     rd_count = 0;
+  int unsigned     wr_count = 0;
+  longint unsigned start;
+
+  bound = (timing.t_rtw > timing.t_wtr_l ? timing.t_rtw : timing.t_wtr_l) + timing.t_rc + timing.t_rcd +
+          timing.t_rfc_pb;
+  sched_turn_banks = '{0, 33};
+  sched_turn_rows  = '{15875, 15975};
+  if (seed == 2) begin
+    rd_age = 1023;
+    drain = 63;
+    sched_turn_banks = '{36, 5};
+  end else if (seed > 2) begin
+    rd_age = rng.range(200, 1023);
+    wr_age = rng.range(100, rd_age);
+    drain = rng.range(16, 80);
+    sched_turn_banks[0] = rng.range(0, NUM_BANKS - 1);
+    sched_turn_rows = '{rng.range(1, 16000), rng.range(1, 16000)};
+  end
+  foreach (sched_turn_banks[i]) sched_turn_banks[i] %= NUM_BANKS;
+  if (sched_turn_banks[1] == sched_turn_banks[0]) sched_turn_banks[1] = (sched_turn_banks[0] + 1) % NUM_BANKS;
+  if (sched_turn_rows[1] == sched_turn_rows[0]) sched_turn_rows[1] = sched_turn_rows[0] + 1;
+  $display("banks %0d %0d, write row %0d, read row %0d, RD_AGE_LIMIT %0d WR_AGE_LIMIT %0d DRAIN_LIMIT %0d, bound %0d",
+           sched_turn_banks[0], sched_turn_banks[1], sched_turn_rows[0], sched_turn_rows[1], rd_age, wr_age, drain,
+           bound);
+
+  wait_init();
+  apb.write_ok(REG_SCHED0, {8'd0, 8'd32, 1'b0, 7'd0, 1'b0, 7'd4});
+  apb.write_ok(REG_SCHED1, {6'd0, 10'(wr_age), 6'd0, 10'(rd_age)});
+  apb.write_ok(SCH_REG_SCHED2, 32'(drain));
+  axi[0].set_shape(0, 0);
+  sched_turn_gap = 0;
+  sched_turn_on  = 1;
+  start = cycle;
+  while (cycle - start < SCH_TURN_CYCLES) begin
+    int unsigned waiting_b = 0;
+    int unsigned reads_out = 0;
+    foreach (writes[i]) if (!writes[i].done) waiting_b++;
+    foreach (sched_turn_reads[i]) if (!sched_turn_reads[i].done) reads_out++;
+    if (waiting_b < 12) begin
+      ilo_axi_txn wr = line_write(axi_id_t'(rng.range(0, 15)),
+                                  sched_bank_line(sched_turn_banks[rng.range(0, 1)], sched_turn_rows[0],
+                                                  rng.range(0, 15)) * LINE_BYTES);
+      fill_write(wr, 50);
+      axi[0].push(wr);
+      writes.push_back(wr);
+      wr_count++;
+    end
+    if (reads_out < 6) begin
+      ilo_axi_txn rd = line_read(axi_id_t'(16 + rng.range(0, 15)),
+                                 sched_bank_line(sched_turn_banks[rng.range(0, 1)], sched_turn_rows[1],
+                                                 rng.range(0, 15)) * LINE_BYTES);
+      axi[0].push(rd);
+      sched_turn_reads.push_back(rd);
+      rd_count++;
+    end
+    @(posedge clk);
+    for (int i = writes.size() - 1; i >= 0; i--) if (writes[i].done) writes.delete(i);
+  end
+  sched_turn_on = 0;
+  wait_idle();
+  $display("PC0: %0d reads and %0d writes, longest run without a column command while a read waited %0d cycles (from %0d)",
+           rd_count, wr_count, sched_turn_gap, sched_turn_gap_at);
+  require(rd_count > 100 && wr_count > 100, "reads and writes both flow");
+  require(sched_turn_gap <= bound,
+          $sformatf("no run of more than %0d cycles without a column command while a read waits", bound));
+  sched_turn_reads.delete();
+  apb.write_ok(SCH_REG_SCHED2, 32'd256);
+  cov_turn_first_cmd: cover (tb_errors == 0);
+endtask
+
 `ILO_TEST("long_wl", test_long_wl())
 `ILO_TEST("tras_short", test_tras_short())
 `ILO_TEST("dead_pin_threshold", test_dead_pin_threshold())
 `ILO_TEST("dead_pin_write_race", test_dead_pin_write_race())
 `ILO_TEST("drain_limit_short", test_drain_limit_short())
+`ILO_TEST("turn_first_cmd", test_turn_first_cmd())

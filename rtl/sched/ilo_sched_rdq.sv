@@ -106,6 +106,7 @@ module ilo_sched_rdq
   logic      [N-1:0]                ready;
   logic      [N-1:0]                merge;
   logic      [N-1:0]                aged;
+  logic      [N-1:0]                aged_now;
   logic      [N-1:0]                hit_ready;
   logic      [N-1:0]                aged_miss;
   logic      [N-1:0]                first;
@@ -158,16 +159,20 @@ module ilo_sched_rdq
     assign aged[e] = (entry_q[e].wait_count == '0);
     assign last_try[e] = (entry_q[e].tries == LastTry);
 
-    // Merge reads belong to write mode
+    // Merge reads belong to write mode. Only entries of the current mode's
+    // class use their age to claim a bank: an entry of the other class could
+    // not take its column command, and its row would only stand in the way of
+    // the drain or read turn under way.
     assign first[e] = (merge[e] == write_mode_i);
     assign hit_ready[e] = ready[e] && hit_now[e] && first[e];
-    assign aged_miss[e] = ready[e] && !hit_now[e] && aged[e];
+    assign aged_now[e] = aged[e] && first[e];
+    assign aged_miss[e] = ready[e] && !hit_now[e] && aged_now[e];
 
     // Stage one
     assign col_ok = |(bank_hot[e] & col_ok_i);
     assign miss_ok = |(bank_hot[e] & miss_ok_i);
     assign miss_aged_ok = |(bank_hot[e] & miss_aged_ok_i);
-    assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged[e] && miss_aged_ok));
+    assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged_now[e] && miss_aged_ok));
     assign col_d[e] = hit_ready[e] && col_ok;
     assign act_d[e] = miss && !open_now[e];
     assign pre_d[e] = miss && open_now[e];

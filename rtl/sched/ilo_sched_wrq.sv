@@ -101,6 +101,7 @@ module ilo_sched_wrq
   logic      [N-1:0]                pending;
   logic      [N-1:0]                ready;
   logic      [N-1:0]                aged;
+  logic      [N-1:0]                aged_now;
   logic      [N-1:0]                urgent;
   logic      [N-1:0]                hit_ready;
   logic      [N-1:0]                aged_miss;
@@ -155,15 +156,19 @@ module ilo_sched_wrq
     assign aged[e] = (entry_q[e].wait_count == '0);
     assign urgent[e] = queued[e] && !blocked_i[e] && (aged[e] || waited_i[e]);
 
+    // Only in write mode does a write use its age to claim a bank: in read
+    // mode it could not take its column command, and its row would only stand
+    // in the way of the read turn under way. Its age still makes it urgent.
     assign first[e] = write_mode_i;
     assign hit_ready[e] = ready[e] && hit_now[e] && first[e];
-    assign aged_miss[e] = ready[e] && !hit_now[e] && aged[e];
+    assign aged_now[e] = aged[e] && first[e];
+    assign aged_miss[e] = ready[e] && !hit_now[e] && aged_now[e];
 
     // Stage one
     assign col_ok = |(bank_hot[e] & col_ok_i);
     assign miss_ok = |(bank_hot[e] & miss_ok_i);
     assign miss_aged_ok = |(bank_hot[e] & miss_aged_ok_i);
-    assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged[e] && miss_aged_ok));
+    assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged_now[e] && miss_aged_ok));
     assign col_d[e] = hit_ready[e] && col_ok;
     assign act_d[e] = miss && !open_now[e];
     assign pre_d[e] = miss && open_now[e];
