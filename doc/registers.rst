@@ -360,8 +360,11 @@ SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in c
 ========== ====== ==================== ================ =====================================
 
 A drain that reaches ``DRAIN_LIMIT`` while an AXI read is ready gives reads
-a turn of the same length, counted from the turn's first read. A
-``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
+a turn of the same length, counted from the turn's first read, and an aged
+write forces the next drain when that turn ends. An aged request claims its
+bank only while the bus serves its own class, so the first command of a
+drain or read turn waits only for the bus turnaround, a row change, a
+refresh or an alert recovery. A ``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
 idle bank as soon as the rules allow, and an age limit of 0 ages a request at
 once.
 

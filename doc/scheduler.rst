@@ -225,7 +225,8 @@ Row hits and age
 A miss may not precharge a bank while a ready hit of the current mode's class
 is queued for it, so hits are served first. An entry ages ``rd_age_limit``
 (reads) or ``wr_age_limit`` (writes) cycles after allocation. An aged entry
-that is not a row hit claims its bank. The claim is registered, so it holds
+of the current mode's class (AXI reads in read mode, writes and merge reads
+in write mode) that is not a row hit claims its bank. The claim is registered, so it holds
 from the cycle after, and it drops every other candidate of the bank in stage
 one. The aged miss may precharge only while the claim holds. That is what
 keeps a precharge from meeting a column command to the same bank in one
@@ -248,10 +249,18 @@ that, the other aged entry registers a precharge of the new row, and with
 the activating entry's column command is legal, and the pair loops as above.
 From the next cycle the hold-off and the row-hit rule apply as usual. Only
 aged precharges are masked, and only for that one cycle, so a row whose
-entry cannot issue (a write in read mode, say) can still be closed by the
-other entries of its bank. The unit test ``aged_pair_tras`` covers this
-case, and the assertion ``sched_claimed_act_no_pre`` checks that no
-precharge of the bank is picked in the cycle after such an activate.
+entry cannot issue can still be closed by the other entries of its bank.
+The unit test ``aged_pair_tras`` covers this case, and the assertion
+``sched_claimed_act_no_pre`` checks that no precharge of the bank is picked
+in the cycle after such an activate.
+
+Entries of the other class neither claim nor use a claim, because they
+could not take their column command before the mode changes. An aged write
+in a read turn, for example, would otherwise open its row, the turn's read
+would close it again, and the claim would reopen it, so the turn could not
+issue its first read until that read aged too. The write's age still makes
+it urgent, and it claims its bank once the drain begins. The top-level test
+``turn_first_cmd`` has the case with ``DRAIN_LIMIT`` 31 and 63.
 
 An activate and a precharge never target one bank in one cycle, because one
 needs the bank closed and the other open in the same stage-one view, and an
@@ -302,6 +311,9 @@ write and every read waiting on it would never be served. The same holds for
 a read turn against ``t_wtr``. The scheduler hands the mode unit the column
 grants of each class (``wr_issued_i`` and ``rd_issued_i``, merge reads with
 the writes), and a register notes that the drain or turn has started.
+Because only the turn's own class claims banks, its first command waits
+only for the turnaround, a row change, a refresh of its bank or an alert
+recovery.
 
 The count follows the grants one cycle late, and mode changes reach the
 picks through stage one, so a drain overshoots the low mark by the writes

@@ -952,7 +952,8 @@ Scheduler limits and the dead-pin register
 
 These tests take legal register values at the edge of their range and check
 that nothing is lost, corrupted or starved. ``drain_limit_short`` runs on the
-large build only, the others on both builds. Each runs on seeds 1 and 2.
+large build only, the others on both builds. Each runs on seeds 1 and 2, and
+``turn_first_cmd`` on seed 3 of the large build as well.
 
 ======================== ============================================== ========================================
 Test                     Stimulus                                       Checked
@@ -978,6 +979,15 @@ Test                     Stimulus                                       Checked
                          and 2; 24 four-line reads kept outstanding on    the read within 500 of its AR, for
                          one page, a full-line write to a line of         every ``DRAIN_LIMIT``
                          another bank and a read of it 10 cycles later
+``turn_first_cmd``       ``WR_HI_MARK`` 4, ``WR_LO_MARK`` 0; seed 1       no run of more than ``max(t_rtw,
+                         ``DRAIN_LIMIT`` 31, age limits 256 and 512,      t_wtr_l) + t_rc + t_rcd + t_rfc_pb``
+                         banks 0 and 33; seed 2 ``DRAIN_LIMIT`` 63,       (97) cycles without a RD or WR on PC0
+                         ``RD_AGE_LIMIT`` 1023, banks 36 and 5; seed 3    while a read waits, and over 100 reads
+                         drawn. For 3,000 cycles single-line writes       and 100 writes done
+                         (half partial) to one row while fewer than 12
+                         await B, single-line reads of another row of
+                         the same banks while fewer than 6 are open
+                         (bank numbers modulo the build's bank count)
 ======================== ============================================== ========================================
 
 The stack model refuses a ``WPE_LAT`` at or below ``WL``, which the controller
@@ -1325,6 +1335,7 @@ Cover point                      Test                         Counts when
 ``cov_dead_pin_threshold``       ``dead_pin_threshold``       the mark and its interrupt after the third read
 ``cov_dead_pin_write_race``      ``dead_pin_write_race``      one write in the cycle of the run, no error
 ``cov_drain_limit_short``        ``drain_limit_short``        every ``DRAIN_LIMIT`` within the bounds
+``cov_turn_first_cmd``           ``turn_first_cmd``           no long run without a column command
 ================================ ============================ ==================================================
 
 ``cov_alert_refresh_owed`` is reached by the large-build runs of
