@@ -477,35 +477,45 @@ for the oldest unretired request of its line, with the right tag,
 finished read, and checks the readies and counts every cycle. Every test
 must finish all its traffic.
 
-================== ===============================================================
-Test               Checks
-================== ===============================================================
-``frfcfs``         two hits pass an older miss, and the precharge waits for them
-``age_order``      column picks follow allocation age when entries are reused
-``aged_miss``      a miss behind a steady stream of hits waits its age limit,
-                   not much longer
-``aged_pair``      two aged misses to different rows of one bank are both served
-``aged_pair_tras`` with ``t_ras`` 2 below ``t_rcd`` 9, an aged read and an
-                   aged write to different rows of one bank are both served, in
-                   twelve rounds that move the write's age against the read's
-``drain_mark``     write drains start at ``wr_hi_mark`` and end at ``wr_lo_mark``
-``drain_wait``     a single write that a read waits on is drained at once
-``merge_fill``     three queues' worth of partial writes with reads all finish
-``merge_starve``   a merge read hit is not starved by write hits
-``starve``         R1, W, R2 to one line with a write stream: R1 within the
-                   drain limit
-``aged_write``     a lone write waits for its age limit while reads stream
-``scrub_cancel``   a clean scrub issues no write and the read and write behind
-                   it on its line follow in order; then three write queues'
-                   worth of scrubs all retire, a cancel meets a confirmation in
-                   one cycle, and the write count ends at zero
-``random``         mixed reads, writes, partial writes and scrubs on few lines,
-                   link failures, poison, scrub cancels, hold, refresh claims,
-                   grant refusals, idle-close precharges, reset in mid-traffic
-================== ===============================================================
+=================== ===============================================================
+Test                Checks
+=================== ===============================================================
+``frfcfs``          two hits pass an older miss, and the precharge waits for them
+``age_order``       column picks follow allocation age when entries are reused
+``aged_miss``       a miss behind a steady stream of hits waits its age limit,
+                    not much longer
+``aged_pair``       two aged misses to different rows of one bank are both served
+``aged_pair_tras``  with ``t_ras`` 2 below ``t_rcd`` 9, an aged read and an
+                    aged write to different rows of one bank are both served, in
+                    twelve rounds that move the write's age against the read's
+``drain_mark``      write drains start at ``wr_hi_mark`` and end at ``wr_lo_mark``
+``drain_wait``      a single write that a read waits on is drained at once
+``merge_fill``      three queues' worth of partial writes with reads all finish
+``merge_starve``    a merge read hit is not starved by write hits
+``starve``          R1, W, R2 to one line with a write stream: R1 within the
+                    drain limit
+``aged_write``      a lone write waits for its age limit while reads stream
+``aged_turn_read``  a read turn's first read needs a row change on a bank
+                    whose aged writes wait on another row: the read within the
+                    drain limit, a row change and six cycles, the first aged
+                    write within a row change and six cycles after it
+``aged_turn_drain`` the mirror case, aged reads on the bank of a drain's first
+                    write: the write and then the first aged read each within
+                    a row change and six cycles
+``scrub_cancel``    a clean scrub issues no write and the read and write behind
+                    it on its line follow in order; then three write queues'
+                    worth of scrubs all retire, a cancel meets a confirmation in
+                    one cycle, and the write count ends at zero
+``random``          mixed reads, writes, partial writes and scrubs on few lines,
+                    link failures, poison, scrub cancels, hold, refresh claims,
+                    grant refusals, idle-close precharges, reset in mid-traffic
+=================== ===============================================================
 
 ``make -C dv/unit/sched test`` runs the directed tests and four random seeds
-on the small build and four runs on the large build. Each directed test was
+on the small build and six runs on the large build. ``aged_turn_read`` and
+``aged_turn_drain`` fail on the scheduler from before the aged claims were
+limited to the class the bus serves (the read at cycle 489 against 106, the
+write at 465 against 81). Each directed test was
 also run against a copy of the RTL with its feature broken (the waited-on
 mark, the drain limit, the age counters, the pending-hit rule, the age
 matrix, the claim hold-off, the merge-read priority, the class order of

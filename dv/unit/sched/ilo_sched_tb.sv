@@ -45,6 +45,7 @@ module ilo_sched_tb
   bit timed = 1'b0;  // ok vectors from the same-bank timing model below
   logic [NumBanks-1:0] pre_force_off = '0;  // test-held low pre_ok bits
   logic [NumBanks-1:0] rd_force_off = '0;  // test-held low rd_ok bits
+  logic [NumBanks-1:0] wr_force_off = '0;  // test-held low wr_ok bits
 
   // DUT signals
   sched_cfg_t cfg;
@@ -747,7 +748,7 @@ module ilo_sched_tb
       act_ok <= rand_vec(ok_pct) & t_act;
       pre_ok <= rand_vec(ok_pct) & ~pre_force_off & t_pre;
       rd_ok <= rand_vec(ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct) & ~rd_force_off & t_col;
-      wr_ok <= rand_vec(ok_pct) & t_col;
+      wr_ok <= rand_vec(ok_pct) & ~wr_force_off & t_col;
       // Stage two: the holds of the coming slots. The same-bank rules of
       // an ACT or PRE are the scheduler's own busy banks, and a column
       // command holds precharges to its bank back through tWR or tRTP.
@@ -1184,6 +1185,163 @@ module ilo_sched_tb
       error($sformatf("aged write waited %0d cycles", issue_of(w) - ops[w].enq_cycle));
   endtask
 
+  // Bounds of the aged turn tests. A row change is a precharge after tRAS,
+  // tWR or tRTP, an activate after tRP and tRC, and the column command tRCD
+  // later, all counted from a cycle after which the bank saw no other command.
+  // TurnLat covers the enqueue or count update, the mode register and the two
+  // pick stages ahead of the first command of a new mode.
+  localparam int TurnLat = 6;
+
+  function automatic int row_change();
+    int gap;
+    gap = TRc;
+    if (t_ras + TRp > gap) gap = t_ras + TRp;
+    if (TWr + TRp > gap) gap = TWr + TRp;
+    if (TRtp + TRp > gap) gap = TRtp + TRp;
+    return gap + t_rcd;
+  endfunction
+
+  function automatic bit is_issued(int op);
+    return op < ops.size() && ops[op].issue_cycle >= 0;
+  endfunction
+
+  function automatic longint first_issue(int list[$]);
+    longint first;
+    first = -1;
+    foreach (list[i])
+    if (is_issued(list[i]) && (first < 0 || issue_of(list[i]) < first)) first = issue_of(list[i]);
+    return first;
+  endfunction
+
+  function automatic longint last_issue(int list[$]);
+    longint last;
+    last = -1;
+    foreach (list[i]) begin
+      if (!is_issued(list[i])) return -1;
+      if (issue_of(list[i]) > last) last = issue_of(list[i]);
+    end
+    return last;
+  endfunction
+
+  // Every request issues within its own age limit and a turn, counted from
+  // its enqueue or from the end of the test's holds, whichever is later
+  function automatic void check_no_starve(longint held_until, int bound);
+    foreach (ops[i]) begin
+      longint start;
+      longint limit;
+      start = ops[i].enq_cycle > held_until ? ops[i].enq_cycle : held_until;
+      limit = (ops[i].kind == OP_READ ? int'(cfg.rd_age_limit) : int'(cfg.wr_age_limit)) + bound;
+      if (!is_issued(i)) error($sformatf("op %0d (%s) never issued", i, ops[i].kind.name()));
+      else if (issue_of(i) - start > limit)
+        error($sformatf("op %0d waited %0d cycles from %0d", i, issue_of(i) - start, start));
+    end
+  endfunction
+
+  // A read turn whose first read needs a row change on a bank where aged
+  // writes wait on another row. The drain before the turn opens the write row
+  // but its writes to that bank are held off, and two writes to another bank
+  // start the drain limit. The turn must reach its read within a row change,
+  // and the aged writes must follow in the drain after it.
+  task automatic test_aged_turn_read();
+    int bank, other, read;
+    int writes[$];
+    longint start, deadline, held_until, first_read, first_write;
+    int turn_bound, back_bound;
+    bank = 2;
+    other = 5;
+    idle_on = 1'b0;
+    timed = 1'b1;
+    cfg.drain_limit = 10'd8;
+    cfg.wr_age_limit = 10'd20;
+    cfg.rd_age_limit = 10'd400;
+
+    // The drain may run out its limit after the read is ready
+    turn_bound = TurnLat + int'(cfg.drain_limit) + row_change();
+    back_bound = TurnLat + row_change();
+
+    // Drain with the bank's writes held, all aged by the time the read comes
+    wr_force_off[bank] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      writes.push_back(ops.size() + stim.size());
+      push(OP_WRITE, make_line(bank, 3, i), 1'b1, i);
+    end
+    for (int i = 0; i < 2; i++) push(OP_WRITE, make_line(other, 3, i), 1'b1, 6 + i);
+    wait_cycles(60);
+    if (!tb_open_q[bank] || tb_row_q[bank] != row_t'(3)) error("drain did not open the write row");
+
+    read = ops.size() + stim.size();
+    push(OP_READ, make_line(bank, 7, 0));
+    deadline = cycle + cfg.rd_age_limit + 200;
+    while (!is_issued(read) && cycle < deadline) @(posedge clk);
+    held_until = cycle;
+    wr_force_off[bank] = 1'b0;
+    drain(1000);
+
+    start = ops[read].enq_cycle;
+    first_read = is_issued(read) ? issue_of(read) : -1;
+    first_write = first_issue(writes);
+    $display("read enqueued %0d, issued %0d, bound %0d", start, first_read, start + turn_bound);
+    $display("first aged write %0d, bound %0d", first_write, first_read + back_bound);
+    if (first_read < 0 || first_read - start > turn_bound)
+      error($sformatf("first read of the turn came after cycle %0d", start + turn_bound));
+    if (first_write < 0 || first_write - first_read > back_bound)
+      error($sformatf("aged write came after cycle %0d", first_read + back_bound));
+    check_no_starve(held_until, turn_bound);
+  endtask
+
+  // The same for a drain. Aged reads on one row of a bank are held off in
+  // read mode, then writes to another row of that bank reach the high mark.
+  // The drain must reach its first write within a row change, and the aged
+  // reads must follow in the read mode after it.
+  task automatic test_aged_turn_drain();
+    int bank;
+    int reads [$];
+    int writes[$];
+    longint start, deadline, held_until, first_write, last_write, first_read;
+    int bound;
+    bank = 2;
+    idle_on = 1'b0;
+    timed = 1'b1;
+    cfg.rd_age_limit = 10'd20;
+    cfg.wr_age_limit = 10'd400;
+    cfg.wr_hi_mark = 7'd4;
+    cfg.wr_lo_mark = 7'd0;
+    bound = TurnLat + row_change();
+
+    // Reads open their row, cannot issue and age
+    rd_force_off[bank] = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      reads.push_back(ops.size() + stim.size());
+      push(OP_READ, make_line(bank, 7, i), 1'b1, i);
+    end
+    wait_cycles(40);
+    if (!tb_open_q[bank] || tb_row_q[bank] != row_t'(7)) error("reads did not open their row");
+
+    // Writes to another row reach the high mark
+    for (int i = 0; i < 4; i++) begin
+      writes.push_back(ops.size() + stim.size());
+      push(OP_WRITE, make_line(bank, 3, i), 1'b1, i);
+    end
+    deadline = cycle + cfg.wr_age_limit + 200;
+    while (!is_issued(writes[0]) && cycle < deadline) @(posedge clk);
+    held_until = cycle;
+    rd_force_off[bank] = 1'b0;
+    drain(1000);
+
+    start = ops[writes[3]].enq_cycle;
+    first_write = first_issue(writes);
+    last_write = last_issue(writes);
+    first_read = first_issue(reads);
+    $display("high mark %0d, first write %0d, bound %0d", start, first_write, start + bound);
+    $display("last write %0d, first aged read %0d, bound %0d", last_write, first_read,
+             last_write + bound);
+    if (first_write < 0 || first_write - start > bound)
+      error($sformatf("first write of the drain came after cycle %0d", start + bound));
+    if (first_read < 0 || last_write < 0 || first_read - last_write > bound)
+      error($sformatf("aged read came after cycle %0d", last_write + bound));
+    check_no_starve(held_until, bound);
+  endtask
+
   // A scrub that reads clean retires at its merge without a write. The read
   // and write behind it on the line go on, and its entry is handed out again.
   task automatic test_scrub_cancel();
@@ -1318,6 +1476,8 @@ module ilo_sched_tb
       "aged_write": test_aged_write();
       "merge_starve": test_merge_starve();
       "scrub_cancel": test_scrub_cancel();
+      "aged_turn_read": test_aged_turn_read();
+      "aged_turn_drain": test_aged_turn_drain();
       "random": test_random();
       default: error($sformatf("unknown test %s", test_name));
     endcase
