@@ -19,7 +19,7 @@ ilo_untimed input {rob_wr_i[519]}
 ilo_untimed output {r_o[1]}
 ilo_untimed output {rd_line_rob_o[5]}
 ilo_untimed output {rd_line_rob_o[6]}
-ilo_budget input -max 395 {accept_i}
+ilo_budget input -max 380 {accept_i}
 ilo_budget input -max 1035 {ar_i[12]}
 ilo_budget input -max 1035 {ar_i[13]}
 ilo_budget input -max 1030 {ar_i[14]}
@@ -69,9 +69,9 @@ ilo_budget input -max 1030 {ar_i[59]}
 ilo_budget input -max 1030 {ar_i[60]}
 ilo_budget input -max 1030 {ar_i[61]}
 ilo_budget input -max 1030 {ar_valid_i}
-ilo_budget input -max 325 {fatal_i}
+ilo_budget input -max 315 {fatal_i}
 ilo_budget input -max 1030 {r_ready_i}
-ilo_budget input -max 630 {rd_line_ready_i}
+ilo_budget input -max 610 {rd_line_ready_i}
 ilo_budget input -max 2080 {rob_wr_i[0]}
 ilo_budget input -max 1845 {rob_wr_i[1]}
 ilo_budget input -max 1845 {rob_wr_i[2]}
@@ -591,7 +591,7 @@ ilo_budget input -max 850 {rob_wr_i[515]}
 ilo_budget input -max 855 {rob_wr_i[516]}
 ilo_budget input -max 860 {rob_wr_i[517]}
 ilo_budget input -max 1665 {rob_wr_i[520]}
-ilo_budget output -max 1400 {ar_ready_o}
+ilo_budget output -max 1415 {ar_ready_o}
 ilo_budget output -max 2005 {idle_o}
 ilo_budget output -max 1025 {r_o[0]}
 ilo_budget output -max 1025 {r_o[2]}

@@ -550,7 +550,7 @@ ilo_budget input -min 15 {mrw_req_i}
 ilo_budget input -min 100 {phy_alert_i[2]}
 ilo_budget input -min -5 {phy_cmd_i[32]}
 ilo_budget input -min -5 {phy_cmd_i[33]}
-ilo_budget input -min -10 {phy_cmd_i[34]}
+ilo_budget input -min -5 {phy_cmd_i[34]}
 ilo_budget input -min -5 {phy_cmd_i[35]}
 ilo_budget input -min -15 {phy_cmd_i[36]}
 ilo_budget input -min -15 {phy_cmd_i[37]}
@@ -561,8 +561,8 @@ ilo_budget input -min -10 {phy_cmd_i[41]}
 ilo_budget input -min -10 {phy_cmd_i[42]}
 ilo_budget input -min 40 {phy_cmd_i[124]}
 ilo_budget input -min 35 {phy_cmd_i[125]}
-ilo_budget input -min 35 {phy_cmd_i[126]}
-ilo_budget input -min 35 {phy_cmd_i[127]}
+ilo_budget input -min 40 {phy_cmd_i[126]}
+ilo_budget input -min 40 {phy_cmd_i[127]}
 ilo_budget input -min 40 {phy_cmd_i[128]}
 ilo_budget input -min 100 {phy_init_done_i}
 ilo_budget input -min 100 {phy_train_ack_i}

@@ -2,10 +2,10 @@
 # -min port budgets of ilo_sched from the whole small build, 0 ps guard toward the tight side on a 5 ps grid
 ilo_untimed input {act_gnt_i}
 ilo_untimed input {col_issue_i}
-ilo_budget_port input -min -35 {act_ok_i}
+ilo_budget_port input -min -40 {act_ok_i}
 ilo_budget_port input -min -30 {bank_open_i}
-ilo_budget_port input -min -50 {bank_row_i}
-ilo_budget_port input -min -15 {block_i}
+ilo_budget_port input -min -55 {bank_row_i}
+ilo_budget_port input -min -30 {block_i}
 ilo_budget_port input -min -5 {cfg_i}
 ilo_budget_port input -min 45 {col_gnt_i}
 ilo_budget_port input -min -35 {enq_i}
@@ -16,16 +16,16 @@ ilo_budget_port input -min -5 {merge_done_i}
 ilo_budget_port input -min -10 {pre_gnt_i}
 ilo_budget_port input -min -30 {pre_ok_i}
 ilo_budget_port input -min -15 {rd_done_i}
-ilo_budget_port input -min -20 {rd_ok_i}
-ilo_budget_port input -min -20 {ref_block_i}
+ilo_budget_port input -min -30 {rd_ok_i}
+ilo_budget_port input -min -25 {ref_block_i}
 ilo_budget_port input -min -30 {ref_claim_i}
-ilo_budget_port input -min -40 {slot_hold_i}
-ilo_budget_port input -min -15 {slots_i}
-ilo_budget_port input -min 5 {wr_confirm_i}
+ilo_budget_port input -min -45 {slot_hold_i}
+ilo_budget_port input -min -20 {slots_i}
+ilo_budget_port input -min -5 {wr_confirm_i}
 ilo_budget_port input -min 10 {wr_lookup_i}
 ilo_budget_port input -min -20 {wr_ok_i}
 ilo_budget_port input -min -10 {wr_pick_hold_i}
-ilo_budget_port output -min -60 {act_pick_o}
+ilo_budget_port output -min -55 {act_pick_o}
 ilo_budget_port output -min -20 {bank_pending_o}
 ilo_budget_port output -min -55 {col_pick_o}
 ilo_budget_port output -min -35 {enq_rd_ready_o}
