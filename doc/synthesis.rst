@@ -182,81 +182,86 @@ Results of make synth
 ---------------------
 
 The present RTL was synthesized by one ``make synth`` run from a clean
-build folder, with a CI run and unit layouts beside it. Since the run
-described further down, the retry window takes no write as owed from the
-fatal alert's cycle, the refresh manager holds refreshes for an idle read
-and for owed replays, the issue stage keeps the sequencer out of alert
-recoveries, and the scheduler masks aged precharges of a bank whose claimed
-activate is on the PHY.
+build folder, with a top-level regression, unit tests and two unit layouts
+beside it. Since the run before, only entries of the current mode's class
+use their age to claim a bank in the scheduler's queues (Scheduler, Row
+hits and age). The Before column gives that run, with a CI run and unit
+layouts beside it, on the RTL before this change.
 
-=========================== ========== ===========
-Step                        Run time   Peak memory
-=========================== ========== ===========
-channel read                0:50       0.62 GiB
-channel synthesis           1:27:44    1.72 GiB
-top read                    0:09       0.36 GiB
-top synthesis               0:44       0.18 GiB
-join (read and netlists)    0:01       0.03 GiB
-netlist to database         1:28       2.55 GiB
-timing (``sta.tcl``)        6:24       4.16 GiB
-=========================== ========== ===========
+=========================== ========== =========== ==========
+Step                        Run time   Peak memory Run time
+                                                   before
+=========================== ========== =========== ==========
+channel read                0:16       0.61 GiB    0:50
+channel synthesis           23:09      1.70 GiB    1:27:44
+top read                    0:03       0.36 GiB    0:09
+top synthesis               0:12       0.18 GiB    0:44
+join (read and netlists)    0:00       0.03 GiB    0:01
+netlist to database         0:34       2.54 GiB    1:28
+timing (``sta.tcl``)        2:50       4.16 GiB    6:24
+=========================== ========== =========== ==========
 
-It gives 1,008,506 cells and 139,378.8 um2 of cell and macro area, with
-498,097 cells and 68,882.7 um2 per channel by the Yosys report, and the
-same 90 macros as before.
+The channel's mapping took a quarter of the time of the run before, on a
+machine with far less beside it. It gives 1,006,628 cells and 139,293.0
+um2 of cell and macro area, with 497,158 cells and 68,839.7 um2 per
+channel by the Yosys report (before 1,008,506 cells, 498,097 per channel),
+and the same 90 macros. The read queue has 150,666 cells and the write
+queue 62,832.
 
-=============================== ==========
-Timing at the slow corner       This run
-=============================== ==========
-worst setup slack               +92.0 ps
-TNS                             0.0 ps
-failing endpoints               0
-worst register-to-register      +126.0 ps
-worst hold slack (ideal clock)  +45.6 ps
-=============================== ==========
+=============================== ========== ==========
+Timing at the slow corner       This run   Before
+=============================== ========== ==========
+worst setup slack               +92.0 ps   +92.0 ps
+TNS                             0.0 ps     0.0 ps
+failing endpoints               0          0
+worst register-to-register      +178.7 ps  +126.0 ps
+worst hold slack (ideal clock)  +45.6 ps   +45.6 ps
+=============================== ========== ==========
 
 ``make synth`` meets the 2,500 ps target before placement, with the 100 ps
 setup uncertainty. The worst path is still ``apb_i`` to ``apb_o`` through
-the register block (+92.0 ps). The worst register-to-register path is now
-the sequencer's grant. It starts at the slot registers of ``u_cmd_issue``
-and runs through ``u_bank_state``, ``u_timing``, the replay request of
+the register block (+92.0 ps). The worst register-to-register path is the
+sequencer's grant. It starts at the slot registers of ``u_cmd_issue`` and
+runs through ``u_bank_state``, ``u_timing``, the replay request of
 ``u_retry`` and the grant of ``u_cmd_issue`` into the step register of
-``u_phy_seq`` (54 levels, +126.0 ps, against +353.3 ps for the sequencer
-grant in the run before). The issue stage's grant to the sequencer now
-also depends on the alert and on the retry engine's busy state (Issue
-stage document). We did not split the loss further. The worst path ending
-in each unit with registers, channel 0 and the top:
+``u_phy_seq`` (58 levels, +178.7 ps). None of these units changed, so the
+52.7 ps it gained over the run before come from the mapping alone. The
+worst path ending in each unit with registers, channel 0 and the top:
 
 =============================== ========= ====================================================
 Unit                            Slack ps  Route
 =============================== ========= ====================================================
-``u_phy_seq``                   +126.0    issue, bank state, timing, retry, issue, sequencer
-``u_cmd_issue``                 +221.2    issue, bank state, timing, retry, issue
+``u_phy_seq``                   +178.7    issue, bank state, timing, retry, issue, sequencer
 ``u_dead_pin``                  +247.9    APB port, error log, registers, error log, dead pin
-``u_retry``                     +298.7    issue, bank state, timing, retry, issue, retry
-``u_refresh``                   +351.3    issue, bank state, timing, retry, issue, refresh
-``u_sched.u_wrq``               +618.7    issue, sched, rdq, sched, issue, sched, wrq
-``u_sched``                     +623.0    issue, sched, rdq, sched, rdq, sched
+``u_cmd_issue``                 +267.4    issue, sched, rdq, sched, issue
+``u_retry``                     +351.4    issue, bank state, timing, retry, issue, retry
+``u_refresh``                   +401.8    issue, bank state, timing, retry, issue, refresh
+``u_sched.u_rdq``               +640.5    issue, sched, rdq, sched, issue, sched, rdq
+``u_sched.u_wrq``               +640.7    issue, sched, rdq, sched, issue, sched, wrq
 ``u_wr_data``                   +641.7    dead pin, read return, write data
-``u_retry.u_window``            +642.4    regs, retry, window
-``u_sched.u_rdq``               +653.2    issue, sched, rdq, sched, issue, sched, rdq
+``u_sched``                     +667.0    issue, sched, rdq, sched, issue, sched
+``u_retry.u_window``            +701.8    regs, retry, window
 ``u_rd_return``                 +926.8    within the unit
 ``u_axi_rd.u_rob``              +965.0    dead pin, read return, ROB
 ``u_axi_wr``                    +985.7    port, write front end
-``u_bank_state``                +1,439.2  issue, bank state
-``u_timing``                    +1,633.0  issue, timing
-``u_enq``                       +1,917.4  retry, write front end, enqueue
+``u_bank_state``                +1,463.8  issue, bank state
+``u_timing``                    +1,686.3  issue, timing
+``u_enq``                       +1,940.5  retry, write front end, enqueue
 =============================== ========= ====================================================
 
-The dead-pin detector's path is the DEAD_PIN write, which now reaches the
+The dead-pin detector's path is the DEAD_PIN write, which reaches the
 detector's flops in its APB access phase (Registers, dead pin).
 
-The run before
+An earlier run
 ~~~~~~~~~~~~~~
 
-The rest of this section gives the ``make synth`` run before the present
-fixes, on its own RTL. Since the whole run before it (Replay and sequencer
-grants), the pick blocks of the issue stage were
+The rest of this section gives an earlier ``make synth`` run on its own
+RTL. The run before came after it and after these fixes: the retry window
+takes no write as owed from the fatal alert's cycle, the refresh manager
+holds refreshes for an idle read and for owed replays, the issue stage
+keeps the sequencer out of alert recoveries, and the scheduler masks aged
+precharges of a bank whose claimed activate is on the PHY. Since the whole
+run before the earlier one (Replay and sequencer grants), the pick blocks of the issue stage were
 registered, the refresh manager keeps a bank with a refresh on the PHY out
 of its candidates (the bank state and issue document, Issue stage and
 Refresh), and the retry engine looks up its banks through the slot
