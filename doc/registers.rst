@@ -362,9 +362,11 @@ SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in c
 A drain that reaches ``DRAIN_LIMIT`` while an AXI read is ready gives reads
 a turn of the same length, counted from the turn's first read, and an aged
 write forces the next drain when that turn ends. An aged request claims its
-bank only while the bus serves its own class, so the first command of a
-drain or read turn waits only for the bus turnaround, a row change, a
-refresh or an alert recovery. A ``DRAIN_LIMIT`` of 0 turns the limit off. An ``IDLE_CLOSE`` of 0 closes an
+bank only while the bus serves its own class. A drain or read turn that has
+issued nothing after ``max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8``
+cycles (at most 1,023) with the other side waiting, not counting cycles
+of an all-bank refresh, ends as if it had used its length. A drain that stops with no write ready keeps its count until an
+AXI read issues. A ``DRAIN_LIMIT`` of 0 turns these limits off. An ``IDLE_CLOSE`` of 0 closes an
 idle bank as soon as the rules allow, and an age limit of 0 ages a request at
 once.
 

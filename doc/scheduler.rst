@@ -288,6 +288,12 @@ drain limit         after ``drain_limit`` cycles in write mode with an AXI read
 read turn           lasts until no AXI read is ready or ``drain_limit`` cycles
                     have passed with a write waiting, counted from the turn's
                     first read
+start limit         a drain or read turn that has issued no command of its
+                    class ends once the other class has waited the start
+                    limit, a drain with a read turn
+paused drain        a drain that stops with no write ready keeps its count
+                    while AXI reads wait and none has issued, and the next
+                    drain goes on from it
 =================== ===========================================================
 
 The watermarks have hysteresis: the count must reach ``wr_hi_mark`` to start
@@ -295,7 +301,7 @@ a watermark drain and fall to ``wr_lo_mark`` to end it. A drain opened by an
 urgent write holds until no urgent write is left, that is until it has
 issued. A write whose own predecessor has not retired is not ready and not
 urgent, so it cannot open or hold a drain. A ``drain_limit`` of zero turns
-the limit off.
+off both the drain limit and the start limit.
 
 The drain limit is what breaks the R1, W, R2 case with a stream of writes to
 other lines. The writes keep the count above ``wr_hi_mark``, so without the
@@ -311,9 +317,33 @@ write and every read waiting on it would never be served. The same holds for
 a read turn against ``t_wtr``. The scheduler hands the mode unit the column
 grants of each class (``wr_issued_i`` and ``rd_issued_i``, merge reads with
 the writes), and a register notes that the drain or turn has started.
-Because only the turn's own class claims banks, its first command waits
-only for the turnaround, a row change, a refresh of its bank or an alert
-recovery.
+Because only the turn's own class claims banks, its first command normally
+waits only for the turnaround, a row change, a refresh of its bank or an
+alert recovery.
+
+Some waits have no bound of their own, though. In all-bank refresh mode a
+pending REFAB blocks activates, so a read turn whose first read needs an
+activate waits for the REFAB, and the REFAB waits for a bank that the
+queued writes keep open. So until its first command the timer counts
+against the start limit instead, with the other class waiting. The limit is
+``max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8`` cycles (at most
+1,023), that is a turnaround, the write recovery, a whole row cycle and the
+pick pipeline. The unit registers it from the timing registers, which only
+change while the channel is quiesced. The count stops in cycles after one
+in which no bank could take an activate (an all-bank refresh under way),
+because then neither class could start. Without that pause a drain that
+waited out a REFAB ended just after it had opened its rows. A drain that reaches the start limit
+hands reads a turn as if it had used its length, and a turn that reaches it
+ends.
+
+A drain also stops whenever no write is ready, for example while every
+queued write waits for the data of its merge read. Reads then have the bus,
+but if they need a row change the writes are ready again before the first
+read, and a new drain starts. Counting each such drain from zero would
+never reach ``drain_limit``, and ``bus_merge`` saw a read wait 1,819 cycles
+that way. So a drain that stops with an AXI read ready keeps its count, and
+the count is cleared only by an AXI read on the PHY or when no read is
+ready.
 
 The count follows the grants one cycle late, and mode changes reach the
 picks through stage one, so a drain overshoots the low mark by the writes
@@ -332,6 +362,7 @@ build as default. ``NUM_BANKS`` is ``NUM_SID * 16``.
 Port                    Dir   Type                   Meaning
 ======================= ===== ====================== ==========================================
 ``cfg_i``               in    ``sched_cfg_t``        watermarks, age and drain limits
+``timing_i``            in    ``timing_cfg_t``       timings of the start limit
 ``hold_i``              in    logic                  no picks this cycle
 ``enq_valid_i``         in    logic                  enqueue request
 ``enq_i``               in    ``enq_req_t``          kind, line, decoded address, rob, full

@@ -22,6 +22,7 @@ module ilo_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input timing_cfg_t timing_i,
     input logic       hold_i,
 
     // Enqueue port
@@ -455,12 +456,14 @@ module ilo_sched
       .wr_hi_mark_i (cfg_i.wr_hi_mark),
       .wr_lo_mark_i (cfg_i.wr_lo_mark),
       .drain_limit_i(cfg_i.drain_limit),
+      .timing_i     (timing_i),
       .wr_queued_i  (wr_queued_q),
       .rd_ready_i   (rd_axi_ready),
       .wr_ready_i   (wr_ready || rd_merge_ready),
       .wr_urgent_i  (wr_urgent),
       .wr_issued_i  (wr_class_issued),
       .rd_issued_i  (rd_class_issued),
+      .act_none_i   (~|act_ok_i),
       .write_mode_o (write_mode)
   );
 

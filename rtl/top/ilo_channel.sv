@@ -298,6 +298,7 @@ module ilo_channel
   ) u_sched (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .timing_i         (timing_i),
       .cfg_i            (sched_cfg_i),
       .hold_i           (hold),
       .enq_valid_i      (enq_valid),

@@ -49,6 +49,7 @@ module ilo_sched_tb
 
   // DUT signals
   sched_cfg_t cfg;
+  timing_cfg_t timing;
   logic hold;
   logic enq_valid;
   enq_req_t enq;
@@ -108,6 +109,7 @@ module ilo_sched_tb
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
+      .timing_i         (timing),
       .hold_i           (hold),
       .enq_valid_i      (enq_valid),
       .enq_i            (enq),
@@ -565,6 +567,18 @@ module ilo_sched_tb
   localparam int TRc = 20;
   localparam int TRtp = 2;
   localparam int TWr = 10;
+
+  // The same figures for the scheduler's start limit. The model has no bus
+  // turnaround and no write latency.
+  always_comb begin
+    timing        = '0;
+    timing.t_rcd  = timer_t'(t_rcd);
+    timing.t_ras  = timer_t'(t_ras);
+    timing.t_rp   = timer_t'(TRp);
+    timing.t_rc   = timer_t'(TRc);
+    timing.t_rtp  = timer_t'(TRtp);
+    timing.t_wr   = timer_t'(TWr);
+  end
 
   longint last_act[NumBanks];
   longint last_pre[NumBanks];
