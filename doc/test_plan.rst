@@ -789,77 +789,77 @@ cell and random tests first run it over every line of
 ``dv/tests/cases/rs_vectors.txt`` and require it to agree with galois on
 status, data, check symbols and corrected positions.
 
-======================== ============================================== ========================================
-Test                     Stimulus                                       Checked
-======================== ============================================== ========================================
-``cell_errors``          22 lines with one to four stored-symbol errors  OKAY with the written data where
-                         in one or both codewords (data and check        corrected, the miscorrected data where
-                         symbols), read alone, then twice at once on     galois says so, SLVERR where
-                         random IDs, full and narrow; partial writes to  uncorrectable; ``CNT_CORRECTED``,
-                         a corrected and an uncorrectable line           ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
-                                                                         (address and symbol registers) and
-                                                                         ``FIRST_UE_ADDR``; no link retry
-``ecc_latency``          pairs of idle reads to two columns of one row,  every corrected read at most 6 cycles
-                         a clean one, then one with one or two symbol    slower than the clean read of its
-                         errors per codeword, until eight pairs meet no  pair, eight such pairs within 40,
-                         maintenance (40 pairs at most)                  ``CNT_CORRECTED``; PERF worst pair
-``ecc_sweep``            every single symbol of both codewords and       OKAY with the written line on every
-                         every pair of symbols of each codeword (two     read, ``CNT_CORRECTED`` equal to the
-                         pairs per line, codeword 1's shuffled), a       reads of those lines, nothing
-                         clean line after every two; read alone, in      uncorrectable, no link retry,
-                         4-line bursts without gaps and on random IDs    ``FIRST_CE_*`` naming the injected
-                                                                         symbols of the lines read alone
-``link_errors``          uncaught flips of one and two symbols, galois   RD count per read, RRESP, and exact
-                         patterns sent uncaught (uncorrectable and       ``CNT_LINK_RETRY``,
-                         miscorrected), one and three lost reads, three  ``CNT_LINK_EXHAUSTED``,
-                         caught failures and a caught fourth copy, lost  ``CNT_CORRECTED`` and
-                         and caught copies mixed                         ``CNT_UNCORRECTABLE``
-``poison_write_order``   a read of an uncorrectable line retried three   the read answers SLVERR, the WR follows
-                         times on the link, a full or partial write to   all four RD, a read after B sees the
-                         the line while it is outstanding, a read        new data (full) or SLVERR (partial)
+======================== ================================================ ========================================
+Test                     Stimulus                                         Checked
+======================== ================================================ ========================================
+``cell_errors``          22 lines with one to four stored-symbol errors   OKAY with the written data where
+                         in one or both codewords (data and check         corrected, the miscorrected data where
+                         symbols), read alone, then twice at once on      galois says so, SLVERR where
+                         random IDs, full and narrow; partial writes to   uncorrectable; ``CNT_CORRECTED``,
+                         a corrected and an uncorrectable line            ``CNT_UNCORRECTABLE``, ``FIRST_CE_*``
+                                                                          (address and symbol registers) and
+                                                                          ``FIRST_UE_ADDR``; no link retry
+``ecc_latency``          pairs of idle reads to two columns of one row,   every corrected read at most 6 cycles
+                         a clean one, then one with one or two symbol     slower than the clean read of its
+                         errors per codeword, until eight pairs meet no   pair, eight such pairs within 40,
+                         maintenance (40 pairs at most)                   ``CNT_CORRECTED``; PERF worst pair
+``ecc_sweep``            every single symbol of both codewords and        OKAY with the written line on every
+                         every pair of symbols of each codeword (two      read, ``CNT_CORRECTED`` equal to the
+                         pairs per line, codeword 1's shuffled), a        reads of those lines, nothing
+                         clean line after every two; read alone, in       uncorrectable, no link retry,
+                         4-line bursts without gaps and on random IDs     ``FIRST_CE_*`` naming the injected
+                                                                          symbols of the lines read alone
+``link_errors``          uncaught flips of one and two symbols, galois    RD count per read, RRESP, and exact
+                         patterns sent uncaught (uncorrectable and        ``CNT_LINK_RETRY``,
+                         miscorrected), one and three lost reads, three   ``CNT_LINK_EXHAUSTED``,
+                         caught failures and a caught fourth copy, lost   ``CNT_CORRECTED`` and
+                         and caught copies mixed                          ``CNT_UNCORRECTABLE``
+``poison_write_order``   a read of an uncorrectable line retried three    the read answers SLVERR, the WR follows
+                         times on the link, a full or partial write to    all four RD, a read after B sees the
+                         the line while it is outstanding, a read         new data (full) or SLVERR (partial)
                          racing the write and one after its B
-``cell_retry_order``     an older read with a corrected stored error     R in AR order, younger RD issued before
-                         and two link failures, six younger reads of     the older read's last copy
+``cell_retry_order``     an older read with a corrected stored error      R in AR order, younger RD issued before
+                         and two link failures, six younger reads of      the older read's last copy
                          its ID on other columns
-``dead_pin_stream``      a pin stuck on the link (random pin and level)  the hardware marks that pin and level,
-                         under streaming reads of written random lines   ``PC_INT_STATUS.DEAD_PIN``; after the
-                                                                         mark no link retry and utilization
-                                                                         at least 90 % (large build)
-``dead_pin_mixed``       the same under 2:1 random full-line traffic     the hardware mark; after it no link
-                                                                         retry and no write-parity resend
-``dead_pin_inside``      the same with the pin stuck inside the stack   the hardware mark and no link retry; up
-                                                                        to the switch of the parity choice at
-                                                                        most ``WPE_LAT - WL + 2`` writes fail,
-                                                                        each resent once, their ``phy_wpe_i``
-                                                                        within that many cycles; after it no
-                                                                        stack parity error and no resend
-``dead_pin_inside_wpe``  as ``dead_pin_inside`` up to the settled       the parity choice of every odd word on
-                         choice, then write-parity errors on other pins  the PHY as the watch expects, every
-                         (``write_parity_error`` of the stack model):    ``phy_wpe_i`` on an injected fault or a
-                         two odd and two even single writes on a quiet   word sent with the pin left out;
-                         channel, three errors under 1:1 traffic of      exactly one more resend per fault on
-                         even words only and four under traffic of       an odd single write, 1 to
-                         random words                                    ``WPE_LAT - WL + 2`` per fault on an
-                                                                         odd word under traffic, none for an
-                                                                         even word; ``CNT_WPE_REPLAY`` equal
-                                                                         to the errors, none exhausted, no
-                                                                         link retry; every line read back and
-                                                                         held by the stack as last written
-``dead_pin_cells``       a software mark, the pin error alone, with one  one RD where parity holds or only the
-                         more cell error and with two more (a galois     pin was corrected, else three retries
-                         uncorrectable pattern completed by the pin,     and ECC; OKAY, or SLVERR for the
-                         pattern and pin drawn from the seed)            uncorrectable pattern; counters exact
-``dead_pin_sw``          ``DEAD_PIN`` reset value, software set, a       one WR and one RD with the mark, four
-                         threshold-only write with lane 2 low, clear;    of each without it; the mark kept by
-                         a write and a read that break parity on the     the lane-2-low write; no interrupt
+``dead_pin_stream``      a pin stuck on the link (random pin and level)   the hardware marks that pin and level,
+                         under streaming reads of written random lines    ``PC_INT_STATUS.DEAD_PIN``; after the
+                                                                          mark no link retry and utilization
+                                                                          at least 90 % (large build)
+``dead_pin_mixed``       the same under 2:1 random full-line traffic      the hardware mark; after it no link
+                                                                          retry and no write-parity resend
+``dead_pin_inside``      the same with the pin stuck inside the stack     the hardware mark and no link retry; up
+                                                                          to the switch of the parity choice at
+                                                                          most ``WPE_LAT - WL + 2`` writes fail,
+                                                                          each resent once, their ``phy_wpe_i``
+                                                                          within that many cycles; after it no
+                                                                          stack parity error and no resend
+``dead_pin_inside_wpe``  as ``dead_pin_inside`` up to the settled         the parity choice of every odd word on
+                         choice, then write-parity errors on other pins   the PHY as the watch expects, every
+                         (``write_parity_error`` of the stack model):     ``phy_wpe_i`` on an injected fault or a
+                         two odd and two even single writes on a quiet    word sent with the pin left out;
+                         channel, three errors under 1:1 traffic of       exactly one more resend per fault on
+                         even words only and four under traffic of        an odd single write, 1 to
+                         random words                                     ``WPE_LAT - WL + 2`` per fault on an
+                                                                          odd word under traffic, none for an
+                                                                          even word; ``CNT_WPE_REPLAY`` equal
+                                                                          to the errors, none exhausted, no
+                                                                          link retry; every line read back and
+                                                                          held by the stack as last written
+``dead_pin_cells``       a software mark, the pin error alone, with one   one RD where parity holds or only the
+                         more cell error and with two more (a galois      pin was corrected, else three retries
+                         uncorrectable pattern completed by the pin,      and ECC; OKAY, or SLVERR for the
+                         pattern and pin drawn from the seed)             uncorrectable pattern; counters exact
+``dead_pin_sw``          ``DEAD_PIN`` reset value, software set, a        one WR and one RD with the mark, four
+                         threshold-only write with lane 2 low, clear;     of each without it; the mark kept by
+                         a write and a read that break parity on the      the lane-2-low write; no interrupt
                          pin in each state
-``dead_pin_nomark``      a pin stuck on the link under streaming reads   every read completes after three
-                         with ``THRESHOLD`` 0                            retries, counters match the copies
-``random_errors``        random traffic with caught and uncaught link    every scoreboard invariant, counters
-                         errors, lost reads, cell errors and one pin     against the copies the stack sent
+``dead_pin_nomark``      a pin stuck on the link under streaming reads    every read completes after three
+                         with ``THRESHOLD`` 0                             retries, counters match the copies
+``random_errors``        random traffic with caught and uncaught link     every scoreboard invariant, counters
+                         errors, lost reads, cell errors and one pin      against the copies the stack sent
                          stuck inside the stack
-``random_errors_link``   as above with the pin stuck on the link         as above
-======================== ============================================== ========================================
+``random_errors_link``   as above with the pin stuck on the link          as above
+======================== ================================================ ========================================
 
 ``ecc_latency`` compares each corrected read with a clean read of another
 column in the same bank and row. Each read comes after at least 200 idle
@@ -955,16 +955,16 @@ that nothing is lost, corrupted or starved. ``drain_limit_short`` runs on the
 large build only, the others on both builds. Each runs on seeds 1 and 2, and
 ``turn_first_cmd`` on seed 3 of the large build as well.
 
-======================== ============================================== ========================================
-Test                     Stimulus                                       Checked
-======================== ============================================== ========================================
-``long_wl``              ``WL`` 20 to 31, ``ALERT_LAT`` and ``WPE_LAT``  every read allowed by the model, and the
-                         1 to 6 from the seed, then ``WL`` 21,           stack holds the last write of each line
-                         ``WPE_LAT`` 3, ``ALERT_LAT`` 4; each time 400    with its own check symbols
-                         requests on 8 lines, 80 % full-line writes,
-                         at most 24 outstanding
-``tras_short``           ``t_rcd`` 8 to 16, ``t_ras`` 1 to 3 (9 and 2    every burst answered within 3,000 cycles
-                         on seed 1), age limits 8 to 64, then 1,500      of its address handshake, all answered
+======================== ================================================ ========================================
+Test                     Stimulus                                         Checked
+======================== ================================================ ========================================
+``long_wl``              ``WL`` 20 to 31, ``ALERT_LAT`` and               every read allowed by the model, and the
+                         ``WPE_LAT`` 1 to 6 from the seed, then ``WL``    stack holds the last write of each line
+                         21, ``WPE_LAT`` 3, ``ALERT_LAT`` 4; each time    with its own check symbols
+                         400 requests on 8 lines, 80 % full-line
+                         writes, at most 24 outstanding
+``tras_short``           ``t_rcd`` 8 to 16, ``t_ras`` 1 to 3 (9 and 2     every burst answered within 3,000 cycles
+                         on seed 1), age limits 8 to 64, then 1,500       of its address handshake, all answered
                          full-line reads and writes on four rows of
                          three banks
 ``dead_pin_threshold``   ``THRESHOLD`` 20, a pin stuck on the link, two   no mark after the two reads; after the
@@ -988,7 +988,7 @@ Test                     Stimulus                                       Checked
                          await B, single-line reads of another row of
                          the same banks while fewer than 6 are open
                          (bank numbers modulo the build's bank count)
-======================== ============================================== ========================================
+======================== ================================================ ========================================
 
 The stack model refuses a ``WPE_LAT`` at or below ``WL``, which the controller
 allows. No write fails parity in ``long_wl``, so the stack is given
@@ -999,6 +999,46 @@ read with a ``DEAD_PIN`` read set up one cycle later each time, and the
 first setup cycle whose read shows the hardware mark is one after the cycle
 in which the run completed, because a read returns what the register held
 in its setup cycle.
+
+Data-bus use
+------------
+
+These tests look for ways the data bus can sit idle, or a request can wait
+past its limits, under the scheduler's rules. Each runs on both builds and
+seeds 1 and 2, on PC0. A monitor matches every RD and WR on the PHY to its
+request and checks the longest run without a column command while a
+request waits (a read from its AR handshake to its last R beat, a write
+from its AW handshake to its WR). The gap bound is a turnaround,
+``max(t_wr, t_rtp) + t_rp`` to close the last row, ``max(t_ras + t_rp,
+t_rc) + t_rcd`` for a row opened just before a refresh falls due, and one
+refresh (``t_rfc_pb``, or ``t_rfc_ab`` in all-bank mode), 113 or 189 cycles
+with the test timing set. Answer bounds add the idle-read figure, rounds of
+a drain and a read turn (each a gap and ``DRAIN_LIMIT``), the requests ahead
+at ``t_ccd_l`` each, and ``WR_AGE_LIMIT`` for writes.
+
+==================== ================================================ =======================================
+Test                 Stimulus                                         Checked
+==================== ================================================ =======================================
+``bus_read_write``   reads of one row and writes of another row of    gap, read and write bounds, commands
+                     the same two banks, ``WR_HI_MARK`` 4,             matched
+                     ``WR_LO_MARK`` 0, ``DRAIN_LIMIT`` 47
+``bus_aged_reads``   a long drain from a high mark while reads of     the same, and with the limit off a read
+                     another row age, first with a drain limit, then   answered once the low mark is reached
+                     with the limit off
+``bus_drain_tiny``   ``DRAIN_LIMIT`` 1 and 2 against ``t_rtw`` 6        every drain issues, writes keep flowing
+``bus_refab``        all-bank refresh, ``REF_POSTPONE`` 3, reads and     gap bound with ``t_rfc_ab``, answers
+                     writes (some partial) on two banks, even seeds
+                     with the reads on one bank
+``bus_merge``        partial writes of one row and reads of another    gap and answer bounds
+                     row of one bank
+``bus_lone_write``   one write at a time against a read stream, then   writes within ``WR_AGE_LIMIT`` and the
+                     the patrol scrubber against the same stream       bounds, scrub reads within their bound
+``bus_hit_stream``   reads of one row of one bank only, for            gap bound: one refresh's wait, not the
+                     ``REF_POSTPONE + 2`` refresh intervals             whole backlog
+==================== ================================================ =======================================
+
+``bus_lone_write`` and ``bus_hit_stream`` have no ``cov_`` point, because
+every run of them is in ``TB_KNOWN_FAIL``.
 
 Random initial state
 --------------------
@@ -1336,6 +1376,11 @@ Cover point                      Test                         Counts when
 ``cov_dead_pin_write_race``      ``dead_pin_write_race``      one write in the cycle of the run, no error
 ``cov_drain_limit_short``        ``drain_limit_short``        every ``DRAIN_LIMIT`` within the bounds
 ``cov_turn_first_cmd``           ``turn_first_cmd``           no long run without a column command
+``cov_bus_read_write``           ``bus_read_write``           every bound met
+``cov_bus_aged_reads``           ``bus_aged_reads``           every bound met, with the limit on and off
+``cov_bus_drain_tiny``           ``bus_drain_tiny``           every bound met at both limits
+``cov_bus_refab``                ``bus_refab``                every bound met in all-bank mode
+``cov_bus_merge``                ``bus_merge``                every bound met
 ================================ ============================ ==================================================
 
 ``cov_alert_refresh_owed`` is reached by the large-build runs of

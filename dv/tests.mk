@@ -76,10 +76,26 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
               $(foreach s,1 2,large:turn_first_cmd:$(s) small:turn_first_cmd:$(s)) large:turn_first_cmd:3
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
+# Data-bus gaps and answer times under the scheduler's limits
+TB_BUS     := $(foreach t,bus_read_write bus_aged_reads bus_drain_tiny bus_refab bus_merge bus_lone_write \
+                bus_hit_stream, \
+                large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
+TB_TESTS   += $(TB_BUS)
+
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.
 TB_KNOWN_FAIL := small:alert_refresh_owed:1 small:alert_refresh_owed:2
+# A bank kept open by row hits postpones its refreshes to REF_POSTPONE, and
+# once the urgent one closes it the rest follow back to back while its reads
+# wait (545 cycles without a column command on the small build, bound 113)
+TB_KNOWN_FAIL += $(foreach s,1 2,large:bus_hit_stream:$(s) small:bus_hit_stream:$(s))
+# The same refresh backlog in the scrub phase of bus_lone_write, whose read
+# stream alone keeps its bank open (119 to 201 cycles)
+TB_KNOWN_FAIL += $(foreach s,1 2,large:bus_lone_write:$(s) small:bus_lone_write:$(s))
+# Partial writes on one bank (large, seed 2): two rows are opened and closed
+# unused ahead of a refresh, a 120-cycle gap against the bound of 113
+TB_KNOWN_FAIL += large:bus_merge:2
 
 TB_BUILDS  := $(sort $(foreach t,$(TB_TESTS),$(or $(TB_BIN_$(word 1,$(subst :, ,$(t)))),$(word 1,$(subst :, ,$(t))))))
 TB_RESULTS := $(foreach t,$(TB_TESTS),$(TB_BUILD)/run/$(subst :,.,$(t)).result)

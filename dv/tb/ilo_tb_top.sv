@@ -413,6 +413,7 @@ module ilo_tb_top
   `include "ilo_tests_fatal.sv"
   `include "ilo_tests_refresh.sv"
   `include "ilo_tests_sched.sv"
+  `include "ilo_tests_bus.sv"
 
   // Caught link errors on top of any test (+LINK_RATE=<rate per read>), and
   // the error-log counts of alerts and link retries once the test body ends
