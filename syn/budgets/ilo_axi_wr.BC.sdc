@@ -646,7 +646,7 @@ ilo_budget input -min 100 {w_i[574]}
 ilo_budget input -min 100 {w_i[575]}
 ilo_budget input -min 100 {w_i[576]}
 ilo_budget input -min 100 {w_valid_i}
-ilo_budget input -min 50 {wr_line_ready_i}
+ilo_budget input -min 45 {wr_line_ready_i}
 ilo_budget output -min -50 {aw_ready_o}
 ilo_budget output -min -50 {b_o[0]}
 ilo_budget output -min -50 {b_o[1]}
@@ -660,10 +660,10 @@ ilo_budget output -min -50 {b_valid_o}
 ilo_budget output -min -20 {idle_o}
 ilo_budget output -min -50 {w_ready_o}
 ilo_budget output -min -20 {wr_line_addr_o[0]}
-ilo_budget output -min -15 {wr_line_addr_o[1]}
+ilo_budget output -min -20 {wr_line_addr_o[1]}
 ilo_budget output -min -30 {wr_line_addr_o[2]}
 ilo_budget output -min -30 {wr_line_addr_o[3]}
-ilo_budget output -min -30 {wr_line_addr_o[4]}
+ilo_budget output -min -35 {wr_line_addr_o[4]}
 ilo_budget output -min -35 {wr_line_addr_o[5]}
 ilo_budget output -min -20 {wr_line_addr_o[6]}
 ilo_budget output -min -20 {wr_line_addr_o[7]}
@@ -672,7 +672,7 @@ ilo_budget output -min -25 {wr_line_addr_o[9]}
 ilo_budget output -min -30 {wr_line_addr_o[10]}
 ilo_budget output -min -25 {wr_line_addr_o[11]}
 ilo_budget output -min -25 {wr_line_addr_o[12]}
-ilo_budget output -min -25 {wr_line_addr_o[13]}
+ilo_budget output -min -30 {wr_line_addr_o[13]}
 ilo_budget output -min -25 {wr_line_addr_o[14]}
 ilo_budget output -min -25 {wr_line_addr_o[15]}
 ilo_budget output -min -25 {wr_line_addr_o[16]}
