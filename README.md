@@ -113,7 +113,7 @@ Figures from `make test` on the large build with the test timing set
 |---|---|---|---|
 | streaming reads across bank groups, data-bus utilization | 99.7 % | at least 90 % | `perf_stream` |
 | streaming reads with a marked dead pin, data-bus utilization | 99.8 % | at least 90 % | `dead_pin_stream` (large) |
-| 2:1 random 64-byte reads and writes, data-bus utilization, worse PC | 88.8 % | at least 70 % | `perf_mixed` |
+| 2:1 random 64-byte reads and writes, data-bus utilization, worse PC | 89.5 % | at least 70 % | `perf_mixed` |
 | idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
 | idle read latency, worst of 8 reads on banks without a refresh | 24 cycles | at most 26 | `perf_latency` |
 | idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 81 cycles, 20 after the refresh ended | none | `perf_latency` |
@@ -242,6 +242,23 @@ are listed in `TB_KNOWN_FAIL` of `dv/tests.mk`. They run in `make test` and
 report `KNOWN` without failing it.
 
 Failing tests:
+
+- `bus_hit_stream` (both builds, seeds 1 and 2): reads of one row of one
+  bank keep it open on row hits, so its per-bank refreshes are postponed up
+  to `REF_POSTPONE`. Once the urgent one closes the bank, the refresh
+  manager keeps the activate blocked until the whole debt is paid, and the
+  refreshes follow back to back while the reads wait: 545 cycles without a
+  column command on the small build, seed 1 (REFPB to bank 1 about every 66
+  cycles), 566 on the large build, against a bound of one refresh's wait
+  (113). Only the urgent refresh needs the bank.
+- `bus_lone_write` (both builds, seeds 1 and 2): the same refresh backlog in
+  its scrub phase, where the read stream alone keeps its bank open (119 to
+  201 cycles against 113). Its lone writes and scrub reads are served within
+  their bounds.
+- `bus_merge` (large build, seed 2): before a refresh the write row and the
+  read row are each opened and closed without a column command (RD at 1699,
+  ACT at 1707 and 1727, PRE at 1721 and 1741, REFPB at 1749), so the bus
+  waits 120 cycles against a bound of 113 for one row change.
 
 - `alert_refresh_owed` (small build, seeds 1 and 2): the case of design
   review finding 10, where the stack refreshes the bank of the oldest owed
@@ -375,6 +392,17 @@ Targets and features:
   combinationally. It was not timed on its own.
 - `retry-rank` took 696 s against the 1,200 s limit of `make formal` with
   other work on the machine, the closest of the proofs to its limit.
+- `turn_first_cmd` bounds a run without a column command by
+  `max(t_rtw, t_wtr_l) + t_rc + t_rcd + t_rfc_pb` (97 cycles). The bus
+  tests derive the worst legal run more closely, with the close of the last
+  row and a row opened just before a refresh falls due (113 cycles), so a
+  legal run of `turn_first_cmd` could fail its bound. Its five runs give 21
+  to 59 cycles.
+- A drain or read turn that cannot issue its first command ends at the
+  start limit (Scheduler document, Read and write modes), but a read turn
+  blocked by a pending REFAB still has to wait for that refresh. In
+  `bus_refab` the longest gaps are 171 to 187 cycles against a bound of
+  189, and a read waited up to 833 cycles (bound 1,718).
 - `timing_program` requires a command pair at exactly its programmed
   spacing for eight timing rules only (test plan, `timing_program`). For
   the others the stack model catches a spacing shorter than programmed, but
