@@ -182,31 +182,31 @@ Results of make synth
 ---------------------
 
 The present RTL was synthesized by one ``make synth`` run from a clean
-build folder, with a top-level regression, unit tests and two unit layouts
-beside it. Since the run before, only entries of the current mode's class
-use their age to claim a bank in the scheduler's queues (Scheduler, Row
-hits and age). The Before column gives that run, with a CI run and unit
-layouts beside it, on the RTL before this change.
+build folder, with a CI run and unit layouts beside it. Since the run
+before, only entries of the current mode's class use their age to claim a
+bank in the scheduler's queues, and a drain or read turn that has issued
+nothing ends at the start limit (Scheduler, Read and write modes). The
+Before column gives that run, with a CI run and unit layouts beside it, on
+the RTL before these changes.
 
 =========================== ========== =========== ==========
 Step                        Run time   Peak memory Run time
                                                    before
 =========================== ========== =========== ==========
-channel read                0:16       0.61 GiB    0:50
-channel synthesis           23:09      1.70 GiB    1:27:44
+channel read                0:32       0.61 GiB    0:50
+channel synthesis           32:46      1.70 GiB    1:27:44
 top read                    0:03       0.36 GiB    0:09
-top synthesis               0:12       0.18 GiB    0:44
+top synthesis               0:14       0.18 GiB    0:44
 join (read and netlists)    0:00       0.03 GiB    0:01
-netlist to database         0:34       2.54 GiB    1:28
-timing (``sta.tcl``)        2:50       4.16 GiB    6:24
+netlist to database         0:35       2.55 GiB    1:28
+timing (``sta.tcl``)        3:01       4.17 GiB    6:24
 =========================== ========== =========== ==========
 
-The channel's mapping took a quarter of the time of the run before, on a
-machine with far less beside it. It gives 1,006,628 cells and 139,293.0
-um2 of cell and macro area, with 497,158 cells and 68,839.7 um2 per
-channel by the Yosys report (before 1,008,506 cells, 498,097 per channel),
-and the same 90 macros. The read queue has 150,666 cells and the write
-queue 62,832.
+The channel's mapping took well under half the time of the run before, on a
+machine with less beside it. It gives 1,008,564 cells and 139,480.0 um2 of
+cell and macro area, with 498,126 cells and 68,933.2 um2 per channel by the
+Yosys report (before 1,008,506 cells, 498,097 per channel), and the same 90
+macros. The read queue has 151,607 cells and the write queue 63,732.
 
 =============================== ========== ==========
 Timing at the slow corner       This run   Before
@@ -214,7 +214,7 @@ Timing at the slow corner       This run   Before
 worst setup slack               +92.0 ps   +92.0 ps
 TNS                             0.0 ps     0.0 ps
 failing endpoints               0          0
-worst register-to-register      +178.7 ps  +126.0 ps
+worst register-to-register      +205.9 ps  +126.0 ps
 worst hold slack (ideal clock)  +45.6 ps   +45.6 ps
 =============================== ========== ==========
 
@@ -224,29 +224,30 @@ the register block (+92.0 ps). The worst register-to-register path is the
 sequencer's grant. It starts at the slot registers of ``u_cmd_issue`` and
 runs through ``u_bank_state``, ``u_timing``, the replay request of
 ``u_retry`` and the grant of ``u_cmd_issue`` into the step register of
-``u_phy_seq`` (58 levels, +178.7 ps). None of these units changed, so the
-52.7 ps it gained over the run before come from the mapping alone. The
+``u_phy_seq`` (58 levels, +205.9 ps). None of these units changed, so the
+79.9 ps it gained over the run before come from the mapping alone. The
 worst path ending in each unit with registers, channel 0 and the top:
 
 =============================== ========= ====================================================
 Unit                            Slack ps  Route
 =============================== ========= ====================================================
-``u_phy_seq``                   +178.7    issue, bank state, timing, retry, issue, sequencer
+``u_phy_seq``                   +205.9    issue, bank state, timing, retry, issue, sequencer
 ``u_dead_pin``                  +247.9    APB port, error log, registers, error log, dead pin
-``u_cmd_issue``                 +267.4    issue, sched, rdq, sched, issue
-``u_retry``                     +351.4    issue, bank state, timing, retry, issue, retry
-``u_refresh``                   +401.8    issue, bank state, timing, retry, issue, refresh
-``u_sched.u_rdq``               +640.5    issue, sched, rdq, sched, issue, sched, rdq
-``u_sched.u_wrq``               +640.7    issue, sched, rdq, sched, issue, sched, wrq
+``u_cmd_issue``                 +276.6    issue, sched, rdq, sched, issue
+``u_retry``                     +332.2    issue, bank state, timing, retry, issue, retry
+``u_refresh``                   +340.3    issue, sched, rdq, sched, issue, refresh
+``u_sched.u_mode``              +539.6    issue, sched, rdq, sched, issue, sched, mode
+``u_sched``                     +610.1    issue, sched, rdq, sched, rdq, sched
+``u_sched.u_wrq``               +611.3    issue, sched, rdq, sched, issue, sched, wrq
 ``u_wr_data``                   +641.7    dead pin, read return, write data
-``u_sched``                     +667.0    issue, sched, rdq, sched, issue, sched
-``u_retry.u_window``            +701.8    regs, retry, window
+``u_sched.u_rdq``               +648.7    issue, sched, rdq, sched, issue, sched, rdq
+``u_retry.u_window``            +685.9    regs, retry, window
 ``u_rd_return``                 +926.8    within the unit
 ``u_axi_rd.u_rob``              +965.0    dead pin, read return, ROB
 ``u_axi_wr``                    +985.7    port, write front end
-``u_bank_state``                +1,463.8  issue, bank state
-``u_timing``                    +1,686.3  issue, timing
-``u_enq``                       +1,940.5  retry, write front end, enqueue
+``u_bank_state``                +1,469.6  issue, bank state
+``u_timing``                    +1,715.1  issue, timing
+``u_enq``                       +1,929.3  retry, write front end, enqueue
 =============================== ========= ====================================================
 
 The dead-pin detector's path is the DEAD_PIN write, which reaches the
