@@ -95,12 +95,12 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-`make synth` and up to three unit layouts sharing the machine, took 63.4
-minutes: the test builds with coverage counters, the 378 top-level runs
-(376 pass, 2 known), lint, elab, formal (17 proofs pass, none known), the
+`make synth` and up to three unit layouts sharing the machine, took 30.7
+minutes: the test builds with coverage counters, the 411 top-level runs
+(400 pass, 11 known), lint, elab, formal (17 proofs pass, none known), the
 coverage unit builds and `make test-ram-macro` in one parallel make run,
-then 11 minutes of `make mutants` (28 killed or proved equivalent, 2
-waived). The longest proof, `retry-rank`, took 541 s.
+then 6 minutes of `make mutants` (28 killed or proved equivalent, 2
+waived). The longest proof, `retry-rank`, took 248 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -143,9 +143,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (569 of 574) | at least 90 % |
-| branches (Verilator branch points) | 98.9 % (796 of 805) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 126 of 126 hit | all |
+| lines (Verilator line points) | 99.1 % (571 of 576) | at least 90 % |
+| branches (Verilator branch points) | 98.8 % (805 of 815) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 135 of 135 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
@@ -390,8 +390,9 @@ Targets and features:
 - The refresh hold for an idle read starts in the AR handshake cycle, so
   `ar_valid` reaches the hold through the front end's `ar_ready`
   combinationally. It was not timed on its own.
-- `retry-rank` took 696 s against the 1,200 s limit of `make formal` with
-  other work on the machine, the closest of the proofs to its limit.
+- `retry-rank` is the closest of the proofs to the 1,200 s limit of
+  `make formal`: 248 s in the CI run above, and 696 s once with more work
+  on the machine.
 - `turn_first_cmd` bounds a run without a column command by
   `max(t_rtw, t_wtr_l) + t_rc + t_rcd + t_rfc_pb` (97 cycles). The bus
   tests derive the worst legal run more closely, with the close of the last
