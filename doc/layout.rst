@@ -353,12 +353,14 @@ Results
 The results are the committed records in ``syn/pnr_records``. Each was
 written by ``make pnr-<unit>`` against the committed budgets of the present
 RTL (Budgets), from one clone of the repository on the 8-core machine with
-24 GB. The units up to ``ilo_axi_wr`` in size ran with two flow threads
-each, up to three at a time, beside a CI run, ``make synth`` and top-level
-regressions. The write data path ran alone with
-eight threads, 52 minutes from RTL to its record. The retry engine also ran
-alone and was stopped in detailed routing, and the scheduler was stopped
-after global routing (both below). The read return path and the AXI read path were not laid out again on the present RTL for lack of time, so their records in ``syn/pnr_records`` are of the RTL and budgets before, and stale.
+24 GB. Every unit's budgets but those of ``ilo_scrub`` were written again
+for the present RTL, because its scheduler changes moved the split of every
+path through the scheduler, so every record but that of ``ilo_scrub`` was
+made again or is stale. The units up to ``ilo_axi_wr`` in size ran with two
+flow threads each, up to three at a time, beside a CI run, ``make synth``
+and ``make netlist-check``. The scheduler ran with four threads beside two
+of them, the AXI read path with four threads beside the end of the
+scheduler's run, and the write data path alone with eight threads.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -370,75 +372,83 @@ and tap cells.
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC Result
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
-``ilo_wr_data``    136,247   -45.1    +115.7   +44.2   +7.7    +1,314.0 +1,161.7 -404.4 172.9 0   fail
-``ilo_bank_state`` 27,821    -2.9     +97.8    +43.4   +16.6   +1,765.0 +1,711.9 45.1   62.5  0   fail
-``ilo_axi_wr``     24,160    -34.8    +8.0     +83.9   +19.0   +1,702.8 +1,036.8 366.0  533.7 0   fail
-``ilo_regs``       16,924    +0.5     +82.8    +34.8   +16.8   +1,627.3 +1,236.4 213.3  241.4 0   pass
-``ilo_cmd_issue``  9,897     -48.1    +7.6     +42.4   +13.8   +1,679.3 +1,555.7 90.0   137.1 0   fail
-``ilo_timing``     9,836     -103.9   -48.7    +33.0   -0.5    +1,832.5 +1,763.4 63.7   73.4  0   fail
-``ilo_refresh``    7,011     -6.9     +37.1    +12.6   +0.6    +1,674.3 +1,526.7 111.8  179.0 0   fail
-``ilo_phy_seq``    4,086     +19.6    +109.3   +35.6   +13.1   +1,851.6 +1,717.4 92.7   155.6 0   pass
+``ilo_sched``      77,637    -464.4   -89.6    +29.7   -4.4    +1,463.2 +954.2   308.7  540.7 0   fail
+``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0   stale
+``ilo_axi_rd``     51,467    -79.8    -16.3    +55.0   +15.5   +1,342.9 +822.0   180.7  425.5 0   fail
+``ilo_wr_data``    136,247   -45.1    +115.7   +44.2   +7.7    +1,314.0 +1,161.7 -404.4 172.9 0   stale
+``ilo_bank_state`` 27,921    -4.6     +105.8   +55.6   +19.4   +1,765.0 +1,705.5 49.3   67.5  0   fail
+``ilo_axi_wr``     24,051    -43.6    -2.0     +84.4   +15.1   +1,702.8 +1,019.1 395.5  526.9 0   fail
+``ilo_regs``       16,916    +5.8     +81.3    +40.2   +13.1   +1,627.3 +1,342.3 259.9  271.1 0   pass
+``ilo_cmd_issue``  9,903     -53.6    +4.6     +12.1   +11.6   +1,679.3 +1,553.5 86.1   141.4 0   fail
+``ilo_timing``     9,822     -101.0   -50.7    +37.3   +0.8    +1,832.5 +1,748.9 60.7   69.7  0   fail
+``ilo_refresh``    7,037     +7.3     +51.9    +21.8   +6.2    +1,674.3 +1,528.9 116.2  187.9 0   pass
+``ilo_phy_seq``    4,122     +24.6    +107.9   +33.1   +14.1   +1,851.6 +1,735.4 94.3   160.3 0   pass
 ``ilo_scrub``      2,007     +13.8    +106.9   +56.6   +12.1   +1,742.7 +1,669.5 62.2   132.7 0   pass
-``ilo_enq``        1,754     +5.2     +81.6    +12.7   +6.1    +2,122.6 +2,083.8 38.8   38.8  0   pass
-``ilo_dead_pin``   845       +9.5     +89.2    +43.7   +24.0   +1,806.0 +1,694.9 29.2   111.1 0   pass
+``ilo_enq``        1,793     +7.8     +82.4    +12.7   +6.1    +2,122.6 +2,081.7 40.9   40.9  0   pass
+``ilo_dead_pin``   867       -22.5    +89.0    +46.4   +24.5   +1,806.0 +1,707.1 59.9   112.5 0   fail
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
-Every net of these units is routed and the router left no DRC violation.
-``ilo_regs``, ``ilo_phy_seq``, ``ilo_scrub``, ``ilo_enq`` and ``ilo_dead_pin``
-meet setup and hold at both corners, so their share of every block path
-fits after routing and the clock tree. ``make pnr`` does not pass. The
-units that fail miss setup at WC, most of them on a path that runs from one
-of their inputs straight to one of their outputs, between two other units:
+Every net of the units with a current record is routed and the router left
+no DRC violation. ``ilo_regs``, ``ilo_refresh``, ``ilo_phy_seq``,
+``ilo_scrub`` and ``ilo_enq`` meet setup and hold at both corners, so their
+share of every block path fits after routing and the clock tree.
+``make pnr`` does not pass. The units that fail miss setup at WC, most of
+them on a path that runs from one of their inputs straight to one of their
+outputs, between two other units:
 
-- ``ilo_timing`` by 103.9 ps on ``bank_col_legal_i`` to ``rd_legal_o``, the
-  per-bank column legality from the bank state through the timing unit to
-  the scheduler. Its budgets leave 0 ps for it (input 800 ps, output
-  1,600 ps), against about 100 ps of buffers and gates. It also misses hold
-  by 0.5 ps at BC on ``bank_settled_i`` to ``refab_legal_o``.
-- ``ilo_cmd_issue`` by 48.1 ps on ``col_pick_i`` to ``col_now_o``.
-- ``ilo_axi_wr`` by 34.8 ps on ``fatal_i`` to ``wr_line_valid_o``.
-- ``ilo_refresh`` by 6.9 ps on ``hold_i`` to ``ref_pre_valid_o``. The hold
-  comes from the AR handshake of an idle read (the bank state and issue
-  document, Refresh), which arrives 1,335 ps into the cycle.
-- ``ilo_bank_state`` by 2.9 ps on the flop of ``bank_open_o`` to its port,
+- ``ilo_sched`` by 464.4 ps on ``enq_i`` to a write-queue entry flop, and
+  by 89.6 ps setup and 4.4 ps hold at BC. The reduced scheduler's budgets
+  go by port name, the tightest bit of each port in the full scheduler, and
+  the latest ``enq_i`` bit crosses 2,120 ps into the cycle, which leaves no
+  time for the bits that go on into the queues. This is its first record
+  that routed to the end (0 DRC).
+- ``ilo_timing`` by 101.0 ps on ``bank_pre_legal_i`` to ``pre_legal_o``,
+  the per-bank legality from the bank state through the timing unit to the
+  scheduler, and by 50.7 ps at BC. Its budgets leave almost nothing for the
+  buffers and gates of the pass-through.
+- ``ilo_cmd_issue`` by 53.6 ps on ``rty_col_i`` to ``col_now_o``.
+- ``ilo_axi_wr`` by 43.6 ps on ``fatal_i`` to ``wr_line_valid_o``, and by
+  2.0 ps at BC.
+- ``ilo_axi_rd`` by 79.8 ps on ``fatal_i`` to ``rd_line_valid_o``, and by
+  16.3 ps at BC, the twin of the AXI write path's miss.
+- ``ilo_dead_pin`` by 22.5 ps on ``obs_i`` to ``mark_next_o``.
+- ``ilo_bank_state`` by 4.6 ps on the flop of ``bank_open_o`` to its port,
   whose receivers pass the path on, so its share is the 100 ps floor.
-- ``ilo_wr_data`` by 45.1 ps on ``merge_data_i`` to a flop of its own
-  (``pending_one_q``). That input comes from the decoder of the read
-  return path 1,865 ps into the cycle, and the routes inside the unit cost
-  more than its share of the path, although the median of its 50 worst
-  flop-to-flop endpoints got faster.
-- ``ilo_retry`` has no record. With the machine to itself and eight
-  threads it had -217.6 ps worst setup slack at WC after global routing
-  (TNS -4.3 ns, -201.6 ps after the clock tree). Its router ended its first
-  iteration with 13,357 violations and still had 10,124 halfway through its
-  second, at a peak of 16.8 GB after 25 minutes, and we stopped it to leave
-  time for the other large units.
-The pass-through paths cross several units in one cycle. The path through the bank
-state and timing unit, for example, starts at the slot registers of the
-issue stage and runs through ``ilo_bank_state``, ``ilo_timing``,
-``ilo_retry`` and ``ilo_cmd_issue`` into ``ilo_phy_seq``, with 303 ps of
-slack in the small build before placement. A unit gets a slice for a
-pass-through port only where the neighbour on that side does not pass the
-path on itself, so on such a chain the units in the middle keep only their
-part in proportion to their delay. A split that gives every unit on a path
-a fixed part needs the route of each port's path, which the budget script
-does not trace. The contract was tried in three steps (Budgets). With a
-floor of only the guard, ``ilo_dead_pin`` missed setup by 17.5 ps and
-``ilo_enq`` stopped at the resizer's buffer limit. With the 100 ps floor
-and a slice for ``ilo_enq`` alone, ``ilo_axi_wr`` missed by 107.8 ps. With a
-slice also for two ports of ``ilo_axi_wr``, ``ilo_scrub`` missed by 13.9 ps
-and ``ilo_timing`` by 100.8 ps. The records above have the slice for every
-pass-through port, found from the cones.
+- ``ilo_retry``, ``ilo_rd_return`` and ``ilo_wr_data`` were not laid out on
+  the present budgets, for lack of time, so the retry engine has no record
+  and the other two have stale records of the RTL and budgets before. The
+  retry engine's last run had the machine to itself and eight threads and
+  had -217.6 ps worst setup slack at WC after global routing. Its router
+  still had 10,124 violations halfway through its second iteration, at a
+  peak of 16.8 GB after 25 minutes, when it was stopped.
 
-The scheduler is laid out at reduced sizes with budgets by port name, each
-the tightest over the bits of that port in the full scheduler. With the
-split, the latest input crossing of ``slots_i`` (1,145 ps) and the earliest
-output crossing of ``col_pick_o`` (780 ps) come from different bits, which
-leaves 475 ps for the stage-two pick of about 1,300 ps. Before the split
-the input budget was the arrival alone (300 ps). Its run was stopped after
-global routing at -542.0 ps worst setup slack at WC (TNS -974.0 ns after the
-clock tree), so it has no record of the present RTL, and the record in
-``syn/pnr_records`` is of the RTL and budgets before, and stale.
+Against the budgets of the RTL before the scheduler changes, the same
+units gave ``ilo_timing`` -103.9 ps, ``ilo_cmd_issue`` -48.1 ps,
+``ilo_axi_wr`` -34.8 ps and ``ilo_bank_state`` -2.9 ps on the same paths,
+and ``ilo_refresh`` failed by 6.9 ps while ``ilo_dead_pin`` passed with
++9.5 ps, so those two changed sides with their budgets.
+
+The pass-through paths cross several units in one cycle. The path through
+the bank state and timing unit, for example, starts at the slot registers
+of the issue stage and runs through ``ilo_bank_state``, ``ilo_timing``,
+``ilo_retry`` and ``ilo_cmd_issue`` into ``ilo_phy_seq``. A unit gets a
+slice for a pass-through port only where the neighbour on that side does
+not pass the path on itself, so on such a chain the units in the middle
+keep only their part in proportion to their delay. A split that gives every
+unit on a path a fixed part needs the route of each port's path, which the
+budget script does not trace. The contract was tried in three steps
+(Budgets). With a floor of only the guard, ``ilo_dead_pin`` missed setup by
+17.5 ps and ``ilo_enq`` stopped at the resizer's buffer limit. With the
+100 ps floor and a slice for ``ilo_enq`` alone, ``ilo_axi_wr`` missed by
+107.8 ps. With a slice also for two ports of ``ilo_axi_wr``, ``ilo_scrub``
+missed by 13.9 ps and ``ilo_timing`` by 100.8 ps. The records above have
+the slice for every pass-through port, found from the cones.
+
+Because the budgets come from a proportional split of the whole small
+build's paths, an RTL change in one unit moves the budgets of every unit on
+a path through it. The scheduler changes here broke the committed contract
+of 14 of the 15 units by a few ps to about 140 ps, although none of those
+units changed, so all their records went stale.
 
 Earlier runs on older RTL, beside other work, were stopped by the
 out-of-memory killer or by hand in detailed routing (the retry engine's
@@ -452,12 +462,11 @@ Wire loss
 The large build is not placed, so we take the loss that layout costs a path
 from the units of the small build. The figures above are for each unit's own
 worst flop-to-flop paths, which are not the cross-unit paths that limit the
-large build. On the present RTL the units lose a median of 29 to 366 ps on
-those endpoints between placement and routing (``ilo_dead_pin`` and
-``ilo_axi_wr``), and the write data path's got faster (Results). Earlier
-runs on older RTL gave a median loss of 770 ps for the retry engine and
-354 ps for the scheduler after global routing, and 388 ps for the scheduler
-after detailed routing.
+large build. On the present RTL the units lose a median of 41 to 396 ps on
+those endpoints between placement and routing (``ilo_enq`` and
+``ilo_axi_wr``), and the scheduler 309 ps (Results). Earlier runs on older
+RTL gave a median loss of 770 ps for the retry engine after global
+routing.
 
 We have not found out why the large units lose so much more. In an earlier
 run of these units, the clock reached the flop that the port delays count

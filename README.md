@@ -178,38 +178,42 @@ neighbour. `make pnr-budget-check` fails when a port bit is tighter than
 its committed budget, or when a driver's output budget plus its receiver's
 input budget is below 2,400 ps, or their hold budgets add up to more than
 zero, on any net between units. The committed budgets are those of the
-present RTL and pass the check on all 4,617 nets (least margin 50 ps at
-WC). The records of the present RTL and budgets (`make pnr-<unit>`):
+present RTL and pass the check on all 4,662 nets (least margin 35 ps at
+WC). The records (`make pnr-<unit>`), of the present RTL and budgets unless
+marked stale:
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | result |
 |---|---|---|---|---|---|
-| `ilo_wr_data` | 136,247 | -45.1 / +115.7 | +44.2 / +7.7 | 0 | fail |
-| `ilo_bank_state` | 27,821 | -2.9 / +97.8 | +43.4 / +16.6 | 0 | fail |
-| `ilo_axi_wr` | 24,160 | -34.8 / +8.0 | +83.9 / +19.0 | 0 | fail |
-| `ilo_regs` | 16,924 | +0.5 / +82.8 | +34.8 / +16.8 | 0 | pass |
-| `ilo_cmd_issue` | 9,897 | -48.1 / +7.6 | +42.4 / +13.8 | 0 | fail |
-| `ilo_timing` | 9,836 | -103.9 / -48.7 | +33.0 / -0.5 | 0 | fail |
-| `ilo_refresh` | 7,011 | -6.9 / +37.1 | +12.6 / +0.6 | 0 | fail |
-| `ilo_phy_seq` | 4,086 | +19.6 / +109.3 | +35.6 / +13.1 | 0 | pass |
+| `ilo_sched` | 77,637 | -464.4 / -89.6 | +29.7 / -4.4 | 0 | fail |
+| `ilo_rd_return` | 95,705 | +566.8 / +668.8 | +45.2 / +13.8 | 0 | stale |
+| `ilo_axi_rd` | 51,467 | -79.8 / -16.3 | +55.0 / +15.5 | 0 | fail |
+| `ilo_wr_data` | 136,247 | -45.1 / +115.7 | +44.2 / +7.7 | 0 | stale |
+| `ilo_bank_state` | 27,921 | -4.6 / +105.8 | +55.6 / +19.4 | 0 | fail |
+| `ilo_axi_wr` | 24,051 | -43.6 / -2.0 | +84.4 / +15.1 | 0 | fail |
+| `ilo_regs` | 16,916 | +5.8 / +81.3 | +40.2 / +13.1 | 0 | pass |
+| `ilo_cmd_issue` | 9,903 | -53.6 / +4.6 | +12.1 / +11.6 | 0 | fail |
+| `ilo_timing` | 9,822 | -101.0 / -50.7 | +37.3 / +0.8 | 0 | fail |
+| `ilo_refresh` | 7,037 | +7.3 / +51.9 | +21.8 / +6.2 | 0 | pass |
+| `ilo_phy_seq` | 4,122 | +24.6 / +107.9 | +33.1 / +14.1 | 0 | pass |
 | `ilo_scrub` | 2,007 | +13.8 / +106.9 | +56.6 / +12.1 | 0 | pass |
-| `ilo_enq` | 1,754 | +5.2 / +81.6 | +12.7 / +6.1 | 0 | pass |
-| `ilo_dead_pin` | 845 | +9.5 / +89.2 | +43.7 / +24.0 | 0 | pass |
+| `ilo_enq` | 1,793 | +7.8 / +82.4 | +12.7 / +6.1 | 0 | pass |
+| `ilo_dead_pin` | 867 | -22.5 / +89.0 | +46.4 / +24.5 | 0 | fail |
 
 `make pnr` does not pass. A passing record shows that the unit's share of
 every block path fits after routing and the clock tree at both corners.
-The failing units miss setup at WC: `ilo_timing` by 103.9 ps
-(per-bank column legality from the bank state through the unit to the
-scheduler), `ilo_cmd_issue` by 48.1 ps (`col_pick_i` to `col_now_o`),
-`ilo_wr_data` by 45.1 ps (`merge_data_i` from the read return path to
-a flop), `ilo_axi_wr` by 34.8 ps (`fatal_i` to `wr_line_valid_o`),
-`ilo_refresh` by 6.9 ps (the idle-read hold to its precharge request) and
-`ilo_bank_state` by 2.9 ps (`bank_open_o`). `ilo_retry` ran alone
-for the first time and had -217.6 ps after global routing, and its router
-still had 10,124 violations in its second iteration at 16.8 GB when it was
-stopped for time, so it has no record. The scheduler's run was stopped
-after global routing at -542.0 ps. `ilo_rd_return` and `ilo_axi_rd` were
-not laid out again on the present RTL, for lack of time, and their records
-are stale. Known issues below give the causes.
+The failing units miss setup at WC: `ilo_sched` by 464.4 ps (`enq_i` into
+a write-queue entry, under budgets by port name), `ilo_timing` by 101.0 ps
+(per-bank precharge legality from the bank state through the unit to the
+scheduler), `ilo_axi_rd` by 79.8 ps (`fatal_i` to `rd_line_valid_o`),
+`ilo_cmd_issue` by 53.6 ps (`rty_col_i` to `col_now_o`), `ilo_axi_wr` by
+43.6 ps (`fatal_i` to `wr_line_valid_o`), `ilo_dead_pin` by 22.5 ps
+(`obs_i` to `mark_next_o`) and `ilo_bank_state` by 4.6 ps (`bank_open_o`).
+The scheduler changes moved the budgets of every unit on a path through
+the scheduler, so the records of 14 of the 15 units were made again or are
+stale. `ilo_retry` (no record; -217.6 ps after global routing in its last
+run, stopped in detailed routing at 16.8 GB) and `ilo_rd_return` (stale)
+were not laid out on the present budgets, for lack of time. Known issues
+below give the causes.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
@@ -225,7 +229,8 @@ netlist run hang.
 ## Release
 
 No release is made. On the present RTL every top-level run passes except
-the two listed runs of `alert_refresh_owed`, `make synth` meets 400 MHz
+the eleven runs of `TB_KNOWN_FAIL` (two of `alert_refresh_owed` and nine of
+the bus tests, Known issues), `make synth` meets 400 MHz
 before placement and both netlist checks pass, but `make pnr` does not
 pass (Known issues), and release 1.0 needs every unit laid out clean
 against the committed budgets. `make model` was last run on the RTL before
@@ -284,27 +289,28 @@ Failing tests:
 Targets and features:
 
 - `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the
-  fifteen units fail or have no record of the present RTL: `ilo_timing`
-  (-103.9 ps setup at WC), `ilo_cmd_issue` (-48.1 ps), `ilo_wr_data`
-  (-45.1 ps), `ilo_axi_wr` (-34.8 ps), `ilo_refresh` (-6.9 ps) and
-  `ilo_bank_state` (-2.9 ps) fail, `ilo_retry` and `ilo_sched` were
-  stopped before their records (-217.6 ps and -542.0 ps after global
-  routing), and `ilo_rd_return` and `ilo_axi_rd` were not laid out again,
-  so their records are stale. Two attempts at the split were made
-  (`doc/layout.rst`, Budgets and Results), and these are their best
-  figures. Most of these misses are on a path that runs straight through
-  the unit between two other units. On a path that passes through several
-  units in a row (from the issue stage's slot registers through the bank
-  state, the timing unit, the retry engine and the issue stage into the
-  sequencer, 303 ps of slack before placement) the middle units keep only
-  their share in proportion to their delay, which does not cover their
-  port buffers and the guard at both ports. A split that gives every unit
-  on such a path a fixed part would need each port's path traced, which
-  `syn/pnr_budget.tcl` does not do, or the RTL would need a register at
-  one of those unit edges. The reduced scheduler's budgets go by port
-  name, the tightest bit of each port, and with the split they leave
-  475 ps for its 1,300 ps stage-two pick, so its run was stopped after
-  global routing.
+  fifteen units fail or have no current record: `ilo_sched` (-464.4 ps
+  setup at WC), `ilo_timing` (-101.0 ps), `ilo_axi_rd` (-79.8 ps),
+  `ilo_cmd_issue` (-53.6 ps), `ilo_axi_wr` (-43.6 ps), `ilo_dead_pin`
+  (-22.5 ps) and `ilo_bank_state` (-4.6 ps) fail, `ilo_retry` has no record
+  (-217.6 ps after global routing in its last run, whose router was stopped
+  in detailed routing), and `ilo_rd_return` and `ilo_wr_data` have stale
+  records. Two attempts at the split were made (`doc/layout.rst`, Budgets
+  and Results), and these are their best figures. Most of these misses are
+  on a path that runs straight through the unit between two other units.
+  On a path that passes through several units in a row (from the issue
+  stage's slot registers through the bank state, the timing unit, the
+  retry engine and the issue stage into the sequencer) the middle units
+  keep only their share in proportion to their delay, which does not cover
+  their port buffers and the guard at both ports. A split that gives every
+  unit on such a path a fixed part would need each port's path traced,
+  which `syn/pnr_budget.tcl` does not do, or the RTL would need a register
+  at one of those unit edges. The reduced scheduler's budgets go by port
+  name, the tightest bit of each port, which leaves no time inside it for
+  the `enq_i` bits that go on into the queues. Because the budgets come
+  from a proportional split over the whole small build, any RTL change
+  moves the budgets of every unit on a path through the changed unit, so
+  most records go stale with it.
 - The `dead_pin_cfg` set and clear come from the APB access phase without
   a register, from `ilo_errlog` in the register block to the flops of
   `ilo_dead_pin`, so that a written mark decides a run that completes in
