@@ -375,7 +375,7 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ``ilo_sched``      77,637    -464.4   -89.6    +29.7   -4.4    +1,463.2 +954.2   308.7  540.7 0   fail
 ``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0   stale
 ``ilo_axi_rd``     51,467    -79.8    -16.3    +55.0   +15.5   +1,342.9 +822.0   180.7  425.5 0   fail
-``ilo_wr_data``    136,247   -45.1    +115.7   +44.2   +7.7    +1,314.0 +1,161.7 -404.4 172.9 0   stale
+``ilo_wr_data``    138,796   +31.8    +117.1   +37.4   +9.4    +1,314.0 +1,051.9 -363.3 262.1 0   pass
 ``ilo_bank_state`` 27,921    -4.6     +105.8   +55.6   +19.4   +1,765.0 +1,705.5 49.3   67.5  0   fail
 ``ilo_axi_wr``     24,051    -43.6    -2.0     +84.4   +15.1   +1,702.8 +1,019.1 395.5  526.9 0   fail
 ``ilo_regs``       16,916    +5.8     +81.3    +40.2   +13.1   +1,627.3 +1,342.3 259.9  271.1 0   pass
@@ -389,9 +389,10 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
 Every net of the units with a current record is routed and the router left
-no DRC violation. ``ilo_regs``, ``ilo_refresh``, ``ilo_phy_seq``,
-``ilo_scrub`` and ``ilo_enq`` meet setup and hold at both corners, so their
-share of every block path fits after routing and the clock tree.
+no DRC violation. ``ilo_wr_data``, ``ilo_regs``, ``ilo_refresh``,
+``ilo_phy_seq``, ``ilo_scrub`` and ``ilo_enq`` meet setup and hold at both
+corners, so their share of every block path fits after routing and the
+clock tree.
 ``make pnr`` does not pass. The units that fail miss setup at WC, most of
 them on a path that runs from one of their inputs straight to one of their
 outputs, between two other units:
@@ -414,13 +415,16 @@ outputs, between two other units:
 - ``ilo_dead_pin`` by 22.5 ps on ``obs_i`` to ``mark_next_o``.
 - ``ilo_bank_state`` by 4.6 ps on the flop of ``bank_open_o`` to its port,
   whose receivers pass the path on, so its share is the 100 ps floor.
-- ``ilo_retry``, ``ilo_rd_return`` and ``ilo_wr_data`` were not laid out on
-  the present budgets, for lack of time, so the retry engine has no record
-  and the other two have stale records of the RTL and budgets before. The
+- ``ilo_retry`` and ``ilo_rd_return`` were not laid out on the present
+  budgets, for lack of time, so the retry engine has no record and the
+  read return path has a stale record of the RTL and budgets before. The
   retry engine's last run had the machine to itself and eight threads and
   had -217.6 ps worst setup slack at WC after global routing. Its router
   still had 10,124 violations halfway through its second iteration, at a
   peak of 16.8 GB after 25 minutes, when it was stopped.
+
+The write data path passes for the first time (+31.8 ps at WC, against
+-45.1 ps on the budgets before), in 29 minutes from RTL to its record.
 
 Against the budgets of the RTL before the scheduler changes, the same
 units gave ``ilo_timing`` -103.9 ps, ``ilo_cmd_issue`` -48.1 ps,

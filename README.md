@@ -187,7 +187,7 @@ marked stale:
 | `ilo_sched` | 77,637 | -464.4 / -89.6 | +29.7 / -4.4 | 0 | fail |
 | `ilo_rd_return` | 95,705 | +566.8 / +668.8 | +45.2 / +13.8 | 0 | stale |
 | `ilo_axi_rd` | 51,467 | -79.8 / -16.3 | +55.0 / +15.5 | 0 | fail |
-| `ilo_wr_data` | 136,247 | -45.1 / +115.7 | +44.2 / +7.7 | 0 | stale |
+| `ilo_wr_data` | 138,796 | +31.8 / +117.1 | +37.4 / +9.4 | 0 | pass |
 | `ilo_bank_state` | 27,921 | -4.6 / +105.8 | +55.6 / +19.4 | 0 | fail |
 | `ilo_axi_wr` | 24,051 | -43.6 / -2.0 | +84.4 / +15.1 | 0 | fail |
 | `ilo_regs` | 16,916 | +5.8 / +81.3 | +40.2 / +13.1 | 0 | pass |
@@ -210,9 +210,10 @@ scheduler), `ilo_axi_rd` by 79.8 ps (`fatal_i` to `rd_line_valid_o`),
 (`obs_i` to `mark_next_o`) and `ilo_bank_state` by 4.6 ps (`bank_open_o`).
 The scheduler changes moved the budgets of every unit on a path through
 the scheduler, so the records of 14 of the 15 units were made again or are
-stale. `ilo_retry` (no record; -217.6 ps after global routing in its last
-run, stopped in detailed routing at 16.8 GB) and `ilo_rd_return` (stale)
-were not laid out on the present budgets, for lack of time. Known issues
+stale. `ilo_wr_data` now passes. `ilo_retry` (no record; -217.6 ps after
+global routing in its last run, stopped in detailed routing at 16.8 GB) and
+`ilo_rd_return` (stale) were not laid out on the present budgets, for lack
+of time. Known issues
 below give the causes.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
@@ -288,14 +289,13 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the
+- `make pnr` does not pass (`doc/layout.rst`, Results). Nine of the
   fifteen units fail or have no current record: `ilo_sched` (-464.4 ps
   setup at WC), `ilo_timing` (-101.0 ps), `ilo_axi_rd` (-79.8 ps),
   `ilo_cmd_issue` (-53.6 ps), `ilo_axi_wr` (-43.6 ps), `ilo_dead_pin`
   (-22.5 ps) and `ilo_bank_state` (-4.6 ps) fail, `ilo_retry` has no record
   (-217.6 ps after global routing in its last run, whose router was stopped
-  in detailed routing), and `ilo_rd_return` and `ilo_wr_data` have stale
-  records. Two attempts at the split were made (`doc/layout.rst`, Budgets
+  in detailed routing), and `ilo_rd_return` has a stale record. Two attempts at the split were made (`doc/layout.rst`, Budgets
   and Results), and these are their best figures. Most of these misses are
   on a path that runs straight through the unit between two other units.
   On a path that passes through several units in a row (from the issue
