@@ -468,7 +468,8 @@ from the units of the small build. The figures above are for each unit's own
 worst flop-to-flop paths, which are not the cross-unit paths that limit the
 large build. On the present RTL the units lose a median of 41 to 396 ps on
 those endpoints between placement and routing (``ilo_enq`` and
-``ilo_axi_wr``), and the scheduler 309 ps (Results). Earlier runs on older
+``ilo_axi_wr``), the scheduler 309 ps, and the write data path's got
+faster (Results). Earlier runs on older
 RTL gave a median loss of 770 ps for the retry engine after global
 routing.
 
