@@ -273,14 +273,18 @@ clock pin                ``clk_i`` alone in the middle of the left edge,
                          no other pin within 1 um (``syn/pnr_pins.tcl``)
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
-hold repair margin       20 ps for ``ilo_cmd_issue`` (``PNR_HOLD_`` in
-                         ``syn/pnr.mk``), 0 for the others
+hold repair margin       20 ps for ``ilo_cmd_issue`` and ``ilo_rd_return``
+                         (``PNR_HOLD_`` in ``syn/pnr.mk``), 0 for the
+                         others
 ======================== =================================================
 
 The issue stage met hold after its clock tree and then missed it by 3.3 ps
 at BC after routing, on a slot output (``slots_o[28]``, with the hold
 budgets that still had a guard), because the extracted routes were faster
-than the estimate. It now repairs hold to a 20 ps margin.
+than the estimate. It now repairs hold to a 20 ps margin. The read return
+path did the same on the present budgets, missing hold by 3.0 ps at BC on
+``merge_data_o[521]`` from a flop of its decoder, with +4.0 ps setup at WC,
+so it repairs to the same margin.
 
 The write data path holds 21 macros (9 ``fakeregfile_64x64`` of the write
 buffer and 12 ``fakeregfile_32x46`` of the merge RAM) and only 2,234 um2 of
