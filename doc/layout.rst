@@ -364,7 +364,8 @@ made again or is stale. The units up to ``ilo_axi_wr`` in size ran with two
 flow threads each, up to three at a time, beside a CI run, ``make synth``
 and ``make netlist-check``. The scheduler ran with four threads beside two
 of them, the AXI read path with four threads beside the end of the
-scheduler's run, and the write data path alone with eight threads.
+scheduler's run, and the write data path and the read return path alone
+with eight threads.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -377,7 +378,7 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 ``ilo_sched``      77,637    -464.4   -89.6    +29.7   -4.4    +1,463.2 +954.2   308.7  540.7 0   fail
-``ilo_rd_return``  95,705    +566.8   +668.8   +45.2   +13.8   +965.7   +887.8   -362.7 255.6 0   stale
+``ilo_rd_return``  96,615    +4.8     +76.6    +27.3   +12.0   +965.7   +809.6   -304.4 265.0 0   pass
 ``ilo_axi_rd``     51,467    -79.8    -16.3    +55.0   +15.5   +1,342.9 +822.0   180.7  425.5 0   fail
 ``ilo_wr_data``    138,796   +31.8    +117.1   +37.4   +9.4    +1,314.0 +1,051.9 -363.3 262.1 0   pass
 ``ilo_bank_state`` 27,921    -4.6     +105.8   +55.6   +19.4   +1,765.0 +1,705.5 49.3   67.5  0   fail
@@ -393,9 +394,9 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
 Every net of the units with a current record is routed and the router left
-no DRC violation. ``ilo_wr_data``, ``ilo_regs``, ``ilo_refresh``,
-``ilo_phy_seq``, ``ilo_scrub`` and ``ilo_enq`` meet setup and hold at both
-corners, so their share of every block path fits after routing and the
+no DRC violation. ``ilo_rd_return``, ``ilo_wr_data``, ``ilo_regs``,
+``ilo_refresh``, ``ilo_phy_seq``, ``ilo_scrub`` and ``ilo_enq`` meet setup
+and hold at both corners, so their share of every block path fits after routing and the
 clock tree.
 ``make pnr`` does not pass. The units that fail miss setup at WC, most of
 them on a path that runs from one of their inputs straight to one of their
@@ -419,16 +420,17 @@ outputs, between two other units:
 - ``ilo_dead_pin`` by 22.5 ps on ``obs_i`` to ``mark_next_o``.
 - ``ilo_bank_state`` by 4.6 ps on the flop of ``bank_open_o`` to its port,
   whose receivers pass the path on, so its share is the 100 ps floor.
-- ``ilo_retry`` and ``ilo_rd_return`` were not laid out on the present
-  budgets, for lack of time, so the retry engine has no record and the
-  read return path has a stale record of the RTL and budgets before. The
-  retry engine's last run had the machine to itself and eight threads and
+- ``ilo_retry`` was not laid out on the present budgets, for lack of
+  time, so it has no record. Its last run had the machine to itself and eight threads and
   had -217.6 ps worst setup slack at WC after global routing. Its router
   still had 10,124 violations halfway through its second iteration, at a
   peak of 16.8 GB after 25 minutes, when it was stopped.
 
 The write data path passes for the first time (+31.8 ps at WC, against
--45.1 ps on the budgets before), in 29 minutes from RTL to its record.
+-45.1 ps on the budgets before), in 29 minutes from RTL to its record. The
+read return path passes with hold repair to a 20 ps margin (+4.8 ps setup
+at WC, +12.0 ps hold at BC), 33 minutes alone with eight threads, after a
+first run without the margin missed hold by 3.0 ps.
 
 Against the budgets of the RTL before the scheduler changes, the same
 units gave ``ilo_timing`` -103.9 ps, ``ilo_cmd_issue`` -48.1 ps,

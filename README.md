@@ -179,13 +179,12 @@ its committed budget, or when a driver's output budget plus its receiver's
 input budget is below 2,400 ps, or their hold budgets add up to more than
 zero, on any net between units. The committed budgets are those of the
 present RTL and pass the check on all 4,662 nets (least margin 35 ps at
-WC). The records (`make pnr-<unit>`), of the present RTL and budgets unless
-marked stale:
+WC). The records of the present RTL and budgets (`make pnr-<unit>`):
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | result |
 |---|---|---|---|---|---|
 | `ilo_sched` | 77,637 | -464.4 / -89.6 | +29.7 / -4.4 | 0 | fail |
-| `ilo_rd_return` | 95,705 | +566.8 / +668.8 | +45.2 / +13.8 | 0 | stale |
+| `ilo_rd_return` | 96,615 | +4.8 / +76.6 | +27.3 / +12.0 | 0 | pass |
 | `ilo_axi_rd` | 51,467 | -79.8 / -16.3 | +55.0 / +15.5 | 0 | fail |
 | `ilo_wr_data` | 138,796 | +31.8 / +117.1 | +37.4 / +9.4 | 0 | pass |
 | `ilo_bank_state` | 27,921 | -4.6 / +105.8 | +55.6 / +19.4 | 0 | fail |
@@ -210,10 +209,10 @@ scheduler), `ilo_axi_rd` by 79.8 ps (`fatal_i` to `rd_line_valid_o`),
 (`obs_i` to `mark_next_o`) and `ilo_bank_state` by 4.6 ps (`bank_open_o`).
 The scheduler changes moved the budgets of every unit on a path through
 the scheduler, so the records of 14 of the 15 units were made again or are
-stale. `ilo_wr_data` now passes. `ilo_retry` (no record; -217.6 ps after
-global routing in its last run, stopped in detailed routing at 16.8 GB) and
-`ilo_rd_return` (stale) were not laid out on the present budgets, for lack
-of time. Known issues
+stale. `ilo_wr_data` and `ilo_rd_return` (with hold repair to a 20 ps
+margin) now pass. `ilo_retry` (no record; -217.6 ps after global routing
+in its last run, stopped in detailed routing at 16.8 GB) was not laid out
+on the present budgets, for lack of time. Known issues
 below give the causes.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
@@ -289,13 +288,13 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Nine of the
+- `make pnr` does not pass (`doc/layout.rst`, Results). Eight of the
   fifteen units fail or have no current record: `ilo_sched` (-464.4 ps
   setup at WC), `ilo_timing` (-101.0 ps), `ilo_axi_rd` (-79.8 ps),
   `ilo_cmd_issue` (-53.6 ps), `ilo_axi_wr` (-43.6 ps), `ilo_dead_pin`
   (-22.5 ps) and `ilo_bank_state` (-4.6 ps) fail, `ilo_retry` has no record
   (-217.6 ps after global routing in its last run, whose router was stopped
-  in detailed routing), and `ilo_rd_return` has a stale record. Two attempts at the split were made (`doc/layout.rst`, Budgets
+  in detailed routing). Two attempts at the split were made (`doc/layout.rst`, Budgets
   and Results), and these are their best figures. Most of these misses are
   on a path that runs straight through the unit between two other units.
   On a path that passes through several units in a row (from the issue
