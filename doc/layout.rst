@@ -251,7 +251,9 @@ budgets are written again. Writing only some units keeps every net within
 the cycle, because a kept unit's committed delays are no tighter than its
 derived ones, and the derived delays of the two ends of a net add up to at
 least the cycle. ``PNR_BUDGETS_ALL=1`` writes the files of every unit, which
-makes every record stale.
+makes every record stale. In practice the split moves with any change on a
+long path, and the scheduler changes of the present RTL broke the contracts
+of 14 of the 15 units (Results).
 
 Flow settings
 -------------
@@ -360,7 +362,7 @@ RTL (Budgets), from one clone of the repository on the 8-core machine with
 24 GB. Every unit's budgets but those of ``ilo_scrub`` were written again
 for the present RTL, because its scheduler changes moved the split of every
 path through the scheduler, so every record but that of ``ilo_scrub`` was
-made again or is stale. The units up to ``ilo_axi_wr`` in size ran with two
+made again, except that the retry engine has none. The units up to ``ilo_axi_wr`` in size ran with two
 flow threads each, up to three at a time, beside a CI run, ``make synth``
 and ``make netlist-check``. The scheduler ran with four threads beside two
 of them, the AXI read path with four threads beside the end of the

@@ -208,8 +208,8 @@ scheduler), `ilo_axi_rd` by 79.8 ps (`fatal_i` to `rd_line_valid_o`),
 43.6 ps (`fatal_i` to `wr_line_valid_o`), `ilo_dead_pin` by 22.5 ps
 (`obs_i` to `mark_next_o`) and `ilo_bank_state` by 4.6 ps (`bank_open_o`).
 The scheduler changes moved the budgets of every unit on a path through
-the scheduler, so the records of 14 of the 15 units were made again or are
-stale. `ilo_wr_data` and `ilo_rd_return` (with hold repair to a 20 ps
+the scheduler, so the records of 14 of the 15 units were made again, but
+for the retry engine's. `ilo_wr_data` and `ilo_rd_return` (with hold repair to a 20 ps
 margin) now pass. `ilo_retry` (no record; -217.6 ps after global routing
 in its last run, stopped in detailed routing at 16.8 GB) was not laid out
 on the present budgets, for lack of time. Known issues
