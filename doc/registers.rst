@@ -362,13 +362,18 @@ SCHED2     9:0    ``DRAIN_LIMIT``      256              longest write drain in c
 A drain that reaches ``DRAIN_LIMIT`` while an AXI read is ready gives reads
 a turn of the same length, counted from the turn's first read, and an aged
 write forces the next drain when that turn ends. An aged request claims its
-bank only while the bus serves its own class. A drain or read turn that has
-issued nothing after ``max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8``
-cycles (at most 1,023) with the other side waiting, not counting cycles
-of an all-bank refresh, ends as if it had used its length. A drain that stops with no write ready keeps its count until an
-AXI read issues. A ``DRAIN_LIMIT`` of 0 turns these limits off. An ``IDLE_CLOSE`` of 0 closes an
-idle bank as soon as the rules allow, and an age limit of 0 ages a request at
-once.
+bank only while its own class holds the drain or read turn. A drain or read
+turn that has issued nothing after
+``max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8`` cycles (at most
+1,023) with the other side waiting ends as if it had used its length. Cycles
+of an all-bank refresh do not count, nor do cycles in which every ready
+request of the drain or turn waits for a refresh of its bank (the bank is
+closed and owes or is taking a per-bank refresh, or a refresh has claimed
+it). In those the other side may use the bus until one of the requests can
+go, and an aged request keeps its claim meanwhile. A drain that stops with no
+write ready keeps its count until an AXI read issues. A ``DRAIN_LIMIT`` of 0
+turns these limits off. An ``IDLE_CLOSE`` of 0 closes an idle bank as soon
+as the rules allow, and an age limit of 0 ages a request at once.
 
 Mode-register table
 ~~~~~~~~~~~~~~~~~~~

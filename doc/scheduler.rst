@@ -225,8 +225,8 @@ Row hits and age
 A miss may not precharge a bank while a ready hit of the current mode's class
 is queued for it, so hits are served first. An entry ages ``rd_age_limit``
 (reads) or ``wr_age_limit`` (writes) cycles after allocation. An aged entry
-of the current mode's class (AXI reads in read mode, writes and merge reads
-in write mode) that is not a row hit claims its bank. The claim is registered, so it holds
+of the class that holds the drain or read turn (AXI reads in read mode, writes
+and merge reads in write mode) that is not a row hit claims its bank. The claim is registered, so it holds
 from the cycle after, and it drops every other candidate of the bank in stage
 one. The aged miss may precharge only while the claim holds. That is what
 keeps a precharge from meeting a column command to the same bank in one
@@ -260,7 +260,10 @@ in a read turn, for example, would otherwise open its row, the turn's read
 would close it again, and the claim would reopen it, so the turn could not
 issue its first read until that read aged too. The write's age still makes
 it urgent, and it claims its bank once the drain begins. The top-level test
-``turn_first_cmd`` has the case with ``DRAIN_LIMIT`` 31 and 63.
+``turn_first_cmd`` has the case with ``DRAIN_LIMIT`` 31 and 63. A drain or
+turn that has lent the bus to the other class (see below) keeps its claims,
+so the other class cannot open a bank that a refresh is about to hand back
+to the aged entry.
 
 An activate and a precharge never target one bank in one cycle, because one
 needs the bank closed and the other open in the same stage-one view, and an
@@ -288,6 +291,11 @@ drain limit         after ``drain_limit`` cycles in write mode with an AXI read
 read turn           lasts until no AXI read is ready or ``drain_limit`` cycles
                     have passed with a write waiting, counted from the turn's
                     first read
+lend                while every ready entry of the drain or turn waits for a
+                    refresh and a ready entry of the other class does not, the
+                    other class has the bus, and the drain or turn keeps its
+                    state and takes the bus back as soon as one of its entries
+                    no longer waits
 start limit         a drain or read turn that has issued no command of its
                     class ends once the other class has waited the start
                     limit, a drain with a read turn
@@ -317,33 +325,59 @@ write and every read waiting on it would never be served. The same holds for
 a read turn against ``t_wtr``. The scheduler hands the mode unit the column
 grants of each class (``wr_issued_i`` and ``rd_issued_i``, merge reads with
 the writes), and a register notes that the drain or turn has started.
-Because only the turn's own class claims banks, its first command normally
-waits only for the turnaround, a row change, a refresh of its bank or an
-alert recovery.
 
-Some waits have no bound of their own, though. In all-bank refresh mode a
-pending REFAB blocks activates, so a read turn whose first read needs an
-activate waits for the REFAB, and the REFAB waits for a bank that the
-queued writes keep open. So until its first command the timer counts
-against the start limit instead, with the other class waiting. The limit is
-``max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8`` cycles (at most
-1,023), that is a turnaround, the write recovery, a whole row cycle and the
-pick pipeline. The unit registers it from the timing registers, which only
-change while the channel is quiesced. The count stops in cycles after one
-in which no bank could take an activate (an all-bank refresh under way),
-because then neither class could start. Without that pause a drain that
-waited out a REFAB ended just after it had opened its rows. A drain that reaches the start limit
-hands reads a turn as if it had used its length, and a turn that reaches it
-ends.
+Waits of a first command
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because only the class that holds the drain or turn claims banks, its first
+command normally waits only for the turnaround, a row change, an alert
+recovery or a refresh of its bank. A refresh has a bound of its own, and it
+is not counted against the start limit. An entry waits for a refresh when
+the refresh manager has claimed its bank, or when its bank is closed and
+either owes a per-bank refresh (``ref_block`` in per-bank mode, so its
+``REFPB`` goes out as soon as the bank's timers allow) or took a ``REFPB``
+and has not yet had ``act_ok`` back. The scheduler registers this per bank
+(``ref_wait_q``), and each queue tells the mode unit whether some ready entry
+of each class does not wait (``able``).
+
+While every ready entry of the drain or turn waits for a refresh, its start
+count stops. If a ready entry of the other class does not wait, the bus is
+lent to that class. ``write_mode_o`` then names the other class while
+``write_own_o`` stays with the drain or turn, so only the column picks and
+the order of activates and precharges change hands. The drain or turn keeps its
+timer, and its aged entries keep their claims. When the refresh manager
+gives the bank back, the claim keeps the other class from opening it first,
+and as soon as one entry of the drain or turn can go again the bus returns.
+So a write that ages while its bank owes a refresh is written right after
+that refresh, and reads use the bus in the meantime. For example, with the
+test timing set and ``WR_AGE_LIMIT`` 65, an aged write to a bank that reads
+keep open precharges the bank, the bank's postponed ``REFPB`` follows, reads
+to the other banks run during ``t_rfc_pb``, and the write's ``ACT`` is the
+first command to the bank after it (top-level test ``drain_refresh_wait``).
+A drain that had issued nothing is not ended by the start limit then, and
+neither is a read turn whose reads wait for the refresh of their bank.
+
+An owed all-bank refresh is not a refresh wait in this sense. It waits for
+every bank to close, and queued entries can keep a bank open, so a read turn
+whose first read needs an activate behind a pending ``REFAB`` could wait as
+long as the writes keep their rows. Such waits are what the start limit is
+for. Until its first command the timer counts against the start limit, with
+the other class waiting, and the limit is ``max(t_rtw, t_wtr_l) + WL + t_wr
++ t_rc + t_rcd + 8`` cycles (at most 1,023), that is a turnaround, the write
+recovery, a whole row cycle and the pick pipeline. The unit registers it from
+the timing registers, which only change while the channel is quiesced. The
+count also stops in cycles after one in which no bank could take an activate
+(an all-bank refresh under way), because then neither class could start. A
+drain that reaches the start limit hands reads a turn as if it had used its
+length, and a turn that reaches it ends.
 
 A drain also stops whenever no write is ready, for example while every
 queued write waits for the data of its merge read. Reads then have the bus,
 but if they need a row change the writes are ready again before the first
-read, and a new drain starts. Counting each such drain from zero would
-never reach ``drain_limit``, and ``bus_merge`` saw a read wait 1,819 cycles
-that way. So a drain that stops with an AXI read ready keeps its count, and
-the count is cleared only by an AXI read on the PHY or when no read is
-ready.
+read, and a new drain starts. Counting each such drain from zero would never
+reach ``drain_limit``, so a drain that stops with an AXI read ready keeps its
+count, and the count is cleared only by an AXI read on the PHY or when no
+read is ready.
 
 The count follows the grants one cycle late, and mode changes reach the
 picks through stage one, so a drain overshoots the low mark by the writes
@@ -494,11 +528,14 @@ Unit testbench
 ``dv/unit/sched`` runs ``ilo_sched`` against a trivial issue stage that
 grants picks (at random in the random test) and loads the slot registers, a
 bank model driven by those slots, a same-bank timing model (tRCD, tRAS, tRP,
-tRC, tRTP, tWR) or random ``ok`` vectors, and data paths that answer reads,
-merges and confirmations after fixed delays. The data path model cancels a
+tRC, tRTP, tWR, tRFCpb) or random ``ok`` vectors, and data paths that answer
+reads, merges and confirmations after fixed delays. The data path model cancels a
 scrub's merge unless its read needed correction. The stage-two holds and
 the blocks are drawn at random, and while the pickers are held the issue
 stage model also puts a PREA, an ACT or a REFPB of its own into the slots.
+The refresh tests hold ``ref_block`` of a bank high while it is open, and
+once it is closed they claim it and have the issue stage model send its
+REFPB.
 The testbench decodes the holds, blocks and slots per bank as this document
 states them, and checks every pick against the bank state, the ``ok`` and
 decoded ``ok_now`` of the right cycles, refresh claims, ``hold`` and
@@ -533,6 +570,22 @@ Test                Checks
 ``aged_turn_drain`` the mirror case, aged reads on the bank of a drain's first
                     write: the write and then the first aged read each within
                     a row change and six cycles
+``drain_ref_lend``  an aged write whose bank takes a per-bank refresh of 120
+                    cycles (start limit 44) while reads to other banks are
+                    ready: reads issue during the refresh, the write's row is
+                    the first opened after it, within six cycles of its end,
+                    the write follows within t_rcd and six cycles, and it comes
+                    less than ``DRAIN_LIMIT`` after the write aged
+``turn_ref_lend``   the mirror case, a read turn's aged read behind a refresh
+                    of its bank while writes keep the count above the high
+                    mark: writes issue during the refresh, the read's row and
+                    the read follow with the same bounds, and the read comes
+                    less than ``DRAIN_LIMIT`` after the turn could have started
+``drain_ref_both``  an aged write and every ready read wait on refreshes for
+                    longer than the start limit, and the reads' refreshes end
+                    first: reads issue between the two ends, and the write
+                    follows its own refresh with the bounds of
+                    ``drain_ref_lend``
 ``scrub_cancel``    a clean scrub issues no write and the read and write behind
                     it on its line follow in order; then three write queues'
                     worth of scrubs all retire, a cancel meets a confirmation in
@@ -543,7 +596,7 @@ Test                Checks
 =================== ===============================================================
 
 ``make -C dv/unit/sched test`` runs the directed tests and four random seeds
-on the small build and six runs on the large build. ``aged_turn_read`` and
+on the small build and nine runs on the large build. ``aged_turn_read`` and
 ``aged_turn_drain`` fail on the scheduler from before the aged claims were
 limited to the class the bus serves (the read at cycle 489 against 106, the
 write at 465 against 81). Each directed test was

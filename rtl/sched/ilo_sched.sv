@@ -127,6 +127,7 @@ module ilo_sched
 
   // Mode
   logic                    write_mode;
+  logic                    write_own;
 
   // Queue state
   logic     [ RdQueue-1:0] rd_valid;
@@ -273,6 +274,32 @@ module ilo_sched
   // Idle-close candidates
   assign idle_d = idle_expired_i & open_eff & ~pend_now & pre_ok_i & ~ref_claim_i & ~claim_q;
 
+  // Refresh waits. A bank waits for a refresh that goes ahead on its own when
+  // the refresh manager has claimed it, or when it is closed and owes a
+  // per-bank refresh or is still inside t_rfc_pb of its REFPB. An owed
+  // all-bank refresh waits for every bank to close, which queued entries can
+  // put off, so it does not count here.
+  logic                per_bank;
+  logic [NumBanks-1:0] ref_busy_q;
+  logic [NumBanks-1:0] ref_busy_d;
+  logic [NumBanks-1:0] ref_wait_q;
+
+  assign per_bank = (cfg_i.ref_mode == REF_PER_BANK);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_ref_busy
+    assign ref_busy_d[b] = (mnt_one && (mnt_bank == bank_addr_t'(b))) || (ref_busy_q[b] && !act_ok_i[b]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_busy_q <= '0;
+      ref_wait_q <= '0;
+    end else begin
+      ref_busy_q <= ref_busy_d;
+      ref_wait_q <= ref_claim_i | (~open_eff & ((ref_block_i & {NumBanks{per_bank}}) | ref_busy_q));
+    end
+  end
+
   // Rows opened under a claim
   logic [NumBanks-1:0] aged_open_q;
   logic [NumBanks-1:0] aged_open;
@@ -356,7 +383,10 @@ module ilo_sched
   logic      wr_col_gnt;
   logic      rd_axi_ready;
   logic      rd_merge_ready;
+  logic      rd_axi_able;
+  logic      rd_merge_able;
   logic      wr_ready;
+  logic      wr_able;
   logic      wr_urgent;
   logic      rd_class_issued;
   logic      wr_class_issued;
@@ -385,9 +415,11 @@ module ilo_sched
       .open_row_i      (act_row),
       .blocked_i       (rd_blocked),
       .write_mode_i    (write_mode),
+      .write_own_i     (write_own),
       .col_ok_i        (col_ok_rd),
       .miss_ok_i       (miss_ok),
       .miss_aged_ok_i  (miss_aged_ok),
+      .ref_wait_i      (ref_wait_q),
       .act_first_i     (act_first_q),
       .pre_first_i     (pre_first_q),
       .stage2_i        (rd_stage2),
@@ -398,6 +430,8 @@ module ilo_sched
       .pre_first_o     (rd_pre_first),
       .axi_ready_o     (rd_axi_ready),
       .merge_ready_o   (rd_merge_ready),
+      .axi_able_o      (rd_axi_able),
+      .merge_able_o    (rd_merge_able),
       .valid_o         (rd_valid),
       .col_pick_o      (rd_col_pick),
       .col_aged_o      (rd_col_aged),
@@ -430,9 +464,11 @@ module ilo_sched
       .blocked_i       (wr_blocked),
       .waited_i        (wr_waited),
       .write_mode_i    (write_mode),
+      .write_own_i     (write_own),
       .col_ok_i        (col_ok_wr),
       .miss_ok_i       (miss_ok),
       .miss_aged_ok_i  (miss_aged_ok),
+      .ref_wait_i      (ref_wait_q),
       .act_first_i     (act_first_q),
       .pre_first_i     (pre_first_q),
       .stage2_i        (wr_stage2),
@@ -442,6 +478,7 @@ module ilo_sched
       .act_first_o     (wr_act_first),
       .pre_first_o     (wr_pre_first),
       .ready_o         (wr_ready),
+      .able_o          (wr_able),
       .urgent_o        (wr_urgent),
       .valid_o         (wr_valid),
       .col_pick_o      (wr_col_pick),
@@ -460,11 +497,14 @@ module ilo_sched
       .wr_queued_i  (wr_queued_q),
       .rd_ready_i   (rd_axi_ready),
       .wr_ready_i   (wr_ready || rd_merge_ready),
+      .rd_able_i    (rd_axi_able),
+      .wr_able_i    (wr_able || rd_merge_able),
       .wr_urgent_i  (wr_urgent),
       .wr_issued_i  (wr_class_issued),
       .rd_issued_i  (rd_class_issued),
       .act_none_i   (~|act_ok_i),
-      .write_mode_o (write_mode)
+      .write_mode_o (write_mode),
+      .write_own_o  (write_own)
   );
 
   // Activates and precharges of the other mode's class are picked only in

@@ -1,11 +1,12 @@
-// Read and write mode of one pseudo-channel. Writes drain above the high
+// Read and write modes of one pseudo-channel. Writes drain above the high
 // watermark until the low watermark, when no read is ready, or while an
 // urgent write (aged, or waited on by a read) is queued. A drain that has run
 // drain_limit cycles while a read waits hands the bus to reads for a turn of
-// the same length, so neither side can starve the other. Both lengths count
-// from the first column command of their own class, and a drain or turn that
-// has issued nothing by the start limit ends as if it had used its length.
-// A drain limit of zero turns both limits off.
+// the same length, and a drain or turn that has issued nothing by the start
+// limit ends as if it had used its length. While every ready entry of the
+// drain or turn waits for a refresh of its bank, the bus is lent to the other
+// class, and the drain or turn keeps its place and takes the bus back as soon
+// as one of its entries can go. A drain limit of zero turns both limits off.
 `include "ilo_assert.svh"
 
 module ilo_sched_mode
@@ -25,12 +26,17 @@ module ilo_sched_mode
     input logic [6:0] wr_queued_i,
     input logic       rd_ready_i,
     input logic       wr_ready_i,
+    // Some ready entry of the class does not wait for a refresh
+    input logic       rd_able_i,
+    input logic       wr_able_i,
     input logic       wr_urgent_i,
     input logic       wr_issued_i,
     input logic       rd_issued_i,
     input logic       act_none_i,
 
-    output logic write_mode_o
+    // Class on the bus, and class of the drain or turn, whose age claims banks
+    output logic write_mode_o,
+    output logic write_own_o
 );
 
   // Pick pipeline from a mode change to the command on the PHY, with room
@@ -54,6 +60,10 @@ module ilo_sched_mode
   logic  [9:0] start_limit_q;
   logic        act_none_q;
   logic        start_count;
+  logic        lend_q;
+  logic        lend_d;
+  logic        rd_held;
+  logic        wr_held;
 
   logic        want_write;
   logic        limit_on;
@@ -87,27 +97,37 @@ module ilo_sched_mode
   // class could start then, and the start limit waits for it to pass
   assign start_count = limit_on && !act_none_q;
 
+  // A refresh of its bank is a wait with a bound of its own, so a class whose
+  // ready entries all wait for one neither counts against the start limit
+  // nor holds the bus while the other class has work
+  assign rd_held = rd_ready_i && !rd_able_i;
+  assign wr_held = wr_ready_i && !wr_able_i;
+
   // The timer waits for the first column command of the drain or turn and
   // then restarts, because a limit shorter than the bus turnaround (t_rtw or
   // t_wtr) would otherwise end every drain and every turn before it could
   // issue anything. Until then it counts against the start limit, so a
-  // first command that cannot come (a bank held for a refresh, say) does not
-  // hold the bus. A drain that stops for want of ready writes keeps its count
-  // while reads wait, so drains broken by merge reads still reach the limit.
+  // first command that cannot come (behind a pending all-bank refresh, say)
+  // does not hold the bus. A drain that stops for want of ready writes keeps
+  // its count while reads wait, so drains broken by merge reads still reach
+  // the limit.
   always_comb begin
     mode_d    = mode_q;
     turn_d    = turn_q;
     timer_d   = timer_q;
     started_d = started_q;
+    lend_d    = 1'b0;
     if (mode_q == MODE_WRITE) begin
       if (!started_q && wr_issued_i) begin
         started_d = 1'b1;
         timer_d   = '0;
-      end else if (rd_ready_i && (started_q || start_count) && (timer_q != '1)) begin
+      end else if (rd_ready_i && (started_q || (start_count && !wr_held)) && (timer_q != '1)) begin
         timer_d = timer_q + 1'b1;
       end
+      lend_d = wr_held && rd_able_i;
       if (!want_write) begin
         mode_d = MODE_READ;
+        lend_d = 1'b0;
         if (!(rd_ready_i && started_d)) begin
           timer_d   = '0;
           started_d = 1'b0;
@@ -115,6 +135,7 @@ module ilo_sched_mode
       end else if (rd_ready_i && (limit_hit || start_hit)) begin
         mode_d    = MODE_READ;
         turn_d    = 1'b1;
+        lend_d    = 1'b0;
         timer_d   = '0;
         started_d = 1'b0;
       end
@@ -123,11 +144,13 @@ module ilo_sched_mode
       if (!started_q && rd_issued_i) begin
         started_d = 1'b1;
         timer_d   = '0;
-      end else if (want_write && (started_q || start_count) && (timer_q != '1)) begin
+      end else if (want_write && (started_q || (start_count && !rd_held)) && (timer_q != '1)) begin
         timer_d = timer_q + 1'b1;
       end
+      lend_d = rd_held && wr_able_i && want_write;
       if (!rd_ready_i || limit_hit || start_hit) begin
         turn_d    = 1'b0;
+        lend_d    = 1'b0;
         timer_d   = '0;
         started_d = 1'b0;
       end
@@ -150,6 +173,7 @@ module ilo_sched_mode
       started_q     <= 1'b0;
       start_limit_q <= '1;
       act_none_q    <= 1'b0;
+      lend_q        <= 1'b0;
     end else begin
       mode_q        <= mode_d;
       mark_q        <= mark_d;
@@ -158,16 +182,19 @@ module ilo_sched_mode
       started_q     <= started_d;
       start_limit_q <= start_sum[10] ? '1 : start_sum[9:0];
       act_none_q    <= act_none_i;
+      lend_q        <= lend_d;
     end
   end
 
-  assign write_mode_o = (mode_q == MODE_WRITE);
+  assign write_own_o  = (mode_q == MODE_WRITE);
+  assign write_mode_o = write_own_o ^ lend_q;
 
   `ILO_ASSERT(mode_enter_with_write, (mode_d == MODE_WRITE) && (mode_q == MODE_READ) |-> wr_ready_i)
   `ILO_ASSERT(mode_no_turn_in_write, (mode_q == MODE_WRITE) |-> !turn_q)
   `ILO_ASSERT(mode_read_idle_count,
               (mode_q == MODE_READ) && !turn_q && !started_q |-> (timer_q == '0))
   `ILO_ASSERT(mode_start_bounded, !started_q && (mode_q == MODE_WRITE || turn_q) |-> (timer_q <= start_limit_q))
+  `ILO_ASSERT(mode_lend_owner, lend_q |-> (mode_q == MODE_WRITE) || turn_q)
   `ILO_COVER(mode_mark_drain,
              (mode_d == MODE_WRITE) && (mode_q == MODE_READ) && mark_q && rd_ready_i)
   `ILO_COVER(mode_urgent_drain,
@@ -175,6 +202,9 @@ module ilo_sched_mode
   `ILO_COVER(mode_limit_turn, turn_d && !turn_q && limit_hit)
   `ILO_COVER(mode_start_turn, turn_d && !turn_q && start_hit)
   `ILO_COVER(mode_start_turn_end, turn_q && !turn_d && start_hit)
+  `ILO_COVER(mode_lend_drain, lend_q && (mode_q == MODE_WRITE))
+  `ILO_COVER(mode_lend_turn, lend_q && turn_q)
+  `ILO_COVER(mode_lend_back, lend_q && !lend_d && (mode_d == mode_q) && (turn_d == turn_q))
   `ILO_COVER(mode_drain_carry, (mode_q == MODE_WRITE) && (mode_d == MODE_READ) && started_d && !turn_d)
 
 endmodule

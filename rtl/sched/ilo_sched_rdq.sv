@@ -38,12 +38,15 @@ module ilo_sched_rdq
 
     input logic [N-1:0] blocked_i,
     input logic         write_mode_i,
+    input logic         write_own_i,
 
     // Stage one bank conditions: column for a hit, and activate or
     // precharge for a miss, whichever the bank's state asks for
     input logic [NUM_BANKS-1:0] col_ok_i,
     input logic [NUM_BANKS-1:0] miss_ok_i,
     input logic [NUM_BANKS-1:0] miss_aged_ok_i,
+    // Banks whose next command waits for a refresh
+    input logic [NUM_BANKS-1:0] ref_wait_i,
 
     // Stage two check, and whether the current mode's class had activate or
     // precharge candidates in stage one
@@ -59,6 +62,8 @@ module ilo_sched_rdq
     output logic                 pre_first_o,
     output logic                 axi_ready_o,
     output logic                 merge_ready_o,
+    output logic                 axi_able_o,
+    output logic                 merge_able_o,
     output logic [        N-1:0] valid_o,
 
     // Picks
@@ -110,6 +115,8 @@ module ilo_sched_rdq
   logic      [N-1:0]                hit_ready;
   logic      [N-1:0]                aged_miss;
   logic      [N-1:0]                first;
+  logic      [N-1:0]                own;
+  logic      [N-1:0]                held;
   logic      [N-1:0]                first_q;
   logic      [N-1:0]                last_try;
 
@@ -159,19 +166,21 @@ module ilo_sched_rdq
     assign aged[e] = (entry_q[e].wait_count == '0);
     assign last_try[e] = (entry_q[e].tries == LastTry);
 
-    // Merge reads belong to write mode. Only entries of the current mode's
-    // class use their age to claim a bank: an entry of the other class could
-    // not take its column command, and its row would only stand in the way of
-    // the drain or read turn under way.
+    // Merge reads belong to write mode. Only entries of the class that holds
+    // the drain or read turn use their age to claim a bank: an entry of the
+    // other class could not take its column command, and its row would only
+    // stand in the way. Claims outlast a lend of the bus to the other class.
     assign first[e] = (merge[e] == write_mode_i);
+    assign own[e] = (merge[e] == write_own_i);
     assign hit_ready[e] = ready[e] && hit_now[e] && first[e];
-    assign aged_now[e] = aged[e] && first[e];
+    assign aged_now[e] = aged[e] && own[e];
     assign aged_miss[e] = ready[e] && !hit_now[e] && aged_now[e];
 
     // Stage one
     assign col_ok = |(bank_hot[e] & col_ok_i);
     assign miss_ok = |(bank_hot[e] & miss_ok_i);
     assign miss_aged_ok = |(bank_hot[e] & miss_aged_ok_i);
+    assign held[e] = |(bank_hot[e] & ref_wait_i);
     assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged_now[e] && miss_aged_ok));
     assign col_d[e] = hit_ready[e] && col_ok;
     assign act_d[e] = miss && !open_now[e];
@@ -214,6 +223,8 @@ module ilo_sched_rdq
   assign col_aged_o    = |(win[PickCol] & aged);
   assign axi_ready_o   = |(ready & ~merge);
   assign merge_ready_o = |(ready & merge);
+  assign axi_able_o    = |(ready & ~merge & ~held);
+  assign merge_able_o  = |(ready & merge & ~held);
   assign act_first_o   = |(act_d & first);
   assign pre_first_o   = |(pre_d & first);
   assign valid_o       = valid_q;

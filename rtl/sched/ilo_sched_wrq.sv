@@ -38,12 +38,15 @@ module ilo_sched_wrq
     input logic [N-1:0] blocked_i,
     input logic [N-1:0] waited_i,
     input logic         write_mode_i,
+    input logic         write_own_i,
 
     // Stage one bank conditions: column for a hit, and activate or
     // precharge for a miss, whichever the bank's state asks for
     input logic [NUM_BANKS-1:0] col_ok_i,
     input logic [NUM_BANKS-1:0] miss_ok_i,
     input logic [NUM_BANKS-1:0] miss_aged_ok_i,
+    // Banks whose next command waits for a refresh
+    input logic [NUM_BANKS-1:0] ref_wait_i,
 
     // Stage two check, and whether the current mode's class had activate or
     // precharge candidates in stage one
@@ -58,6 +61,7 @@ module ilo_sched_wrq
     output logic                 act_first_o,
     output logic                 pre_first_o,
     output logic                 ready_o,
+    output logic                 able_o,
     output logic                 urgent_o,
     output logic [        N-1:0] valid_o,
 
@@ -106,6 +110,8 @@ module ilo_sched_wrq
   logic      [N-1:0]                hit_ready;
   logic      [N-1:0]                aged_miss;
   logic      [N-1:0]                first;
+  logic      [N-1:0]                own;
+  logic      [N-1:0]                held;
   logic      [N-1:0]                first_q;
 
   logic      [N-1:0]                col_d;
@@ -156,18 +162,22 @@ module ilo_sched_wrq
     assign aged[e] = (entry_q[e].wait_count == '0);
     assign urgent[e] = queued[e] && !blocked_i[e] && (aged[e] || waited_i[e]);
 
-    // Only in write mode does a write use its age to claim a bank: in read
-    // mode it could not take its column command, and its row would only stand
-    // in the way of the read turn under way. Its age still makes it urgent.
+    // Only in a drain does a write use its age to claim a bank: in read mode
+    // it could not take its column command, and its row would only stand in
+    // the way of the read turn under way. Its age still makes it urgent. A
+    // drain that has lent the bus to reads keeps its claims, so the reads
+    // cannot take the bank that a refresh is about to hand back.
     assign first[e] = write_mode_i;
+    assign own[e] = write_own_i;
     assign hit_ready[e] = ready[e] && hit_now[e] && first[e];
-    assign aged_now[e] = aged[e] && first[e];
+    assign aged_now[e] = aged[e] && own[e];
     assign aged_miss[e] = ready[e] && !hit_now[e] && aged_now[e];
 
     // Stage one
     assign col_ok = |(bank_hot[e] & col_ok_i);
     assign miss_ok = |(bank_hot[e] & miss_ok_i);
     assign miss_aged_ok = |(bank_hot[e] & miss_aged_ok_i);
+    assign held[e] = |(bank_hot[e] & ref_wait_i);
     assign miss = ready[e] && !hit_now[e] && (miss_ok || (aged_now[e] && miss_aged_ok));
     assign col_d[e] = hit_ready[e] && col_ok;
     assign act_d[e] = miss && !open_now[e];
@@ -208,6 +218,7 @@ module ilo_sched_wrq
   end
 
   assign ready_o = |ready;
+  assign able_o = |(ready & ~held);
   assign urgent_o = |urgent;
   assign act_first_o = |(act_d & first);
   assign pre_first_o = |(pre_d & first);

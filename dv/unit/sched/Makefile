@@ -22,11 +22,12 @@ LARGE = -GNUM_SID=4 -GRD_ENTRIES=96 -GWR_ENTRIES=48
 
 # build:test:seed
 DIRECTED = frfcfs age_order aged_miss aged_pair aged_pair_tras drain_mark drain_wait merge_fill merge_starve starve aged_write scrub_cancel \
-           aged_turn_read aged_turn_drain
+           aged_turn_read aged_turn_drain drain_ref_lend turn_ref_lend drain_ref_both
 RUNS     = $(foreach t,$(DIRECTED),small:$(t):1) \
            small:random:1 small:random:2 small:random:3 small:random:4 \
            large:random:1 large:drain_wait:1 large:starve:1 large:scrub_cancel:1 \
-           large:aged_turn_read:1 large:aged_turn_drain:1
+           large:aged_turn_read:1 large:aged_turn_drain:1 \
+           large:drain_ref_lend:1 large:turn_ref_lend:1 large:drain_ref_both:1
 
 .PHONY: test clean
 

@@ -31,6 +31,7 @@ module ilo_sched_tb
   // Knobs set by the tests
   int ok_pct = 100;  // chance that each ok bit is high
   int rd_ok_pct = 100;  // the same for rd_ok and rd_ok_now
+  int wr_ok_pct = 100;  // the same for wr_ok and wr_ok_now
   int gnt_pct = 100;  // chance that the issue stage grants a pick
   int hold_pct = 0;  // chance of a hold cycle
   int wph_pct = 0;  // chance of wr_pick_hold
@@ -46,6 +47,10 @@ module ilo_sched_tb
   logic [NumBanks-1:0] pre_force_off = '0;  // test-held low pre_ok bits
   logic [NumBanks-1:0] rd_force_off = '0;  // test-held low rd_ok bits
   logic [NumBanks-1:0] wr_force_off = '0;  // test-held low wr_ok bits
+  logic [NumBanks-1:0] ref_block_force = '0;  // test-held high ref_block bits
+  logic [NumBanks-1:0] ref_claim_force = '0;  // test-held high ref_claim bits
+  int refpb_bank = -1;  // bank of a REFPB the issue stage model should send
+  longint refpb_cycle = -1;  // cycle in which it was sent
 
   // DUT signals
   sched_cfg_t cfg;
@@ -272,6 +277,7 @@ module ilo_sched_tb
     longint cycle;
     int     bank;
     bit     act;
+    int     row;
   } row_log_t;
 
   col_log_t col_log[$];
@@ -381,12 +387,12 @@ module ilo_sched_tb
       check_pick("ACT", ab, act_ok_q[ab], act_ok_now[ab]);
       if (ref_block_q[ab]) error($sformatf("ACT to bank %0d with refresh due", ab));
       if (now_open[ab]) error($sformatf("ACT to open bank %0d", ab));
-      row_log.push_back('{cycle, ab, 1'b1});
+      row_log.push_back('{cycle, ab, 1'b1, int'(act_pick.row)});
     end
     if (pre_gnt) begin
       check_pick("PRE", pb, pre_ok_q[pb], pre_ok_now[pb]);
       if (!now_open[pb]) error($sformatf("PRE to closed bank %0d", pb));
-      row_log.push_back('{cycle, pb, 1'b0});
+      row_log.push_back('{cycle, pb, 1'b0, -1});
     end
     if (col_gnt) begin
       if (col_pick.write) check_pick("WR", cb, wr_ok_q[cb], wr_ok_now[cb]);
@@ -563,6 +569,7 @@ module ilo_sched_tb
   // Same-bank timing model: last ACT, PRE, RD and WR cycle per bank
   int t_rcd = 6;
   int t_ras = 14;
+  int t_rfc_pb = 0;
   localparam int TRp = 6;
   localparam int TRc = 20;
   localparam int TRtp = 2;
@@ -571,19 +578,21 @@ module ilo_sched_tb
   // The same figures for the scheduler's start limit. The model has no bus
   // turnaround and no write latency.
   always_comb begin
-    timing        = '0;
-    timing.t_rcd  = timer_t'(t_rcd);
-    timing.t_ras  = timer_t'(t_ras);
-    timing.t_rp   = timer_t'(TRp);
-    timing.t_rc   = timer_t'(TRc);
-    timing.t_rtp  = timer_t'(TRtp);
-    timing.t_wr   = timer_t'(TWr);
+    timing          = '0;
+    timing.t_rcd    = timer_t'(t_rcd);
+    timing.t_ras    = timer_t'(t_ras);
+    timing.t_rp     = timer_t'(TRp);
+    timing.t_rc     = timer_t'(TRc);
+    timing.t_rtp    = timer_t'(TRtp);
+    timing.t_wr     = timer_t'(TWr);
+    timing.t_rfc_pb = timer_t'(t_rfc_pb);
   end
 
   longint last_act[NumBanks];
   longint last_pre[NumBanks];
   longint last_rd [NumBanks];
   longint last_wr [NumBanks];
+  longint last_ref[NumBanks];
 
   initial begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -591,6 +600,7 @@ module ilo_sched_tb
       last_pre[b] = -1000;
       last_rd[b]  = -1000;
       last_wr[b]  = -1000;
+      last_ref[b] = -1000;
     end
   end
 
@@ -599,6 +609,7 @@ module ilo_sched_tb
     longint t;
     t = last_pre[b] + TRp;
     if (last_act[b] + TRc > t) t = last_act[b] + TRc;
+    if (last_ref[b] + t_rfc_pb > t) t = last_ref[b] + t_rfc_pb;
     return t;
   endfunction
 
@@ -639,6 +650,7 @@ module ilo_sched_tb
     if (s[SLOT_ACT].valid) last_act[int'(s[SLOT_ACT].bank)] = at;
     if (s[SLOT_COL].valid && s[SLOT_COL].cmd == CMD_RD) last_rd[int'(s[SLOT_COL].bank)] = at;
     if (s[SLOT_COL].valid && s[SLOT_COL].cmd == CMD_WR) last_wr[int'(s[SLOT_COL].bank)] = at;
+    if (s[SLOT_MNT].valid && s[SLOT_MNT].cmd == CMD_REFPB) last_ref[int'(s[SLOT_MNT].bank)] = at;
   endfunction
 
   // Per-cycle process
@@ -716,6 +728,21 @@ module ilo_sched_tb
           };
         end
       end
+
+      // The test's REFPB goes only to a closed bank that was claimed in the
+      // cycle the pickers saw, as the issue stage grants urgent refreshes
+      if (refpb_bank >= 0 && !next[SLOT_MNT].valid && ref_claim_q[refpb_bank] &&
+          !now_open[refpb_bank] && cycle + 1 >= act_from(refpb_bank) &&
+          !(next[SLOT_ACT].valid && int'(next[SLOT_ACT].bank) == refpb_bank)) begin
+        next[SLOT_MNT] = '{
+            valid: 1'b1,
+            cmd: CMD_REFPB,
+            bank: bank_addr_t'(refpb_bank),
+            default: '0
+        };
+        refpb_cycle = cycle;
+        refpb_bank = -1;
+      end
       slots <= next;
 
       // next is on the PHY in the coming cycle
@@ -762,12 +789,12 @@ module ilo_sched_tb
       act_ok <= rand_vec(ok_pct) & t_act;
       pre_ok <= rand_vec(ok_pct) & ~pre_force_off & t_pre;
       rd_ok <= rand_vec(ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct) & ~rd_force_off & t_col;
-      wr_ok <= rand_vec(ok_pct) & ~wr_force_off & t_col;
+      wr_ok <= rand_vec(ok_pct < wr_ok_pct ? ok_pct : wr_ok_pct) & ~wr_force_off & t_col;
       // Stage two: the holds of the coming slots. The same-bank rules of
       // an ACT or PRE are the scheduler's own busy banks, and a column
       // command holds precharges to its bank back through tWR or tRTP.
       slot_hold.rd_all <= ($urandom_range(99) >= (ok_pct < rd_ok_pct ? ok_pct : rd_ok_pct));
-      slot_hold.wr_all <= ($urandom_range(99) >= ok_pct);
+      slot_hold.wr_all <= ($urandom_range(99) >= (ok_pct < wr_ok_pct ? ok_pct : wr_ok_pct));
       slot_hold.act_all <= ($urandom_range(99) >= ok_pct);
       slot_hold.pre_all <= ($urandom_range(99) >= ok_pct);
       slot_hold.rd_group <= ($urandom_range(99) >= ok_pct);
@@ -778,8 +805,8 @@ module ilo_sched_tb
       slot_hold.pre_col_bank <= ($urandom_range(99) >= ok_pct) ||
           (timed && next[SLOT_COL].valid && (next[SLOT_COL].cmd == CMD_WR || TRtp > 1));
     end
-    ref_block  <= rand_vec(ref_pct);
-    ref_claim  <= rand_vec(ref_pct);
+    ref_block  <= rand_vec(ref_pct) | ref_block_force;
+    ref_claim  <= rand_vec(ref_pct) | ref_claim_force;
     pick_block.col <= ($urandom_range(99) < block_pct);
     pick_block.act <= ($urandom_range(99) < block_pct);
     pick_block.pre <= ($urandom_range(99) < block_pct);
@@ -1356,6 +1383,244 @@ module ilo_sched_tb
     check_no_starve(held_until, bound);
   endtask
 
+  // Start limit of a drain or read turn, from the timings the scheduler gets
+  function automatic int start_limit();
+    int turn;
+    turn = int'(timing.t_rtw) > int'(timing.t_wtr_l) ? int'(timing.t_rtw) : int'(timing.t_wtr_l);
+    return turn + int'(timing.wl) + int'(timing.t_wr) + int'(timing.t_rc) + int'(timing.t_rcd) + 8;
+  endfunction
+
+  // The refresh tests need a refresh that outlasts the start limit, and a
+  // turn of DRAIN_LIMIT that outlasts the refresh with a row change before
+  // and after it
+  function automatic void check_refresh_setup();
+    if (t_rfc_pb <= start_limit())
+      error($sformatf("t_rfc_pb %0d within the start limit %0d", t_rfc_pb, start_limit()));
+    if (2 * row_change() + t_rfc_pb + 2 * TurnLat >= int'(cfg.drain_limit))
+      error($sformatf("drain limit %0d too short for the refresh", cfg.drain_limit));
+  endfunction
+
+  // Per-bank refresh of a bank once it is closed. The refresh manager claims
+  // it, the issue stage model sends the REFPB, and the claim and the due bit
+  // drop one cycle later.
+  task automatic refresh_bank(int bank, output longint sent);
+    longint deadline;
+    deadline = cycle + 2000;
+    while (tb_open_q[bank] && cycle < deadline) @(posedge clk);
+    ref_claim_force[bank] = 1'b1;
+    refpb_bank = bank;
+    while (refpb_bank >= 0 && cycle < deadline) @(posedge clk);
+    sent = refpb_cycle;
+    if (refpb_bank >= 0) begin
+      error($sformatf("bank %0d never closed for its refresh", bank));
+      refpb_bank = -1;
+      sent = cycle;
+    end
+    @(posedge clk);
+    ref_claim_force[bank] = 1'b0;
+    ref_block_force[bank] = 1'b0;
+  endtask
+
+  function automatic int first_act(int bank, longint from);
+    foreach (row_log[i])
+    if (row_log[i].act && row_log[i].bank == bank && row_log[i].cycle >= from) return i;
+    return -1;
+  endfunction
+
+  // Column commands of one class (AXI reads or writes) in [from, to)
+  function automatic int columns_between(bit write, longint from, longint to);
+    int count;
+    count = 0;
+    foreach (col_log[i])
+    if (col_log[i].write == write && !col_log[i].merge && col_log[i].cycle >= from &&
+        col_log[i].cycle < to)
+      count++;
+    return count;
+  endfunction
+
+  // After a refresh sent at sent, the first activate of the bank must open
+  // the row of the waiting request within TurnLat of the end of tRFCpb, and
+  // its column command must follow within tRCD and TurnLat
+  function automatic void check_after_refresh(string what, int bank, int row, int op, longint sent);
+    int act;
+    longint refresh_end;
+    refresh_end = sent + t_rfc_pb;
+    act = first_act(bank, sent);
+    if (act < 0) begin
+      error($sformatf("bank %0d not activated after its refresh", bank));
+      return;
+    end
+    $display("refresh of bank %0d %0d to %0d, activate of row %0d at %0d, %s at %0d", bank, sent,
+             refresh_end, row_log[act].row, row_log[act].cycle, what,
+             is_issued(op) ? issue_of(op) : -1);
+    if (row_log[act].row != row)
+      error($sformatf("first activate after the refresh opened row %0d, not row %0d of the %s",
+                      row_log[act].row, row, what));
+    if (row_log[act].cycle > refresh_end + TurnLat)
+      error($sformatf("first activate after the refresh came after cycle %0d",
+                      refresh_end + TurnLat));
+    if (!is_issued(op) || issue_of(op) - row_log[act].cycle > t_rcd + TurnLat)
+      error($sformatf("%s came after cycle %0d", what, row_log[act].cycle + t_rcd + TurnLat));
+  endfunction
+
+  // A forced drain whose only write waits out a per-bank refresh of its bank.
+  // Reads hold the bank open on their row until the write has aged, then the
+  // write closes it and the refresh runs for t_rfc_pb, well past the start
+  // limit. Reads to other banks must have the bus during the refresh, the
+  // write's row must be the first opened after it, and the write must issue
+  // before a read turn of DRAIN_LIMIT, which starts no earlier than the
+  // write's age, could have ended.
+  task automatic test_drain_ref_lend();
+    int bank, write, lent;
+    longint aged, sent;
+    bank = NumBanks - 1;
+    idle_on = 1'b0;
+    timed = 1'b1;
+    rd_ok_pct = 30;
+    t_rfc_pb = 120;
+    cfg.wr_age_limit = 10'd20;
+    cfg.rd_age_limit = 10'd1000;
+    check_refresh_setup();
+
+    // Hits to the write's bank that stay queued, then a stream to the others
+    rd_force_off[bank]  = 1'b1;
+    pre_force_off[bank] = 1'b1;
+    for (int i = 0; i < 4; i++) push(OP_READ, make_line(bank, 1, i));
+    read_stream(40, 4);
+    write = ops.size() + stim.size();
+    push(OP_WRITE, make_line(bank, 2, 0), 1'b1, 44);
+    read_stream(1500, 45);
+
+    // The refresh of the open bank is put off
+    while (!tb_open_q[bank] && cycle < 200) @(posedge clk);
+    if (!tb_open_q[bank] || tb_row_q[bank] != row_t'(1)) error("reads did not open their row");
+    ref_block_force[bank] = 1'b1;
+
+    // The aged write closes the bank for its refresh
+    while (write >= ops.size()) @(posedge clk);
+    aged = ops[write].enq_cycle + cfg.wr_age_limit;
+    while (cycle < aged) @(posedge clk);
+    pre_force_off[bank] = 1'b0;
+    refresh_bank(bank, sent);
+    rd_force_off[bank] = 1'b0;
+    drain(6000);
+
+    lent = columns_between(1'b0, sent, sent + t_rfc_pb);
+    $display("write aged %0d, %0d reads during the refresh, turn bound %0d", aged, lent,
+             aged + cfg.drain_limit);
+    if (lent == 0) error("no read issued while the drain's write waited on the refresh");
+    check_after_refresh("write", bank, 2, write, sent);
+    if (!is_issued(write) || issue_of(write) >= aged + cfg.drain_limit)
+      error($sformatf("aged write came after cycle %0d", aged + cfg.drain_limit));
+  endtask
+
+  // The mirror case for a read turn. Writes hold the read's bank open on
+  // their row and the count above the high mark until the drain limit gives
+  // reads a turn. The aged read then closes the bank, which takes a per-bank
+  // refresh. Writes to the other bank must have the bus during the refresh,
+  // the read's row must be the first opened after it, and the read must
+  // issue before a drain of DRAIN_LIMIT after the turn could have ended.
+  task automatic test_turn_ref_lend();
+    int bank, other, read, lent;
+    longint deadline, first_write, turn_from, sent;
+    bank = 3;
+    other = 5;
+    idle_on = 1'b0;
+    timed = 1'b1;
+    wr_ok_pct = 40;
+    t_rfc_pb = 120;
+    cfg.rd_age_limit = 10'd20;
+    cfg.wr_age_limit = 10'd1000;
+    cfg.wr_hi_mark = 7'd4;
+    cfg.wr_lo_mark = 7'd2;
+    check_refresh_setup();
+
+    // Writes to two banks, slower than they arrive, and the read among them
+    pre_force_off[bank] = 1'b1;
+    for (int i = 0; i < 8; i++) push(OP_WRITE, make_line(i % 2 ? other : bank, 6, i / 2));
+    read = ops.size() + stim.size();
+    push(OP_READ, make_line(bank, 7, 0), 1'b1, 10);
+    for (int i = 8; i < 600; i++) push(OP_WRITE, make_line(i % 2 ? other : bank, 6, (i / 2) % 16));
+
+    // The refresh of the open bank is put off
+    while (!tb_open_q[bank] && cycle < 200) @(posedge clk);
+    if (!tb_open_q[bank] || tb_row_q[bank] != row_t'(6)) error("writes did not open their row");
+    ref_block_force[bank] = 1'b1;
+
+    // The turn cannot start before the drain limit, counted from the first write
+    deadline = cycle + 2000;
+    while (columns_between(1'b1, 0, cycle + 1) == 0 && cycle < deadline) @(posedge clk);
+    first_write = -1;
+    foreach (col_log[i]) if (col_log[i].write && first_write < 0) first_write = col_log[i].cycle;
+    turn_from = first_write + cfg.drain_limit;
+    while (cycle < turn_from) @(posedge clk);
+    pre_force_off[bank] = 1'b0;
+    refresh_bank(bank, sent);
+    drain(6000);
+
+    lent = columns_between(1'b1, sent, sent + t_rfc_pb);
+    $display("first write %0d, turn from %0d, %0d writes during the refresh, drain bound %0d",
+             first_write, turn_from, lent, turn_from + cfg.drain_limit);
+    if (lent == 0) error("no write issued while the turn's read waited on the refresh");
+    check_after_refresh("read", bank, 7, read, sent);
+    if (!is_issued(read) || issue_of(read) >= turn_from + cfg.drain_limit)
+      error($sformatf("aged read came after cycle %0d", turn_from + cfg.drain_limit));
+  endtask
+
+  // A drain whose write and every ready read wait on refreshes, so the bus
+  // cannot be lent. The reads' banks are refreshed first, so both classes
+  // wait longer than the start limit, and the write's bank a start limit
+  // later, so the reads may go before the write can. The drain must hold
+  // through the wait, and its write must follow its own refresh, not a read
+  // turn.
+  task automatic test_drain_ref_both();
+    int bank, write, lent;
+    int read_banks[2];
+    longint aged, sent, reads_end;
+    longint read_sent[2];
+    bank = 2;
+    read_banks = '{0, 1};
+    idle_on = 1'b0;
+    timed = 1'b1;
+    rd_ok_pct = 30;
+    t_rfc_pb = 120;
+    cfg.wr_age_limit = 10'd20;
+    cfg.rd_age_limit = 10'd1000;
+    check_refresh_setup();
+
+    // Every bank of the test is closed and owes a refresh
+    ref_block_force[bank] = 1'b1;
+    foreach (read_banks[i]) ref_block_force[read_banks[i]] = 1'b1;
+    foreach (read_banks[i]) push(OP_READ, make_line(read_banks[i], 1, 0));
+    write = ops.size() + stim.size();
+    push(OP_WRITE, make_line(bank, 2, 0), 1'b1, 2);
+    for (int i = 0; i < 600; i++)
+      push(OP_READ, make_line(read_banks[i%2], 1, (i / 2) % 16), 1'b1, 3 + i);
+
+    while (write >= ops.size()) @(posedge clk);
+    aged = ops[write].enq_cycle + cfg.wr_age_limit;
+    while (cycle < aged) @(posedge clk);
+
+    // Reads' banks first, the write's bank once the start limit has passed
+    reads_end = 0;
+    foreach (read_banks[i]) begin
+      refresh_bank(read_banks[i], read_sent[i]);
+      if (read_sent[i] + t_rfc_pb > reads_end) reads_end = read_sent[i] + t_rfc_pb;
+    end
+    while (cycle < aged + start_limit() + 8) @(posedge clk);
+    refresh_bank(bank, sent);
+    drain(6000);
+
+    lent = columns_between(1'b0, reads_end, sent + t_rfc_pb);
+    $display("write aged %0d, reads' refreshes end %0d, %0d reads before the write's, bound %0d",
+             aged, reads_end, lent, aged + cfg.drain_limit);
+    if (reads_end + TurnLat >= sent + t_rfc_pb) error("the reads' refreshes ended too late");
+    if (lent == 0) error("no read issued between the ends of the two refreshes");
+    check_after_refresh("write", bank, 2, write, sent);
+    if (!is_issued(write) || issue_of(write) >= aged + cfg.drain_limit)
+      error($sformatf("aged write came after cycle %0d", aged + cfg.drain_limit));
+  endtask
+
   // A scrub that reads clean retires at its merge without a write. The read
   // and write behind it on the line go on, and its entry is handed out again.
   task automatic test_scrub_cancel();
@@ -1492,6 +1757,9 @@ module ilo_sched_tb
       "scrub_cancel": test_scrub_cancel();
       "aged_turn_read": test_aged_turn_read();
       "aged_turn_drain": test_aged_turn_drain();
+      "drain_ref_lend": test_drain_ref_lend();
+      "turn_ref_lend": test_turn_ref_lend();
+      "drain_ref_both": test_drain_ref_both();
       "random": test_random();
       default: error($sformatf("unknown test %s", test_name));
     endcase
@@ -1541,6 +1809,8 @@ module ilo_sched_tb
           col_pick.wr
       );
     if (trace && act_gnt) $display("%0d act bank %0d row %0d", cycle, act_pick.bank, act_pick.row);
+    if (trace && slots[SLOT_MNT].valid && slots[SLOT_MNT].cmd == CMD_REFPB)
+      $display("%0d refpb bank %0d", cycle, slots[SLOT_MNT].bank);
     if (trace && pre_gnt) $display("%0d pre bank %0d", cycle, pre_pick.bank);
     if (trace && enq_valid) $display("%0d enq %s line %0h", cycle, enq.kind.name(), enq.line);
   end
