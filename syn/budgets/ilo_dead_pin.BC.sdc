@@ -10,7 +10,7 @@ ilo_budget input -min 20 {cfg_i[6]}
 ilo_budget input -min 20 {cfg_i[7]}
 ilo_budget input -min 30 {cfg_i[8]}
 ilo_budget input -min 30 {cfg_i[9]}
-ilo_budget input -min 35 {cfg_i[10]}
+ilo_budget input -min 30 {cfg_i[10]}
 ilo_budget input -min 40 {cfg_i[11]}
 ilo_budget input -min 30 {cfg_i[12]}
 ilo_budget input -min 40 {cfg_i[13]}
@@ -38,7 +38,7 @@ ilo_budget output -min -40 {dead_pin_o[7]}
 ilo_budget output -min -20 {mark_event_o}
 ilo_budget output -min -20 {mark_next_o[0]}
 ilo_budget output -min -40 {mark_next_o[1]}
-ilo_budget output -min -40 {mark_next_o[2]}
+ilo_budget output -min -35 {mark_next_o[2]}
 ilo_budget output -min -40 {mark_next_o[3]}
 ilo_budget output -min -40 {mark_next_o[4]}
 ilo_budget output -min -40 {mark_next_o[5]}
