@@ -953,7 +953,8 @@ Scheduler limits and the dead-pin register
 These tests take legal register values at the edge of their range and check
 that nothing is lost, corrupted or starved. ``drain_limit_short`` runs on the
 large build only, the others on both builds. Each runs on seeds 1 and 2, and
-``turn_first_cmd`` on seed 3 of the large build as well.
+``turn_first_cmd``, ``drain_refresh_wait`` and ``turn_refresh_wait`` on seed 3
+of the large build as well.
 
 ======================== ================================================ ========================================
 Test                     Stimulus                                         Checked
@@ -988,6 +989,27 @@ Test                     Stimulus                                         Checke
                          await B, single-line reads of another row of
                          the same banks while fewer than 6 are open
                          (bank numbers modulo the build's bank count)
+``drain_refresh_wait``   PC1 of the large build (PC0 of the small),       with the write aged at B plus
+                         per-bank refresh, seed 1 ``WR_AGE_LIMIT`` 65 and ``WR_AGE_LIMIT``, the first ACT of its
+                         ``DRAIN_LIMIT`` 256 with the write to bank 14,   bank after a REFPB issued since then has
+                         seed 2 182 and 1023 with bank 44, seed 3 four    ended opens row 27620, the WR follows
+                         rounds with the bank, ``WR_AGE_LIMIT`` 20 to 200 within ``t_rcd + max(t_rtw, t_wtr_l) +
+                         and ``DRAIN_LIMIT`` 256 or 1023 drawn. From      WL + 8`` and within ``t_rc + t_rp +
+                         cycle 1990 single-line reads of random columns   t_rfc_pb + t_rcd + max(t_rtw, t_wtr_l) +
+                         of row 27566 of the write's bank in each bank    WL + 16`` (122) of aging, over
+                         group, half of them to the write's bank, 64      ``WR_AGE_LIMIT / 2`` reads before the
+                         open; one full-line write to column 8 of row     WR, and seeds 1 and 2 meet the refresh
+                         27620 just after the REFPB of the next bank in
+                         the rotation
+``turn_refresh_wait``    The same banks and rows with the classes         the first ACT of the read's bank after
+                         swapped: full-line writes to row 27566, one read its last REFPB before the RD opens row
+                         of column 8 of row 27620 of bank 14 (seed 1,     27620, the RD follows within ``t_rcd +
+                         ``RD_AGE_LIMIT`` 16, ``DRAIN_LIMIT`` 256) or 44  max(t_rtw, t_wtr_l) + WL + 8`` and
+                         (seed 2, 64 and 1023), seed 3 three rounds with  within ``max(DRAIN_LIMIT, RD_AGE_LIMIT)
+                         ``RD_AGE_LIMIT`` 8 to 100 and ``DRAIN_LIMIT``    + max(t_rtw, t_wtr_l) + WL + t_wr + t_rc
+                         128 to 1023 drawn; ``WR_LO_MARK`` 0 and          + t_rp + t_rfc_pb + t_rcd + 16`` of its
+                         ``WR_AGE_LIMIT`` 1023, so the read gets a turn   AR, a WR at least every eight cycles on
+                         at the drain limit                               average while it waits
 ======================== ================================================ ========================================
 
 The stack model refuses a ``WPE_LAT`` at or below ``WL``, which the controller
@@ -1376,6 +1398,8 @@ Cover point                      Test                         Counts when
 ``cov_dead_pin_write_race``      ``dead_pin_write_race``      one write in the cycle of the run, no error
 ``cov_drain_limit_short``        ``drain_limit_short``        every ``DRAIN_LIMIT`` within the bounds
 ``cov_turn_first_cmd``           ``turn_first_cmd``           no long run without a column command
+``cov_drain_refresh_wait``       ``drain_refresh_wait``       an aged write met its bank's refresh, no error
+``cov_turn_refresh_wait``        ``turn_refresh_wait``        a read met its bank's refresh, no error
 ``cov_bus_read_write``           ``bus_read_write``           every bound met
 ``cov_bus_aged_reads``           ``bus_aged_reads``           every bound met, with the limit on and off
 ``cov_bus_drain_tiny``           ``bus_drain_tiny``           every bound met at both limits

@@ -73,7 +73,9 @@ TB_REFRESH := $(foreach s,1 2 3,large:train_postpone1:$(s) small:train_postpone1
 TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_race, \
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2 \
-              $(foreach s,1 2,large:turn_first_cmd:$(s) small:turn_first_cmd:$(s)) large:turn_first_cmd:3
+              $(foreach s,1 2,large:turn_first_cmd:$(s) small:turn_first_cmd:$(s)) large:turn_first_cmd:3 \
+              $(foreach t,drain_refresh_wait turn_refresh_wait, \
+                large:$(t):1 large:$(t):2 large:$(t):3 small:$(t):1 small:$(t):2)
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 
 # Data-bus gaps and answer times under the scheduler's limits

@@ -647,9 +647,332 @@ task automatic test_turn_first_cmd();
   cov_turn_first_cmd: cover (tb_errors == 0);
 endtask
 
+// A drain or read turn whose first command waits on a per-bank refresh
+
+// One request meets the postponed refresh of its bank. A stream of the other
+// class hits one row of the request's bank and of the same bank in the other
+// three bank groups, so the bank stays open and its refresh is postponed when
+// the rotation reaches it. The request goes to another row of that bank just
+// after the REFPB of the next bank in the rotation. Once the request may
+// claim its bank, the bank is precharged and the refresh goes out, and the
+// request must be served as soon as the refresh and a row change allow: the
+// first ACT of the bank after the refresh ends opens the request's row, and
+// its column command follows within t_rcd and a pipeline slack of
+// max(t_rtw, t_wtr_l) + WL + 8 (Registers, Scheduler).
+typedef struct {
+  longint unsigned cycle;
+  cmd_e            cmd;
+  row_t            row;
+} sched_bank_cmd_t;
+
+int unsigned     sched_wait_pc = 0;
+int              sched_wait_bank = -1;
+cmd_e            sched_wait_kind;
+col_t            sched_wait_col;
+longint          sched_wait_at = -1;
+longint unsigned sched_wait_from = 0;
+sched_bank_cmd_t sched_wait_log[$];
+longint unsigned sched_refpb_at[NUM_BANKS];
+longint unsigned sched_act_at[NUM_BANKS];
+int unsigned     sched_rd_count = 0;
+int unsigned     sched_wr_count = 0;
+int unsigned     sched_stream_banks[4];
+int unsigned     sched_stream_row;
+bit              sched_stream_write = 0;
+bit              sched_refresh_on = 0;
+
+// Commands of the watched bank, REFPB of every bank and column commands of the PC
+always @(posedge clk) begin : sched_refresh_watch
+  if (sched_refresh_on) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      phy_cmd_t c;
+      int       bank;
+      c = phy_cmd[sched_wait_pc][s];
+      bank = int'(c.bank) % NUM_BANKS;
+      if (c.valid) begin
+        if (c.cmd == CMD_REFPB) sched_refpb_at[bank] = cycle;
+        if (c.cmd == CMD_ACT) sched_act_at[bank] = cycle;
+        if (c.cmd == CMD_RD) sched_rd_count++;
+        if (c.cmd == CMD_WR) sched_wr_count++;
+        if (bank == sched_wait_bank || c.cmd == CMD_PREA || c.cmd == CMD_REFAB)
+          sched_wait_log.push_back('{cycle: cycle, cmd: c.cmd, row: c.row});
+        if (bank == sched_wait_bank && c.cmd == sched_wait_kind && c.col == sched_wait_col &&
+            sched_wait_at < 0 && cycle > sched_wait_from)
+          sched_wait_at = longint'(cycle);
+      end
+    end
+  end
+end
+
+// Flat index of `bank` moved to bank group `bank_group`
+function automatic int unsigned sched_group_bank(int unsigned bank, int unsigned bank_group);
+  return (bank / BANKS_PER_SID) * BANKS_PER_SID + bank_group * 4 + bank % 4;
+endfunction
+
+// A bank drawn for the next round, outside the four banks of the round
+// before. Those stay open to the end of that round and may owe more than
+// one refresh.
+function automatic int unsigned sched_next_bank(int unsigned last);
+  int unsigned bank = rng.range(0, NUM_BANKS - 1);
+  if (sched_group_bank(bank, 0) == sched_group_bank(last, 0)) bank = bank - bank % 4 + (bank + 1) % 4;
+  return bank;
+endfunction
+
+// Single-line reads or full-line writes of random columns of the stream row,
+// kept queued at the master so that it holds as many open as it may. Half
+// of them go to the request's bank and the rest to any of the four. That is
+// more than t_ccd_l lets one bank serve, so the bank never runs out of hits
+// and stays open until the request claims it.
+int unsigned sched_stream_focus;
+
+task automatic sched_refresh_stream(int unsigned pc);
+  while (sched_stream_on) begin
+    @(posedge clk);
+    while ((sched_stream_write ? axi[pc].aw_queue.size() : axi[pc].ar_queue.size()) < 4) begin
+      int unsigned     bank = rng.chance(50) ? sched_stream_focus : sched_stream_banks[rng.range(0, 3)];
+      longint unsigned addr = sched_bank_line(bank, sched_stream_row, rng.range(0, 15)) * LINE_BYTES;
+      axi_id_t         id = axi_id_t'(rng.range(0, 47));
+      axi[pc].push(sched_stream_write ? line_write(id, addr) : line_read(id, addr));
+    end
+  end
+endtask
+
+// Start the stream on the four banks of `bank`, wait until the stream has
+// opened `bank` and then for the REFPB of the next bank in the rotation. If
+// `bank` itself was refreshed in that time, its refresh was not postponed,
+// so we wait for the next rotation.
+task automatic sched_refresh_start(int unsigned pc, int unsigned bank, int unsigned row, bit write);
+  int unsigned     next = (bank + 1) % NUM_BANKS;
+  longint unsigned from = cycle;
+  longint unsigned limit = cycle + 4 * longint'(test_timing().t_refi);
+
+  foreach (sched_stream_banks[i]) sched_stream_banks[i] = sched_group_bank(bank, i);
+  sched_stream_focus = bank;
+  sched_stream_row   = row;
+  sched_stream_write = write;
+  if (!sched_stream_on) begin
+    sched_stream_on = 1;
+    fork
+      sched_refresh_stream(pc);
+    join_none
+  end
+  while (sched_act_at[bank] <= from && cycle <= limit) @(posedge clk);
+  from = sched_act_at[bank];
+  forever begin
+    @(posedge clk);
+    if (sched_refpb_at[next] > from) begin
+      if (sched_refpb_at[bank] <= from) break;
+      from = cycle;
+    end
+    if (cycle > limit) begin
+      tb_error($sformatf("PC%0d: no REFPB of bank %0d after bank %0d was postponed", pc, next, bank));
+      break;
+    end
+  end
+endtask
+
+// Check one request against its bank's log: the last REFPB of the bank after
+// `from` and before the column command, the first ACT once that refresh has
+// ended, and the column command after it. Returns 1 when a refresh was met.
+function automatic bit sched_refresh_check(string what, timing_cfg_t t, longint unsigned from, int unsigned row);
+  longint refresh = -1;
+  longint activate = -1;
+  row_t   opened = '0;
+  longint turn = longint'(t.t_rtw) > longint'(t.t_wtr_l) ? longint'(t.t_rtw) : longint'(t.t_wtr_l);
+  longint slack = turn + longint'(t.wl) + 8;
+
+  foreach (sched_wait_log[i])
+    if (sched_wait_log[i].cmd == CMD_REFPB && sched_wait_log[i].cycle >= from &&
+        longint'(sched_wait_log[i].cycle) < sched_wait_at)
+      refresh = longint'(sched_wait_log[i].cycle);
+  if (refresh < 0) return 0;
+  foreach (sched_wait_log[i]) begin
+    if (sched_wait_log[i].cmd == CMD_ACT && longint'(sched_wait_log[i].cycle) >= refresh + longint'(t.t_rfc_pb)) begin
+      activate = longint'(sched_wait_log[i].cycle);
+      opened   = sched_wait_log[i].row;
+      break;
+    end
+  end
+  $display("  REFPB at %0d, first ACT after it at %0d (row %0d), %s at %0d", refresh, activate, opened,
+           what, sched_wait_at);
+  require(activate >= 0 && opened == row_t'(row),
+          $sformatf("the first ACT after the REFPB at %0d (ends at %0d) opens the row of the %s", refresh,
+                    refresh + longint'(t.t_rfc_pb), what));
+  require(activate >= 0 && sched_wait_at - activate <= longint'(t.t_rcd) + slack,
+          $sformatf("the %s within t_rcd + %0d cycles of that ACT", what, slack));
+  return 1;
+endfunction
+
+// Reads are kept 64 open from cycle 1990. We take the write as aged
+// WR_AGE_LIMIT cycles after its B, because B comes once the line is in the
+// write buffer, so the entry's age count has started by then. Seed 1 writes
+// to bank 14 (reads on banks 2, 6, 10 and 14) with WR_AGE_LIMIT 65 and
+// DRAIN_LIMIT 256, seed 2 to bank 44 with 182 and 1023, and other seeds
+// draw the bank and WR_AGE_LIMIT for four rounds. The write must be on the
+// PHY within t_rc + t_rp + t_rfc_pb + t_rcd + max(t_rtw, t_wtr_l) + WL + 16
+// of aging: the row may have to wait out t_ras, then a precharge, one
+// refresh and an activate.
+localparam int unsigned SCH_READ_ROW = 27566;
+localparam int unsigned SCH_WRITE_ROW = 27620;
+
+task automatic test_drain_refresh_wait();
+  timing_cfg_t t = test_timing();
+  int unsigned pc = NUM_PC - 1;
+  int unsigned rounds = seed > 2 ? 4 : 1;
+  int unsigned drain = seed == 2 ? 1023 : 256;
+  int unsigned bank = (seed == 2 ? 44 : 14) % NUM_BANKS;
+  int unsigned met = 0;
+  longint      turn = longint'(t.t_rtw) > longint'(t.t_wtr_l) ? longint'(t.t_rtw) : longint'(t.t_wtr_l);
+  longint      bound = longint'(t.t_rc) + longint'(t.t_rp) + longint'(t.t_rfc_pb) + longint'(t.t_rcd) + turn +
+                       longint'(t.wl) + 16;
+
+  if (seed > 2) drain = rng.chance(50) ? 256 : 1023;
+  wait_init();
+  apb.write_ok(SCH_REG_SCHED2, 32'(drain));
+  axi[pc].set_shape(0, 0);
+  sched_wait_pc    = pc;
+  sched_refresh_on = 1;
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned     wr_age = seed == 2 ? 182 : 65;
+    longint unsigned line;
+    longint unsigned aged;
+    int unsigned     reads_from;
+    ilo_axi_txn      wr;
+
+    if (seed > 2) begin
+      bank   = sched_next_bank(bank);
+      wr_age = rng.range(20, 200);
+    end
+    apb.write_ok(REG_SCHED1, {6'd0, 10'(wr_age), 6'd0, 10'd256});
+    if (round == 0) while (cycle < 1990) @(posedge clk);
+    sched_refresh_start(pc, bank, SCH_READ_ROW, 1'b0);
+
+    line = sched_bank_line(bank, SCH_WRITE_ROW, 8);
+    wr = line_write(60, line * LINE_BYTES);
+    sched_wait_bank = int'(bank);
+    sched_wait_kind = CMD_WR;
+    sched_wait_col  = stack_addr(pc, line * LINE_BYTES).col;
+    sched_wait_at   = -1;
+    sched_wait_from = cycle;
+    sched_wait_log.delete();
+    reads_from = sched_rd_count;
+    axi[pc].push(wr);
+    while (!wr.done) @(posedge clk);
+    aged = wr.done_cycle + wr_age;
+    while (sched_wait_at < 0 && cycle < aged + 4 * drain + 1000) @(posedge clk);
+
+    $display("round %0d: bank %0d WR_AGE_LIMIT %0d DRAIN_LIMIT %0d: AW at %0d, B at %0d, aged at %0d, WR %s, %0d RD on PC%0d",
+             round, bank, wr_age, drain, wr.addr_cycle, wr.done_cycle, aged,
+             sched_wait_at >= 0 ? $sformatf("at %0d, %0d after aging (bound %0d)", sched_wait_at,
+                                            sched_wait_at - longint'(aged), bound) : "not issued",
+             sched_rd_count - reads_from, pc);
+    require(sched_wait_at >= 0 && sched_wait_at - longint'(aged) <= bound,
+            $sformatf("the aged write on the PHY within %0d cycles of aging", bound));
+    if (sched_wait_at >= 0) met += sched_refresh_check("WR", t, aged, SCH_WRITE_ROW);
+    require(sched_rd_count - reads_from > wr_age / 2, "reads flow until the write has aged");
+    sched_wait_bank = -1;
+  end
+
+  sched_stream_on = 0;
+  wait_idle();
+  sched_refresh_on = 0;
+  $display("PC%0d: %0d of %0d rounds met a refresh of the write's bank after it aged, %0d reads done", pc, met,
+           rounds, sb[pc].reads_done);
+  if (seed <= 2) require(met == rounds, "the aged write meets the postponed refresh of its bank");
+  else require(met > 0, "some aged write meets the postponed refresh of its bank");
+  apb.write_ok(SCH_REG_SCHED2, 32'd256);
+  cov_drain_refresh_wait: cover (met > 0 && tb_errors == 0);
+endtask
+
+// The mirror case: full-line writes on the four banks and one read of bank
+// 14 (seed 1, DRAIN_LIMIT 256) or 44 (seed 2, DRAIN_LIMIT 1023), other seeds
+// draw three rounds. WR_LO_MARK is 0, so the drain cannot end at the low
+// mark and the read gets a turn once the drain reaches DRAIN_LIMIT. With the
+// reset marks the small build falls to the low mark instead, and plain read
+// mode may end at the high mark while the read waits. The read has aged and
+// has its turn at most max(DRAIN_LIMIT, RD_AGE_LIMIT) cycles after its AR.
+// Then the bank closes (bus turnaround, WL + t_wr after the last WR, t_rc
+// from its ACT at worst, t_rp), its refresh runs and the read's row opens.
+task automatic test_turn_refresh_wait();
+  timing_cfg_t t = test_timing();
+  int unsigned pc = NUM_PC - 1;
+  int unsigned rounds = seed > 2 ? 3 : 1;
+  int unsigned bank = (seed == 2 ? 44 : 14) % NUM_BANKS;
+  int unsigned met = 0;
+  longint      turn = longint'(t.t_rtw) > longint'(t.t_wtr_l) ? longint'(t.t_rtw) : longint'(t.t_wtr_l);
+  longint      close = turn + longint'(t.wl) + longint'(t.t_wr) + longint'(t.t_rc) + longint'(t.t_rp) +
+                       longint'(t.t_rfc_pb) + longint'(t.t_rcd) + 16;
+
+  wait_init();
+  apb.write_ok(REG_SCHED0, {8'd0, 8'd32, 1'b0, 7'd0, 1'b0, 7'(WR_HI_MARK)});
+  axi[pc].set_shape(0, 0);
+  sched_wait_pc    = pc;
+  sched_refresh_on = 1;
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned     drain = seed == 2 ? 1023 : 256;
+    int unsigned     rd_age = seed == 2 ? 64 : 16;
+    int unsigned     wait_limit;
+    longint          bound;
+    longint unsigned line;
+    int unsigned     writes_from;
+    ilo_axi_txn      rd;
+
+    if (seed > 2) begin
+      bank   = sched_next_bank(bank);
+      drain  = rng.range(128, 1023);
+      rd_age = rng.range(8, 100);
+    end
+    wait_limit = drain > rd_age ? drain : rd_age;
+    bound = longint'(wait_limit) + close;
+    apb.write_ok(REG_SCHED1, {6'd0, 10'd1023, 6'd0, 10'(rd_age)});
+    apb.write_ok(SCH_REG_SCHED2, 32'(drain));
+    sched_refresh_start(pc, bank, SCH_READ_ROW, 1'b1);
+
+    line = sched_bank_line(bank, SCH_WRITE_ROW, 8);
+    rd = line_read(61, line * LINE_BYTES);
+    sched_wait_bank = int'(bank);
+    sched_wait_kind = CMD_RD;
+    sched_wait_col  = stack_addr(pc, line * LINE_BYTES).col;
+    sched_wait_at   = -1;
+    sched_wait_from = cycle;
+    sched_wait_log.delete();
+    writes_from = sched_wr_count;
+    axi[pc].push(rd);
+    while (!rd.accepted) @(posedge clk);
+    while (sched_wait_at < 0 && cycle < rd.addr_cycle + 6 * drain + 2000) @(posedge clk);
+
+    $display("round %0d: bank %0d RD_AGE_LIMIT %0d DRAIN_LIMIT %0d: AR at %0d, RD %s, %0d WR on PC%0d", round,
+             bank, rd_age, drain, rd.addr_cycle,
+             sched_wait_at >= 0 ? $sformatf("at %0d, %0d after the AR (bound %0d)", sched_wait_at,
+                                            sched_wait_at - longint'(rd.addr_cycle), bound) : "not issued",
+             sched_wr_count - writes_from, pc);
+    require(sched_wait_at >= 0 && sched_wait_at - longint'(rd.addr_cycle) <= bound,
+            $sformatf("the read on the PHY within %0d cycles of its AR", bound));
+    if (sched_wait_at >= 0) met += sched_refresh_check("RD", t, rd.addr_cycle, SCH_WRITE_ROW);
+    require(sched_wait_at >= 0 && sched_wr_count - writes_from > (sched_wait_at - longint'(rd.addr_cycle)) / 8,
+            "writes flow while the read waits");
+    sched_wait_bank = -1;
+    wait_done(rd, 2000, "read of the refreshed bank");
+  end
+
+  sched_stream_on = 0;
+  wait_idle();
+  sched_refresh_on = 0;
+  $display("PC%0d: %0d of %0d rounds met a refresh of the read's bank, %0d writes done", pc, met, rounds,
+           sb[pc].writes_done);
+  if (seed <= 2) require(met == rounds, "the read meets the postponed refresh of its bank");
+  else require(met > 0, "some read meets the postponed refresh of its bank");
+  apb.write_ok(SCH_REG_SCHED2, 32'd256);
+  cov_turn_refresh_wait: cover (met > 0 && tb_errors == 0);
+endtask
+
 `ILO_TEST("long_wl", test_long_wl())
 `ILO_TEST("tras_short", test_tras_short())
 `ILO_TEST("dead_pin_threshold", test_dead_pin_threshold())
 `ILO_TEST("dead_pin_write_race", test_dead_pin_write_race())
 `ILO_TEST("drain_limit_short", test_drain_limit_short())
 `ILO_TEST("turn_first_cmd", test_turn_first_cmd())
+`ILO_TEST("drain_refresh_wait", test_drain_refresh_wait())
+`ILO_TEST("turn_refresh_wait", test_turn_refresh_wait())
