@@ -182,31 +182,32 @@ Results of make synth
 ---------------------
 
 The present RTL was synthesized by one ``make synth`` run from a clean
-build folder, with a CI run and unit layouts beside it. Since the run
-before, only entries of the current mode's class use their age to claim a
-bank in the scheduler's queues, and a drain or read turn that has issued
-nothing ends at the start limit (Scheduler, Read and write modes). The
-Before column gives that run, with a CI run and unit layouts beside it, on
-the RTL before these changes.
+build folder, with small unit layouts and top-level test runs beside it.
+Since the run before, the scheduler lends the bus while every ready entry
+of a drain or read turn waits for a refresh of its bank (Scheduler, Read
+and write modes). The Before column gives that run, on the RTL before this
+change.
 
 =========================== ========== =========== ==========
 Step                        Run time   Peak memory Run time
                                                    before
 =========================== ========== =========== ==========
-channel read                0:32       0.61 GiB    0:50
-channel synthesis           32:46      1.70 GiB    1:27:44
-top read                    0:03       0.36 GiB    0:09
-top synthesis               0:14       0.18 GiB    0:44
-join (read and netlists)    0:00       0.03 GiB    0:01
-netlist to database         0:35       2.55 GiB    1:28
-timing (``sta.tcl``)        3:01       4.17 GiB    6:24
+channel read                0:20       0.62 GiB    0:32
+channel synthesis           35:01      1.73 GiB    32:46
+top read                    0:02       0.36 GiB    0:03
+top synthesis               0:12       0.18 GiB    0:14
+join (read and netlists)    0:00       0.03 GiB    0:00
+netlist to database         0:35       2.60 GiB    0:35
+timing (``sta.tcl``)        2:52       4.27 GiB    3:01
 =========================== ========== =========== ==========
 
-The channel's mapping took well under half the time of the run before, on a
-machine with less beside it. It gives 1,008,564 cells and 139,480.0 um2 of
-cell and macro area, with 498,126 cells and 68,933.2 um2 per channel by the
-Yosys report (before 1,008,506 cells, 498,097 per channel), and the same 90
-macros. The read queue has 151,607 cells and the write queue 63,732.
+The run gives 1,035,940 cells and 142,273.3 um2 of cell and macro area,
+with 511,814 cells and 70,329.9 um2 per channel by the Yosys report (before
+1,008,564 cells, 498,126 per channel), and the same 90 macros. The read
+queue has 159,648 cells and the write queue 68,983 (before 151,607 and
+63,732). The two queues hold nearly all of the growth, and the change
+added to each of their entries a refresh-wait select from a 64-bank
+vector, like the entry's activate and precharge selects.
 
 =============================== ========== ==========
 Timing at the slow corner       This run   Before
@@ -214,7 +215,7 @@ Timing at the slow corner       This run   Before
 worst setup slack               +92.0 ps   +92.0 ps
 TNS                             0.0 ps     0.0 ps
 failing endpoints               0          0
-worst register-to-register      +205.9 ps  +126.0 ps
+worst register-to-register      +255.3 ps  +205.9 ps
 worst hold slack (ideal clock)  +45.6 ps   +45.6 ps
 =============================== ========== ==========
 
@@ -224,30 +225,30 @@ the register block (+92.0 ps). The worst register-to-register path is the
 sequencer's grant. It starts at the slot registers of ``u_cmd_issue`` and
 runs through ``u_bank_state``, ``u_timing``, the replay request of
 ``u_retry`` and the grant of ``u_cmd_issue`` into the step register of
-``u_phy_seq`` (58 levels, +205.9 ps). None of these units changed, so the
-79.9 ps it gained over the run before come from the mapping alone. The
-worst path ending in each unit with registers, channel 0 and the top:
+``u_phy_seq`` (56 levels, +255.3 ps). None of these units changed, so the
+change against the run before comes from the mapping alone. The worst path
+ending in each unit with registers, channel 0 and the top:
 
 =============================== ========= ====================================================
 Unit                            Slack ps  Route
 =============================== ========= ====================================================
-``u_phy_seq``                   +205.9    issue, bank state, timing, retry, issue, sequencer
 ``u_dead_pin``                  +247.9    APB port, error log, registers, error log, dead pin
-``u_cmd_issue``                 +276.6    issue, sched, rdq, sched, issue
-``u_retry``                     +332.2    issue, bank state, timing, retry, issue, retry
-``u_refresh``                   +340.3    issue, sched, rdq, sched, issue, refresh
-``u_sched.u_mode``              +539.6    issue, sched, rdq, sched, issue, sched, mode
-``u_sched``                     +610.1    issue, sched, rdq, sched, rdq, sched
-``u_sched.u_wrq``               +611.3    issue, sched, rdq, sched, issue, sched, wrq
-``u_wr_data``                   +641.7    dead pin, read return, write data
-``u_sched.u_rdq``               +648.7    issue, sched, rdq, sched, issue, sched, rdq
-``u_retry.u_window``            +685.9    regs, retry, window
+``u_phy_seq``                   +255.3    issue, bank state, timing, retry, issue, sequencer
+``u_retry``                     +303.6    issue, bank state, timing, retry, issue, retry
+``u_cmd_issue``                 +315.5    issue, bank state, timing, retry, issue
+``u_sched.u_mode``              +371.2    issue, sched, rdq, sched, issue, sched, mode
+``u_refresh``                   +449.9    issue, sched, rdq, sched, issue, refresh
+``u_sched.u_wrq``               +516.1    issue, sched, rdq, sched, issue, sched, wrq
+``u_sched.u_rdq``               +583.4    issue, sched, rdq, sched, issue, sched, rdq
+``u_wr_data``                   +619.3    dead pin, read return, write data
+``u_sched``                     +636.2    issue, sched, rdq, sched, rdq, sched
+``u_retry.u_window``            +734.0    regs, retry, window
 ``u_rd_return``                 +926.8    within the unit
-``u_axi_rd.u_rob``              +965.0    dead pin, read return, ROB
+``u_axi_rd.u_rob``              +938.4    dead pin, read return, ROB
 ``u_axi_wr``                    +985.7    port, write front end
-``u_bank_state``                +1,469.6  issue, bank state
-``u_timing``                    +1,715.1  issue, timing
-``u_enq``                       +1,929.3  retry, write front end, enqueue
+``u_bank_state``                +1,492.2  issue, bank state
+``u_timing``                    +1,704.9  issue, timing
+``u_enq``                       +1,933.5  retry, write front end, enqueue
 =============================== ========= ====================================================
 
 The dead-pin detector's path is the DEAD_PIN write, which reaches the
