@@ -488,6 +488,6 @@ from after 334 ps in the retry engine and 217 ps in the scheduler, against
 over such deep trees is one candidate, and the long broadcast nets of the
 48-row window and of the entry arrays are another. Neither was measured.
 Either way, the worst register-to-register path of the large build before
-placement (+205.9 ps on the sequencer grant, from ``make synth``) is below
+placement (+255.3 ps on the sequencer grant, from ``make synth``) is below
 these losses, so the large build cannot be shown to keep 400 MHz after
 layout.

@@ -158,13 +158,13 @@ setup uncertainty, before placement; `doc/synthesis.rst`), on the present RTL:
 
 | figure | measured | target |
 |---|---|---|
-| cells, area | 1,008,564 cells, 139,480.0 um2 (498,126 cells per channel) | none |
+| cells, area | 1,035,940 cells, 142,273.3 um2 (511,814 cells per channel) | none |
 | RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
 | worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
 | worst hold slack | +45.6 ps | positive |
-| worst register-to-register slack | +205.9 ps (issue stage, bank state, timing, retry engine, issue stage, into the sequencer's step register) | positive |
-| largest units per channel | read queue 151,607 cells, write queue 63,732, bank state 42,307, reorder buffer 42,278, hazard chains 41,743 | none |
-| run time | 33 min for the channel's mapping, with a CI run and unit layouts beside it | none |
+| worst register-to-register slack | +255.3 ps (issue stage, bank state, timing, retry engine, issue stage, into the sequencer's step register) | positive |
+| largest units per channel | read queue 159,648 cells, write queue 68,983, bank state 42,389, hazard chains 41,865, reorder buffer 41,096 | none |
+| run time | 35 min for the channel's mapping, with unit layouts and test runs beside it | none |
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, against the committed port budgets of
@@ -322,7 +322,7 @@ Targets and features:
   missed setup after routing by 5.0 ps, and by 8.2 ps with setup repair to a
   20 ps margin (`doc/layout.rst`, Budgets).
 - The large build's margin before placement does not cover the wire loss.
-  Its worst register-to-register slack is +205.9 ps, on the sequencer's
+  Its worst register-to-register slack is +255.3 ps, on the sequencer's
   grant path from the issue stage's slot registers through the bank state,
   the timing unit, the retry engine and the issue stage into the
   sequencer (`make synth`), while the units laid out in the small build
@@ -330,7 +330,7 @@ Targets and features:
   between placement and routing (`doc/layout.rst`, Results). The grant
   path had +353.3 ps before the issue stage held the sequencer during a
   recovery. Why the large units lose so much was not found.
-- The logic of the large build is still large: 498,126 cells per channel
+- The logic of the large build is still large: 511,814 cells per channel
   (`make synth`). The scheduler's unit run went from 247,279 to 207,085
   cells when the per-entry bank selects and compares gave way to one bank
   decode per entry and stage-two compares (Scheduler document,
@@ -404,6 +404,13 @@ Targets and features:
   row and a row opened just before a refresh falls due (113 cycles), so a
   legal run of `turn_first_cmd` could fail its bound. Its five runs give 21
   to 59 cycles.
+- Only aged entries keep their bank while their drain or read turn has lent
+  the bus during a refresh (Scheduler document, Waits of a first command).
+  The writes of a watermark drain, none of them aged, can find their bank
+  opened by the reads at the end of its refresh and then need a row change.
+  The lend also turns the bus each time the waiting state of the drain's or
+  turn's entries changes, one turnaround each time. Both follow from the
+  design, and no test measures them.
 - A drain or read turn that cannot issue its first command ends at the
   start limit (Scheduler document, Read and write modes), but a read turn
   blocked by a pending REFAB still has to wait for that refresh. In
