@@ -361,9 +361,11 @@ An owed all-bank refresh is not a refresh wait in this sense. It waits for
 every bank to close, and queued entries can keep a bank open, so a read turn
 whose first read needs an activate behind a pending ``REFAB`` could wait as
 long as the writes keep their rows. Such waits are what the start limit is
-for. Until its first command the timer counts against the start limit, with
-the other class waiting, and the limit is ``max(t_rtw, t_wtr_l) + WL + t_wr
-+ t_rc + t_rcd + 8`` cycles (at most 1,023), that is a turnaround, the write
+for. The top-level test ``drain_start_refab`` has the mirror case, a drain
+whose first write needs an activate while reads keep three banks open.
+Until its first command the timer counts against the start limit, with the
+other class waiting, and the limit is ``max(t_rtw, t_wtr_l) + WL + t_wr +
+t_rc + t_rcd + 8`` cycles (at most 1,023), that is a turnaround, the write
 recovery, a whole row cycle and the pick pipeline. The unit registers it from
 the timing registers, which only change while the channel is quiesced. The
 count also stops in cycles after one in which no bank could take an activate

@@ -953,8 +953,8 @@ Scheduler limits and the dead-pin register
 These tests take legal register values at the edge of their range and check
 that nothing is lost, corrupted or starved. ``drain_limit_short`` runs on the
 large build only, the others on both builds. Each runs on seeds 1 and 2, and
-``turn_first_cmd``, ``drain_refresh_wait`` and ``turn_refresh_wait`` on seed 3
-of the large build as well.
+``turn_first_cmd``, ``drain_refresh_wait``, ``turn_refresh_wait`` and
+``drain_start_refab`` on seed 3 of the large build as well.
 
 ======================== ================================================ ========================================
 Test                     Stimulus                                         Checked
@@ -1001,6 +1001,19 @@ Test                     Stimulus                                         Checke
                          open; one full-line write to column 8 of row     WR, and seeds 1 and 2 meet the refresh
                          27620 just after the REFPB of the next bank in
                          the rotation
+``drain_start_refab``    PC0, all-bank refresh, ``REF_POSTPONE`` 8.       no run of more than the start limit plus
+                         Single-line reads of one row of three banks, 45  ``max(t_rtw, t_wtr_l) + WL + 16`` (80)
+                         open, none to a line with a read open. Once no   cycles without a RD or WR on PC0 while a
+                         REFAB has been on the PHY for ``t_refi`` + 8     read waits, the ``t_rfc_ab`` after a
+                         cycles, full-line writes to another row of a     REFAB left out; no ACT and a RD every 16
+                         closed fourth bank. Seed 1 banks 1, 6, 11 and    cycles on average while the REFAB is
+                         12, six writes, ``WR_AGE_LIMIT`` 32,             owed; every WR after the REFAB, every
+                         ``DRAIN_LIMIT`` 256; seed 2 banks 36, 5, 22 and  line read back; in some round a write
+                         47, ten writes against ``WR_HI_MARK`` 8,         aged or at the high mark while owed and
+                         ``DRAIN_LIMIT`` 96; two rounds whose reads stop  a run of half the start limit
+                         2,000 cycles after the REFAB fell due. Seed 3
+                         draws banks, rows, limits, the cause of the
+                         drain and the length for three rounds
 ``turn_refresh_wait``    The same banks and rows with the classes         the first ACT of the read's bank after
                          swapped: full-line writes to row 27566, one read its last REFPB before the RD opens row
                          of column 8 of row 27620 of bank 14 (seed 1,     27620, the RD follows within ``t_rcd +
@@ -1400,6 +1413,8 @@ Cover point                      Test                         Counts when
 ``cov_turn_first_cmd``           ``turn_first_cmd``           no long run without a column command
 ``cov_drain_refresh_wait``       ``drain_refresh_wait``       an aged write met its bank's refresh, no error
 ``cov_turn_refresh_wait``        ``turn_refresh_wait``        a read met its bank's refresh, no error
+``cov_drain_start_refab``        ``drain_start_refab``        a drain ended at the start limit behind an owed
+                                                              REFAB, no error
 ``cov_bus_read_write``           ``bus_read_write``           every bound met
 ``cov_bus_aged_reads``           ``bus_aged_reads``           every bound met, with the limit on and off
 ``cov_bus_drain_tiny``           ``bus_drain_tiny``           every bound met at both limits

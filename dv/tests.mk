@@ -74,7 +74,7 @@ TB_SCHED   := $(foreach t,long_wl tras_short dead_pin_threshold dead_pin_write_r
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2) \
               large:drain_limit_short:1 large:drain_limit_short:2 \
               $(foreach s,1 2,large:turn_first_cmd:$(s) small:turn_first_cmd:$(s)) large:turn_first_cmd:3 \
-              $(foreach t,drain_refresh_wait turn_refresh_wait, \
+              $(foreach t,drain_refresh_wait turn_refresh_wait drain_start_refab, \
                 large:$(t):1 large:$(t):2 large:$(t):3 small:$(t):1 small:$(t):2)
 TB_TESTS   += $(TB_FATAL) $(TB_REFRESH) $(TB_SCHED)
 

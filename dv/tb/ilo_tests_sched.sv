@@ -968,6 +968,333 @@ task automatic test_turn_refresh_wait();
   cov_turn_refresh_wait: cover (met > 0 && tb_errors == 0);
 endtask
 
+// A drain whose first write waits behind a pending all-bank refresh
+
+// In all-bank mode an owed REFAB stops every activate until every bank has
+// closed. Reads with row hits keep three banks open, and writes to another
+// row of a closed bank become urgent (WR_AGE_LIMIT) or reach WR_HI_MARK
+// while the REFAB is owed. Their drain cannot issue its first write, so the
+// start limit, max(t_rtw, t_wtr_l) + WL + t_wr + t_rc + t_rcd + 8 (Registers,
+// Scheduler), must hand the bus back to the reads. A tick adds one owed
+// refresh every t_refi and only a REFAB pays one, so a REFAB is owed
+// whenever none has been on the PHY for t_refi cycles. We add a margin for
+// the tick to reach the activate picks.
+localparam int unsigned SCH_REFAB_MARGIN = 8;
+localparam int unsigned SCH_REFAB_READS = 45;
+
+typedef struct {
+  longint          owed_from;
+  longint          window_from;
+  longint          owed_to;
+  longint          first_wr;
+  int unsigned     writes_seen;
+  int unsigned     reads;
+  int unsigned     activates;
+  int unsigned     aged;
+  int unsigned     marks;
+  int unsigned     stalls;
+  longint unsigned gap;
+  longint unsigned gap_at;
+} sched_refab_round_t;
+
+bit                 sched_refab_on = 0;
+bit                 sched_refab_stream_on = 0;
+bit                 sched_refab_owed = 0;
+bit                 sched_refab_window = 0;
+bit                 sched_refab_above = 0;
+timing_cfg_t        sched_refab_timing;
+longint unsigned    sched_refab_last = 0;
+longint unsigned    sched_refab_busy_to = 0;
+longint unsigned    sched_refab_col_last = 0;
+longint unsigned    sched_refab_stall_min = 0;
+int unsigned        sched_refab_banks[3];
+int unsigned        sched_refab_read_row;
+int unsigned        sched_refab_write_bank;
+int unsigned        sched_refab_wr_age;
+int unsigned        sched_refab_hi_mark;
+ilo_axi_txn         sched_refab_reads[$];
+ilo_axi_txn         sched_refab_writes[$];
+bit                 sched_refab_aged[$];
+sched_refab_round_t sched_refab_fig;
+
+// REFABs, column commands and activates of PC0, the write-mode requests
+// made while the REFAB is owed, and the longest run without a RD or WR
+// while a read waits. The cycles of an all-bank refresh end a run, because
+// the start limit does not count them either.
+always @(posedge clk) begin : sched_refab_watch
+  if (sched_refab_on) begin
+    bit          column;
+    bit          waiting;
+    int unsigned queued;
+
+    sched_refab_owed = sched_refab_last != 0 &&
+                       cycle >= sched_refab_last + longint'(sched_refab_timing.t_refi) + SCH_REFAB_MARGIN;
+
+    // Writes aged or at the high mark with none issued
+    if (sched_refab_window && sched_refab_fig.writes_seen == 0) begin
+      queued = 0;
+      foreach (sched_refab_writes[i]) begin
+        ilo_axi_txn txn;
+        txn = sched_refab_writes[i];
+        if (!txn.done) continue;
+        queued++;
+        if (!sched_refab_aged[i] && cycle >= txn.done_cycle + sched_refab_wr_age) begin
+          sched_refab_aged[i] = 1;
+          sched_refab_fig.aged++;
+        end
+      end
+      if (queued >= sched_refab_hi_mark && !sched_refab_above) sched_refab_fig.marks++;
+      sched_refab_above = queued >= sched_refab_hi_mark;
+    end
+
+    column = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      phy_cmd_t c;
+      c = phy_cmd[0][s];
+      if (c.valid) begin
+        if (c.cmd == CMD_RD || c.cmd == CMD_WR) column = 1;
+        if (c.cmd == CMD_WR && int'(c.bank) % NUM_BANKS == int'(sched_refab_write_bank)) begin
+          sched_refab_fig.writes_seen++;
+          if (sched_refab_fig.first_wr < 0) sched_refab_fig.first_wr = longint'(cycle);
+        end
+        if (sched_refab_window && c.cmd == CMD_RD) sched_refab_fig.reads++;
+        if (sched_refab_window && c.cmd == CMD_ACT) sched_refab_fig.activates++;
+        if (c.cmd == CMD_REFAB) begin
+          if (sched_refab_window) sched_refab_fig.owed_to = longint'(cycle);
+          sched_refab_window  = 0;
+          sched_refab_last    = cycle;
+          sched_refab_busy_to = cycle + longint'(sched_refab_timing.t_rfc_ab);
+        end
+      end
+    end
+
+    waiting = 0;
+    foreach (sched_refab_reads[i]) if (sched_refab_reads[i].accepted && !sched_refab_reads[i].done) waiting = 1;
+    if (column || !waiting || cycle < sched_refab_busy_to) begin
+      if (column && waiting && sched_refab_window && cycle - sched_refab_col_last >= sched_refab_stall_min)
+        sched_refab_fig.stalls++;
+      sched_refab_col_last = cycle;
+    end else if (cycle - sched_refab_col_last > sched_refab_fig.gap) begin
+      sched_refab_fig.gap    = cycle - sched_refab_col_last;
+      sched_refab_fig.gap_at = sched_refab_col_last;
+    end
+  end
+end
+
+// A read of the line is open
+function automatic bit sched_refab_open(longint unsigned line);
+  foreach (sched_refab_reads[i]) if (!sched_refab_reads[i].done && longint'(sched_refab_reads[i].ax.addr) == line * LINE_BYTES) return 1;
+  return 0;
+endfunction
+
+// Single-line reads of the read row, the banks in turn, with
+// SCH_REFAB_READS of the 48 lines kept open at the master. Each goes to a
+// line with no read open, because a read that waits for another of its line
+// is not ready and would lengthen a run by its predecessor's latency.
+task automatic sched_refab_stream();
+  int unsigned next = 0;
+  while (sched_refab_stream_on) begin
+    @(posedge clk);
+    for (int i = sched_refab_reads.size() - 1; i >= 0; i--) if (sched_refab_reads[i].done) sched_refab_reads.delete(i);
+    for (int tries = 0; tries < 6 && sched_refab_reads.size() < SCH_REFAB_READS; tries++) begin
+      int unsigned     column = rng.range(0, 15);
+      longint unsigned line = sched_bank_line(sched_refab_banks[next], sched_refab_read_row, column);
+      for (int k = 0; k < 15 && sched_refab_open(line); k++) begin
+        column = (column + 1) % 16;
+        line   = sched_bank_line(sched_refab_banks[next], sched_refab_read_row, column);
+      end
+      if (!sched_refab_open(line)) begin
+        ilo_axi_txn rd = line_read(axi_id_t'(16 + rng.range(0, 31)), line * LINE_BYTES);
+        axi[0].push(rd);
+        sched_refab_reads.push_back(rd);
+      end
+      next = (next + 1) % 3;
+    end
+  end
+endtask
+
+function automatic void sched_refab_clear();
+  sched_refab_fig             = '{default: 0};
+  sched_refab_fig.owed_from   = -1;
+  sched_refab_fig.window_from = -1;
+  sched_refab_fig.owed_to     = -1;
+  sched_refab_fig.first_wr    = -1;
+  sched_refab_writes.delete();
+  sched_refab_aged.delete();
+  sched_refab_above = 0;
+endfunction
+
+// Seed 1 reads banks 1, 6 and 11 and writes six lines to bank 12 that age
+// after 32 cycles (DRAIN_LIMIT 256). Seed 2 reads banks 36, 5 and 22 and
+// writes ten lines to bank 47 against WR_HI_MARK 8 with WR_AGE_LIMIT 1023
+// (DRAIN_LIMIT 96). Bank numbers are taken modulo the build's bank count.
+// Other seeds draw the banks, rows, limits and the cause of the drain for
+// every round. The reads run until the round has lasted its length past the
+// start of the owed REFAB, then drain, so that the REFAB and the writes
+// follow.
+task automatic test_drain_start_refab();
+  timing_cfg_t     t = test_timing();
+  longint          turn = longint'(t.t_rtw) > longint'(t.t_wtr_l) ? longint'(t.t_rtw) : longint'(t.t_wtr_l);
+  longint          start_limit = turn + longint'(t.wl) + longint'(t.t_wr) + longint'(t.t_rc) + longint'(t.t_rcd) + 8;
+  longint          bound = start_limit + turn + longint'(t.wl) + 16;
+  int unsigned     rounds = seed > 2 ? 3 : 2;
+  longint unsigned worst = 0;
+  int unsigned     wanted = 0;
+  int unsigned     met = 0;
+  longint unsigned limit;
+
+  wait_init();
+  apb.write_ok(REG_CTRL, ctrl_word(1'b0, 1'b0, 8));
+  write_quiesced(REG_CTRL, ctrl_word(1'b0, 1'b1, 8));
+  apb.write_ok(REG_CTRL, ctrl_word(1'b1, 1'b1, 8));
+  axi[0].set_shape(0, 0);
+  axi[0].max_reads      = 64;
+  sched_refab_timing    = t;
+  sched_refab_stall_min = longint'(start_limit / 2);
+  sched_refab_col_last  = cycle;
+  sched_refab_clear();
+  sched_refab_on = 1;
+  $display("REF_MODE all-bank, REF_POSTPONE 8, start limit %0d, bound %0d cycles", start_limit, bound);
+
+  // First REFAB in all-bank mode
+  limit = cycle + 3 * longint'(t.t_refi);
+  while (sched_refab_last == 0 && cycle < limit) @(posedge clk);
+  require(sched_refab_last != 0, "a REFAB on the PHY after the change to all-bank mode");
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned        drain = seed == 2 ? 96 : 256;
+    int unsigned        wr_age = seed == 2 ? 1023 : 32;
+    int unsigned        hi_mark = seed == 2 ? 8 : WR_HI_MARK;
+    int unsigned        lo_mark = seed == 2 ? 0 : (NUM_PC == 1 ? 6 : 16);
+    int unsigned        count = seed == 2 ? 10 : 6;
+    int unsigned        delay = seed == 2 ? 40 : 20;
+    int unsigned        length = 2000;
+    int unsigned        write_row = seed == 2 ? 700 : 9000;
+    int unsigned        first_column = 0;
+    longint unsigned    from = 0;
+    longint unsigned    lines[$];
+    sched_refab_round_t fig;
+
+    if (seed == 2) sched_refab_banks = '{36, 5, 22};
+    else sched_refab_banks = '{1, 6, 11};
+    sched_refab_read_row   = seed == 2 ? 12000 : 5000;
+    sched_refab_write_bank = (seed == 2 ? 47 : 12) % NUM_BANKS;
+    foreach (sched_refab_banks[i]) sched_refab_banks[i] %= NUM_BANKS;
+    if (seed > 2) begin
+      int unsigned picked[$];
+      while (picked.size() < 4) begin
+        int unsigned bank = rng.range(0, NUM_BANKS - 1);
+        bit          fresh = 1;
+        foreach (picked[i]) if (picked[i] == bank) fresh = 0;
+        if (fresh) picked.push_back(bank);
+      end
+      foreach (sched_refab_banks[i]) sched_refab_banks[i] = picked[i];
+      sched_refab_write_bank = picked[3];
+      sched_refab_read_row   = rng.range(1, 16000);
+      write_row              = rng.range(1, 16000);
+      if (write_row == sched_refab_read_row) write_row++;
+      first_column = rng.range(0, 15);
+      drain        = rng.range(32, 512);
+      length       = rng.range(1200, 3000);
+      delay        = rng.range(8, 200);
+      if (rng.chance(50)) begin
+        wr_age  = rng.range(8, 400);
+        hi_mark = WR_HI_MARK;
+        count   = rng.range(1, 8);
+      end else begin
+        wr_age  = 1023;
+        hi_mark = rng.range(4, 12);
+        lo_mark = rng.range(0, hi_mark / 2);
+        count   = hi_mark + rng.range(0, 3);
+      end
+    end
+    $display("round %0d: reads of row %0d on banks %0d %0d %0d, %0d writes to row %0d of bank %0d, WR_HI_MARK %0d WR_LO_MARK %0d WR_AGE_LIMIT %0d DRAIN_LIMIT %0d, %0d cycles",
+             round, sched_refab_read_row, sched_refab_banks[0], sched_refab_banks[1], sched_refab_banks[2], count,
+             write_row, sched_refab_write_bank, hi_mark, lo_mark, wr_age, drain, length);
+    apb.write_ok(REG_SCHED0, {8'd0, 8'd32, 1'b0, 7'(lo_mark), 1'b0, 7'(hi_mark)});
+    apb.write_ok(REG_SCHED1, {6'd0, 10'(wr_age), 6'd0, 10'd256});
+    apb.write_ok(SCH_REG_SCHED2, 32'(drain));
+    sched_refab_wr_age  = wr_age;
+    sched_refab_hi_mark = hi_mark;
+    sched_refab_clear();
+
+    sched_refab_stream_on = 1;
+    fork
+      sched_refab_stream();
+    join_none
+
+    // An owed REFAB that lasts `delay` cycles. One that goes out at once
+    // came while the reads had not opened their rows yet, so we wait for
+    // the next.
+    for (int tries = 0; tries < 4 && from == 0; tries++) begin
+      limit = cycle + 2 * longint'(t.t_refi) + 1000;
+      while (!sched_refab_owed && cycle < limit) @(posedge clk);
+      if (!sched_refab_owed) break;
+      from = sched_refab_last + longint'(t.t_refi) + SCH_REFAB_MARGIN;
+      wait_cycles(delay);
+      if (!sched_refab_owed) from = 0;
+    end
+    require(from != 0, "a REFAB owed while the reads hold their rows open");
+    if (from == 0) begin
+      sched_refab_stream_on = 0;
+      report_open();
+      test_end(1);
+    end
+
+    // Writes while the REFAB is owed
+    sched_refab_fig.owed_from   = longint'(from);
+    sched_refab_fig.window_from = longint'(cycle);
+    sched_refab_window          = 1;
+    for (int i = 0; i < count; i++) begin
+      longint unsigned line = sched_bank_line(sched_refab_write_bank, write_row, (first_column + i) % 16);
+      ilo_axi_txn      wr = line_write(axi_id_t'(i % 16), line * LINE_BYTES);
+      sched_refab_aged.push_back(0);
+      sched_refab_writes.push_back(wr);
+      axi[0].push(wr);
+      lines.push_back(line);
+    end
+
+    // Reads stop, every write issues after the REFAB, and the lines read back
+    while (cycle < from + length) @(posedge clk);
+    sched_refab_stream_on = 0;
+    limit = cycle + 4 * longint'(t.t_refi);
+    while (sched_refab_fig.writes_seen < count && cycle < limit) @(posedge clk);
+    wait_idle();
+    foreach (lines[i]) begin
+      ilo_axi_txn rd = line_read(axi_id_t'(48 + i), lines[i] * LINE_BYTES);
+      sched_refab_reads.push_back(rd);
+      axi[0].push(rd);
+    end
+    wait_idle();
+    sched_refab_window = 0;
+    sched_refab_reads.delete();
+
+    fig = sched_refab_fig;
+    $display("round %0d: REFAB owed from %0d, writes at %0d, REFAB at %0d, first WR at %0d, %0d WR to the bank",
+             round, fig.owed_from, fig.window_from, fig.owed_to, fig.first_wr, fig.writes_seen);
+    $display("round %0d: while owed %0d writes aged, %0d reached WR_HI_MARK, %0d runs of %0d or more cycles, %0d RD, %0d ACT; longest run %0d cycles from %0d (bound %0d)",
+             round, fig.aged, fig.marks, fig.stalls, sched_refab_stall_min, fig.reads, fig.activates, fig.gap,
+             fig.gap_at, bound);
+    require(fig.writes_seen == count, "every write of the round on the PHY");
+    require(fig.owed_to >= 0 && fig.first_wr > fig.owed_to, "the writes follow the owed REFAB");
+    require(fig.activates == 0, "no ACT while the REFAB is owed");
+    require(fig.owed_to >= 0 && longint'(fig.reads) * 16 >= fig.owed_to - fig.window_from,
+            "reads flow while the REFAB is owed");
+    require(fig.gap <= bound,
+            $sformatf("no run of more than %0d cycles without a column command while a read waits", bound));
+    if (fig.gap > worst) worst = fig.gap;
+    wanted += fig.aged + fig.marks;
+    if (fig.aged + fig.marks > 0 && fig.stalls > 0 && fig.owed_to >= 0 && fig.first_wr > fig.owed_to) met++;
+  end
+
+  sched_refab_on = 0;
+  $display("PC0: longest run without a column command while a read waited %0d cycles (bound %0d), %0d reads and %0d writes done, %0d of %0d rounds met an owed REFAB",
+           worst, bound, sb[0].reads_done, sb[0].writes_done, met, rounds);
+  require(wanted > 0, "write mode wanted while a REFAB was owed");
+  require(met > 0, "a drain stopped at the start limit behind an owed REFAB");
+  cov_drain_start_refab: cover (met > 0 && tb_errors == 0);
+endtask
+
 `ILO_TEST("long_wl", test_long_wl())
 `ILO_TEST("tras_short", test_tras_short())
 `ILO_TEST("dead_pin_threshold", test_dead_pin_threshold())
@@ -976,3 +1303,4 @@ endtask
 `ILO_TEST("turn_first_cmd", test_turn_first_cmd())
 `ILO_TEST("drain_refresh_wait", test_drain_refresh_wait())
 `ILO_TEST("turn_refresh_wait", test_turn_refresh_wait())
+`ILO_TEST("drain_start_refab", test_drain_start_refab())
