@@ -681,6 +681,16 @@ int unsigned     sched_stream_row;
 bit              sched_stream_write = 0;
 bit              sched_refresh_on = 0;
 
+// Watch for the column command of one request from now on
+function automatic void sched_wait_arm(int bank, cmd_e kind, col_t col);
+  sched_wait_bank = bank;
+  sched_wait_kind = kind;
+  sched_wait_col  = col;
+  sched_wait_at   = -1;
+  sched_wait_from = cycle;
+  sched_wait_log.delete();
+endfunction
+
 // Commands of the watched bank, REFPB of every bank and column commands of the PC
 always @(posedge clk) begin : sched_refresh_watch
   if (sched_refresh_on) begin
@@ -850,12 +860,7 @@ task automatic test_drain_refresh_wait();
 
     line = sched_bank_line(bank, SCH_WRITE_ROW, 8);
     wr = line_write(60, line * LINE_BYTES);
-    sched_wait_bank = int'(bank);
-    sched_wait_kind = CMD_WR;
-    sched_wait_col  = stack_addr(pc, line * LINE_BYTES).col;
-    sched_wait_at   = -1;
-    sched_wait_from = cycle;
-    sched_wait_log.delete();
+    sched_wait_arm(int'(bank), CMD_WR, stack_addr(pc, line * LINE_BYTES).col);
     reads_from = sched_rd_count;
     axi[pc].push(wr);
     while (!wr.done) @(posedge clk);
@@ -932,12 +937,7 @@ task automatic test_turn_refresh_wait();
 
     line = sched_bank_line(bank, SCH_WRITE_ROW, 8);
     rd = line_read(61, line * LINE_BYTES);
-    sched_wait_bank = int'(bank);
-    sched_wait_kind = CMD_RD;
-    sched_wait_col  = stack_addr(pc, line * LINE_BYTES).col;
-    sched_wait_at   = -1;
-    sched_wait_from = cycle;
-    sched_wait_log.delete();
+    sched_wait_arm(int'(bank), CMD_RD, stack_addr(pc, line * LINE_BYTES).col);
     writes_from = sched_wr_count;
     axi[pc].push(rd);
     while (!rd.accepted) @(posedge clk);

@@ -1441,6 +1441,14 @@ module ilo_sched_tb
   // After a refresh sent at sent, the first activate of the bank must open
   // the row of the waiting request within TurnLat of the end of tRFCpb, and
   // its column command must follow within tRCD and TurnLat
+  // The aged write of a refresh test: its row first after the refresh, and
+  // its WR before a read turn of DRAIN_LIMIT could have ended
+  function automatic void check_aged_write(int bank, int write, longint sent, longint aged);
+    check_after_refresh("write", bank, 2, write, sent);
+    if (!is_issued(write) || issue_of(write) >= aged + cfg.drain_limit)
+      error($sformatf("aged write came after cycle %0d", aged + cfg.drain_limit));
+  endfunction
+
   function automatic void check_after_refresh(string what, int bank, int row, int op, longint sent);
     int act;
     longint refresh_end;
@@ -1509,9 +1517,7 @@ module ilo_sched_tb
     $display("write aged %0d, %0d reads during the refresh, turn bound %0d", aged, lent,
              aged + cfg.drain_limit);
     if (lent == 0) error("no read issued while the drain's write waited on the refresh");
-    check_after_refresh("write", bank, 2, write, sent);
-    if (!is_issued(write) || issue_of(write) >= aged + cfg.drain_limit)
-      error($sformatf("aged write came after cycle %0d", aged + cfg.drain_limit));
+    check_aged_write(bank, write, sent, aged);
   endtask
 
   // The mirror case for a read turn. Writes hold the read's bank open on
@@ -1616,9 +1622,7 @@ module ilo_sched_tb
              aged, reads_end, lent, aged + cfg.drain_limit);
     if (reads_end + TurnLat >= sent + t_rfc_pb) error("the reads' refreshes ended too late");
     if (lent == 0) error("no read issued between the ends of the two refreshes");
-    check_after_refresh("write", bank, 2, write, sent);
-    if (!is_issued(write) || issue_of(write) >= aged + cfg.drain_limit)
-      error($sformatf("aged write came after cycle %0d", aged + cfg.drain_limit));
+    check_aged_write(bank, write, sent, aged);
   endtask
 
   // A scrub that reads clean retires at its merge without a write. The read
