@@ -619,30 +619,25 @@ Results of make netlist-check
 The netlist checked here was mapped from the present RTL by the flow's
 synthesis with ``syn/small.mk``, in the same run that gave the layout
 budgets (``make pnr-budget-check``), and ``make netlist-check`` ran both
-checks on it, which passed. The netlist has 10,468 flops with an
+checks on it, which passed. The netlist has 10,501 flops with an
 asynchronous reset (``DFFASRHQNx1``), 16,207 without one (``DFFHQx4``) and
-49 register-file macros, against 10,457, 16,207 and 49 in the netlist
-checked before.
+49 register-file macros, against 10,468, 16,207 and 49 in the netlist
+checked before. The 33 new flops are the scheduler's refresh-wait state.
 
 ================================== ========= =====================================================
 Step                               Result    Figures
 ================================== ========= =====================================================
-``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,375 cycles as on the
-                                             RTL, 16 alerts, 16 replay lines, 39 link retries,
-                                             8 s of simulation after an 11:01 build at 4.3 GiB
+``make netlist-sim`` (Verilator)   pass      ``random_recovery`` seed 1, 17,388 cycles as on the
+                                             RTL, 15 alerts, 15 replay lines, 32 link retries,
+                                             16 s of simulation after a 12:50 build at 4.3 GiB
                                              peak, beside layout runs
 ``make netlist-reset`` (Icarus)    pass      2,000 cycles checked, 6 cycles of initialization
-                                             request, 34 commands, 0 unknown outputs, 208 s with
+                                             request, 34 commands, 0 unknown outputs, 261 s with
                                              the build, beside layout runs
 ================================== ========= =====================================================
 
 The testbench prints a replay line only for a recovery in which a dropped
-read or write was executed again, which is why there are fewer lines than
-alerts. The netlist checked before, from the RTL before the scheduler's
-start limit, gave 17,385 cycles, 12 alerts and 35 link retries in
-``make netlist-sim`` after a 22:33 build, and 317 s in
-``make netlist-reset``. Both netlists matched the RTL run of
-their own tree.
+read or write was executed again, so there can be fewer lines than alerts.
 
 Verilator runs the two flop types from ``syn/models/asap7_dff.v``, not from
 the PDK's UDP tables, and the Icarus check keeps the PDK models. Verilator
@@ -675,10 +670,10 @@ TB_ARGS="+LINK_RATE=0.01 +verilator+rand+reset+2"``):
 ==== ======== ============= ==================== ===============
 Seed Cycles   ``CNT_ALERT`` ``CNT_LINK_RETRY``   Result
 ==== ======== ============= ==================== ===============
-1    17,375   16            39                   pass
+1    17,388   15            32                   pass
 ==== ======== ============= ==================== ===============
 
-The run injected 39 link errors. Seeds 2 and 3, which passed on older
+The run injected 32 link errors. Seeds 2 and 3, which passed on older
 RTL, were not run again.
 
 Replay and sequencer grants

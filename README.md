@@ -218,8 +218,8 @@ below give the causes.
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
 link errors added runs on the synthesized netlist under the top-level
-testbench in Verilator and passes with the same 17,375 cycles and 16 alerts
-as the RTL (16 replays and 39 link retries). Started from unknown values in
+testbench in Verilator and passes with the same 17,388 cycles and 15 alerts
+as the RTL (15 replays and 32 link retries). Started from unknown values in
 Icarus, the netlist leaves reset with every checked control output known
 for 2,000 cycles (pass). Verilator runs the flops of the netlist from our
 nonblocking models (`syn/models/asap7_dff.v`), because with the PDK's UDP
