@@ -252,7 +252,7 @@ the cycle, because a kept unit's committed delays are no tighter than its
 derived ones, and the derived delays of the two ends of a net add up to at
 least the cycle. ``PNR_BUDGETS_ALL=1`` writes the files of every unit, which
 makes every record stale. In practice the split moves with any change on a
-long path, and the scheduler changes of the present RTL broke the contracts
+long path, and the refresh-wait change in the scheduler broke the contracts
 of 14 of the 15 units (Results).
 
 Flow settings
@@ -286,7 +286,10 @@ budgets that still had a guard), because the extracted routes were faster
 than the estimate. It now repairs hold to a 20 ps margin. The read return
 path did the same on the present budgets, missing hold by 3.0 ps at BC on
 ``merge_data_o[521]`` from a flop of its decoder, with +4.0 ps setup at WC,
-so it repairs to the same margin.
+so it repairs to the same margin. The write data path missed hold by
+1.5 ps at BC on the present budgets, with +32.7 ps setup at WC, but with
+the same margin its clock tree step stopped at the resizer's buffer limit
+(``RSZ-0060``), so it keeps no margin.
 
 The write data path holds 21 macros (9 ``fakeregfile_64x64`` of the write
 buffer and 12 ``fakeregfile_32x46`` of the merge RAM) and only 2,234 um2 of
@@ -358,16 +361,15 @@ Results
 
 The results are the committed records in ``syn/pnr_records``. Each was
 written by ``make pnr-<unit>`` against the committed budgets of the present
-RTL (Budgets), from one clone of the repository on the 8-core machine with
-24 GB. Every unit's budgets but those of ``ilo_scrub`` were written again
-for the present RTL, because its scheduler changes moved the split of every
-path through the scheduler, so every record but that of ``ilo_scrub`` was
-made again, except that the retry engine has none. The units up to ``ilo_axi_wr`` in size ran with two
-flow threads each, up to three at a time, beside a CI run, ``make synth``
-and ``make netlist-check``. The scheduler ran with four threads beside two
-of them, the AXI read path with four threads beside the end of the
-scheduler's run, and the write data path and the read return path alone
-with eight threads.
+RTL (Budgets), from one worktree on the 8-core machine with 24 GB. The
+refresh-wait change in the scheduler broke the contract of every unit but
+``ilo_scrub``, so every other unit's budgets were written again and every
+record but that of ``ilo_scrub`` was made again, except that the retry
+engine has none. The scheduler, the read return path and the write data
+path ran with eight flow threads and no other layout beside them (test
+builds ran beside each of them). The other units ran with two to four
+threads, up to four at a time, beside ``make synth``, ``make
+netlist-check`` and test builds.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -379,66 +381,70 @@ and tap cells.
 Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC Result
                                                                before   after    median worst
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
-``ilo_sched``      77,637    -464.4   -89.6    +29.7   -4.4    +1,463.2 +954.2   308.7  540.7 0   fail
-``ilo_rd_return``  96,615    +4.8     +76.6    +27.3   +12.0   +965.7   +809.6   -304.4 265.0 0   pass
-``ilo_axi_rd``     51,467    -79.8    -16.3    +55.0   +15.5   +1,342.9 +822.0   180.7  425.5 0   fail
-``ilo_wr_data``    138,796   +31.8    +117.1   +37.4   +9.4    +1,314.0 +1,051.9 -363.3 262.1 0   pass
-``ilo_bank_state`` 27,921    -4.6     +105.8   +55.6   +19.4   +1,765.0 +1,705.5 49.3   67.5  0   fail
-``ilo_axi_wr``     24,051    -43.6    -2.0     +84.4   +15.1   +1,702.8 +1,019.1 395.5  526.9 0   fail
-``ilo_regs``       16,916    +5.8     +81.3    +40.2   +13.1   +1,627.3 +1,342.3 259.9  271.1 0   pass
-``ilo_cmd_issue``  9,903     -53.6    +4.6     +12.1   +11.6   +1,679.3 +1,553.5 86.1   141.4 0   fail
-``ilo_timing``     9,822     -101.0   -50.7    +37.3   +0.8    +1,832.5 +1,748.9 60.7   69.7  0   fail
-``ilo_refresh``    7,037     +7.3     +51.9    +21.8   +6.2    +1,674.3 +1,528.9 116.2  187.9 0   pass
-``ilo_phy_seq``    4,122     +24.6    +107.9   +33.1   +14.1   +1,851.6 +1,735.4 94.3   160.3 0   pass
+``ilo_sched``      80,401    -444.5   -95.7    +32.9   -2.6    +1,424.7 +904.0   387.0  542.2 0   fail
+``ilo_rd_return``  96,062    +7.6     +71.1    +25.9   +8.9    +965.7   +848.6   -288.9 298.5 0   pass
+``ilo_axi_rd``     51,342    -74.3    -13.9    +45.6   +15.7   +1,342.9 +722.3   340.4  451.7 0   fail
+``ilo_wr_data``    139,398   +32.7    +116.6   +17.5   -1.5    +1,314.0 +1,142.4 -376.1 171.6 0   fail
+``ilo_bank_state`` 27,957    -24.1    +98.0    +50.2   +20.9   +1,765.0 +1,706.3 49.7   66.9  0   fail
+``ilo_axi_wr``     24,189    -42.9    -2.1     +83.2   +17.2   +1,702.8 +1,068.5 349.1  518.7 0   fail
+``ilo_regs``       16,938    -2.4     +81.7    +37.9   +14.4   +1,627.3 +1,217.5 258.5  292.0 0   fail
+``ilo_cmd_issue``  9,831     -49.0    +7.3     +16.4   +16.3   +1,679.3 +1,502.1 119.4  192.8 0   fail
+``ilo_timing``     9,747     -93.7    -46.9    +32.1   +0.2    +1,832.5 +1,756.3 60.2   70.6  0   fail
+``ilo_refresh``    7,060     -7.0     +37.2    +18.6   +3.5    +1,674.3 +1,532.3 118.1  173.4 0   fail
+``ilo_phy_seq``    4,090     +25.3    +109.8   +34.7   +12.9   +1,851.6 +1,737.0 93.1   157.9 0   pass
 ``ilo_scrub``      2,007     +13.8    +106.9   +56.6   +12.1   +1,742.7 +1,669.5 62.2   132.7 0   pass
-``ilo_enq``        1,793     +7.8     +82.4    +12.7   +6.1    +2,122.6 +2,081.7 40.9   40.9  0   pass
-``ilo_dead_pin``   867       -22.5    +89.0    +46.4   +24.5   +1,806.0 +1,707.1 59.9   112.5 0   fail
+``ilo_enq``        1,758     +6.7     +82.0    +12.6   +6.1    +2,122.6 +2,083.9 38.7   38.7  0   pass
+``ilo_dead_pin``   889       -11.9    +89.4    +44.9   +23.9   +1,806.0 +1,712.3 40.2   93.7  0   fail
 ================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
 
 Every net of the units with a current record is routed and the router left
-no DRC violation. ``ilo_rd_return``, ``ilo_wr_data``, ``ilo_regs``,
-``ilo_refresh``, ``ilo_phy_seq``, ``ilo_scrub`` and ``ilo_enq`` meet setup
-and hold at both corners, so their share of every block path fits after routing and the
-clock tree.
-``make pnr`` does not pass. The units that fail miss setup at WC, most of
-them on a path that runs from one of their inputs straight to one of their
-outputs, between two other units:
+no DRC violation. The units marked pass meet setup and hold at both corners,
+so their share of every block path fits after routing and the clock tree.
+``make pnr`` does not pass. The units that fail miss setup at WC but for the
+write data path, most of them on a path that runs from one of their inputs
+straight to one of their outputs, between two other units:
 
-- ``ilo_sched`` by 464.4 ps on ``enq_i`` to a write-queue entry flop, and
-  by 89.6 ps setup and 4.4 ps hold at BC. The reduced scheduler's budgets
+- ``ilo_sched`` by 444.5 ps on ``enq_i`` to a read-queue entry flop, and
+  by 95.7 ps setup and 2.6 ps hold at BC. The reduced scheduler's budgets
   go by port name, the tightest bit of each port in the full scheduler, and
-  the latest ``enq_i`` bit crosses 2,120 ps into the cycle, which leaves no
-  time for the bits that go on into the queues. This is its first record
-  that routed to the end (0 DRC).
-- ``ilo_timing`` by 101.0 ps on ``bank_pre_legal_i`` to ``pre_legal_o``,
+  the latest ``enq_i`` bit arrives late in the cycle, which leaves no time
+  for the bits that go on into the queues.
+- ``ilo_timing`` by 93.7 ps on ``bank_act_legal_i`` to ``act_legal_o``,
   the per-bank legality from the bank state through the timing unit to the
-  scheduler, and by 50.7 ps at BC. Its budgets leave almost nothing for the
-  buffers and gates of the pass-through.
-- ``ilo_cmd_issue`` by 53.6 ps on ``rty_col_i`` to ``col_now_o``.
-- ``ilo_axi_wr`` by 43.6 ps on ``fatal_i`` to ``wr_line_valid_o``, and by
-  2.0 ps at BC.
-- ``ilo_axi_rd`` by 79.8 ps on ``fatal_i`` to ``rd_line_valid_o``, and by
-  16.3 ps at BC, the twin of the AXI write path's miss.
-- ``ilo_dead_pin`` by 22.5 ps on ``obs_i`` to ``mark_next_o``.
-- ``ilo_bank_state`` by 4.6 ps on the flop of ``bank_open_o`` to its port,
+  issue stage, and by 46.9 ps at BC. Its budgets leave almost nothing for
+  the buffers and gates of the pass-through.
+- ``ilo_axi_rd`` by 74.3 ps on ``fatal_i`` to ``rd_line_valid_o``, and by
+  13.9 ps at BC.
+- ``ilo_cmd_issue`` by 49.0 ps on ``col_pick_i`` to ``col_now_o``.
+- ``ilo_axi_wr`` by 42.9 ps on ``fatal_i`` to ``wr_line_valid_o``, and by
+  2.1 ps at BC, the twin of the AXI read path's miss.
+- ``ilo_bank_state`` by 24.1 ps on the flop of ``bank_open_o`` to its port,
   whose receivers pass the path on, so its share is the 100 ps floor.
+- ``ilo_dead_pin`` by 11.9 ps on ``obs_i`` to ``mark_next_o``.
+- ``ilo_refresh`` by 7.0 ps on ``hold_i`` to ``ref_pre_valid_o``, whose
+  budgets leave 75 ps for the input buffer, one gate and the output buffer.
+- ``ilo_regs`` by 2.4 ps on the flop of ``sched_cfg_o`` to its port, under
+  an output budget that is the same as in its passing record before.
+- ``ilo_wr_data`` meets setup (+32.7 ps at WC) but misses hold by 1.5 ps at
+  BC. A second run with hold repair to a 20 ps margin stopped in its clock
+  tree step at the resizer's buffer limit (Flow settings), so the record is
+  that of the first run.
 - ``ilo_retry`` was not laid out on the present budgets, for lack of
   time, so it has no record. Its last run had the machine to itself and eight threads and
   had -217.6 ps worst setup slack at WC after global routing. Its router
   still had 10,124 violations halfway through its second iteration, at a
   peak of 16.8 GB after 25 minutes, when it was stopped.
 
-The write data path passes for the first time (+31.8 ps at WC, against
--45.1 ps on the budgets before), in 29 minutes from RTL to its record. The
-read return path passes with hold repair to a 20 ps margin (+4.8 ps setup
-at WC, +12.0 ps hold at BC), 33 minutes alone with eight threads, after a
-first run without the margin missed hold by 3.0 ps.
+The read return path passes with hold repair to a 20 ps margin (+7.6 ps
+setup at WC, +8.9 ps hold at BC), 35 minutes alone with eight threads.
 
-Against the budgets of the RTL before the scheduler changes, the same
-units gave ``ilo_timing`` -103.9 ps, ``ilo_cmd_issue`` -48.1 ps,
-``ilo_axi_wr`` -34.8 ps and ``ilo_bank_state`` -2.9 ps on the same paths,
-and ``ilo_refresh`` failed by 6.9 ps while ``ilo_dead_pin`` passed with
-+9.5 ps, so those two changed sides with their budgets.
+Against the budgets of the RTL before the refresh-wait change, the same
+units gave ``ilo_sched`` -464.4 ps, ``ilo_timing`` -101.0 ps, ``ilo_axi_rd``
+-79.8 ps, ``ilo_cmd_issue`` -53.6 ps, ``ilo_axi_wr`` -43.6 ps,
+``ilo_dead_pin`` -22.5 ps and ``ilo_bank_state`` -4.6 ps, while
+``ilo_wr_data`` (+31.8 ps), ``ilo_regs`` (+5.8 ps) and ``ilo_refresh``
+(+7.3 ps) passed. So those three changed sides with their budgets and with
+the placement that followed.
 
 The pass-through paths cross several units in one cycle. The path through
 the bank state and timing unit, for example, starts at the slot registers
@@ -458,9 +464,10 @@ the slice for every pass-through port, found from the cones.
 
 Because the budgets come from a proportional split of the whole small
 build's paths, an RTL change in one unit moves the budgets of every unit on
-a path through it. The scheduler changes here broke the committed contract
-of 14 of the 15 units by a few ps to about 140 ps, although none of those
-units changed, so all their records went stale.
+a path through it. The refresh-wait change in the scheduler broke the
+committed contract of 14 of the 15 units by 0.1 ps (``ilo_dead_pin`` at
+BC) to 281.6 ps (``ilo_regs`` at WC), although none of those units but
+the scheduler changed, so all their records went stale.
 
 Earlier runs on older RTL, beside other work, were stopped by the
 out-of-memory killer or by hand in detailed routing (the retry engine's

@@ -178,42 +178,45 @@ neighbour. `make pnr-budget-check` fails when a port bit is tighter than
 its committed budget, or when a driver's output budget plus its receiver's
 input budget is below 2,400 ps, or their hold budgets add up to more than
 zero, on any net between units. The committed budgets are those of the
-present RTL and pass the check on all 4,662 nets (least margin 35 ps at
+present RTL and pass the check on all 4,663 nets (least margin 35 ps at
 WC). The records of the present RTL and budgets (`make pnr-<unit>`):
 
 | unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | result |
 |---|---|---|---|---|---|
-| `ilo_sched` | 77,637 | -464.4 / -89.6 | +29.7 / -4.4 | 0 | fail |
-| `ilo_rd_return` | 96,615 | +4.8 / +76.6 | +27.3 / +12.0 | 0 | pass |
-| `ilo_axi_rd` | 51,467 | -79.8 / -16.3 | +55.0 / +15.5 | 0 | fail |
-| `ilo_wr_data` | 138,796 | +31.8 / +117.1 | +37.4 / +9.4 | 0 | pass |
-| `ilo_bank_state` | 27,921 | -4.6 / +105.8 | +55.6 / +19.4 | 0 | fail |
-| `ilo_axi_wr` | 24,051 | -43.6 / -2.0 | +84.4 / +15.1 | 0 | fail |
-| `ilo_regs` | 16,916 | +5.8 / +81.3 | +40.2 / +13.1 | 0 | pass |
-| `ilo_cmd_issue` | 9,903 | -53.6 / +4.6 | +12.1 / +11.6 | 0 | fail |
-| `ilo_timing` | 9,822 | -101.0 / -50.7 | +37.3 / +0.8 | 0 | fail |
-| `ilo_refresh` | 7,037 | +7.3 / +51.9 | +21.8 / +6.2 | 0 | pass |
-| `ilo_phy_seq` | 4,122 | +24.6 / +107.9 | +33.1 / +14.1 | 0 | pass |
+| `ilo_sched` | 80,401 | -444.5 / -95.7 | +32.9 / -2.6 | 0 | fail |
+| `ilo_rd_return` | 96,062 | +7.6 / +71.1 | +25.9 / +8.9 | 0 | pass |
+| `ilo_axi_rd` | 51,342 | -74.3 / -13.9 | +45.6 / +15.7 | 0 | fail |
+| `ilo_wr_data` | 139,398 | +32.7 / +116.6 | +17.5 / -1.5 | 0 | fail |
+| `ilo_bank_state` | 27,957 | -24.1 / +98.0 | +50.2 / +20.9 | 0 | fail |
+| `ilo_axi_wr` | 24,189 | -42.9 / -2.1 | +83.2 / +17.2 | 0 | fail |
+| `ilo_regs` | 16,938 | -2.4 / +81.7 | +37.9 / +14.4 | 0 | fail |
+| `ilo_cmd_issue` | 9,831 | -49.0 / +7.3 | +16.4 / +16.3 | 0 | fail |
+| `ilo_timing` | 9,747 | -93.7 / -46.9 | +32.1 / +0.2 | 0 | fail |
+| `ilo_refresh` | 7,060 | -7.0 / +37.2 | +18.6 / +3.5 | 0 | fail |
+| `ilo_phy_seq` | 4,090 | +25.3 / +109.8 | +34.7 / +12.9 | 0 | pass |
 | `ilo_scrub` | 2,007 | +13.8 / +106.9 | +56.6 / +12.1 | 0 | pass |
-| `ilo_enq` | 1,793 | +7.8 / +82.4 | +12.7 / +6.1 | 0 | pass |
-| `ilo_dead_pin` | 867 | -22.5 / +89.0 | +46.4 / +24.5 | 0 | fail |
+| `ilo_enq` | 1,758 | +6.7 / +82.0 | +12.6 / +6.1 | 0 | pass |
+| `ilo_dead_pin` | 889 | -11.9 / +89.4 | +44.9 / +23.9 | 0 | fail |
 
 `make pnr` does not pass. A passing record shows that the unit's share of
 every block path fits after routing and the clock tree at both corners.
-The failing units miss setup at WC: `ilo_sched` by 464.4 ps (`enq_i` into
-a write-queue entry, under budgets by port name), `ilo_timing` by 101.0 ps
-(per-bank precharge legality from the bank state through the unit to the
-scheduler), `ilo_axi_rd` by 79.8 ps (`fatal_i` to `rd_line_valid_o`),
-`ilo_cmd_issue` by 53.6 ps (`rty_col_i` to `col_now_o`), `ilo_axi_wr` by
-43.6 ps (`fatal_i` to `wr_line_valid_o`), `ilo_dead_pin` by 22.5 ps
-(`obs_i` to `mark_next_o`) and `ilo_bank_state` by 4.6 ps (`bank_open_o`).
-The scheduler changes moved the budgets of every unit on a path through
-the scheduler, so the records of 14 of the 15 units were made again, but
-for the retry engine's. `ilo_wr_data` and `ilo_rd_return` (with hold repair to a 20 ps
-margin) now pass. `ilo_retry` (no record; -217.6 ps after global routing
-in its last run, stopped in detailed routing at 16.8 GB) was not laid out
-on the present budgets, for lack of time. Known issues
-below give the causes.
+The failing units miss setup at WC: `ilo_sched` by 444.5 ps (`enq_i` into
+a read-queue entry, under budgets by port name), `ilo_timing` by 93.7 ps
+(per-bank activate legality from the bank state through the unit to the
+issue stage), `ilo_axi_rd` by 74.3 ps (`fatal_i` to `rd_line_valid_o`),
+`ilo_cmd_issue` by 49.0 ps (`col_pick_i` to `col_now_o`), `ilo_axi_wr` by
+42.9 ps (`fatal_i` to `wr_line_valid_o`), `ilo_bank_state` by 24.1 ps
+(`bank_open_o`), `ilo_dead_pin` by 11.9 ps (`obs_i` to `mark_next_o`),
+`ilo_refresh` by 7.0 ps (`hold_i` to `ref_pre_valid_o`) and `ilo_regs` by
+2.4 ps (`sched_cfg_o`). `ilo_wr_data` misses hold by 1.5 ps at BC, and a
+second run with hold repair to a 20 ps margin stopped in its clock tree
+step at the resizer's buffer limit. The refresh-wait change in the
+scheduler moved the budgets of 14 of the 15 units, so their records were
+made again, but for the retry engine's. `ilo_wr_data`, `ilo_regs` and
+`ilo_refresh` passed on the budgets before (+31.8, +5.8 and +7.3 ps). `ilo_retry` (no record; -217.6 ps after global
+routing in its last run, stopped in detailed routing at 16.8 GB) was not
+laid out on the present budgets, for lack of time. Known issues below give
+the causes.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
 document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
@@ -288,14 +291,17 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Eight of the
-  fifteen units fail or have no current record: `ilo_sched` (-464.4 ps
-  setup at WC), `ilo_timing` (-101.0 ps), `ilo_axi_rd` (-79.8 ps),
-  `ilo_cmd_issue` (-53.6 ps), `ilo_axi_wr` (-43.6 ps), `ilo_dead_pin`
-  (-22.5 ps) and `ilo_bank_state` (-4.6 ps) fail, `ilo_retry` has no record
+- `make pnr` does not pass (`doc/layout.rst`, Results). Eleven of the
+  fifteen units fail or have no current record: `ilo_sched` (-444.5 ps
+  setup at WC), `ilo_timing` (-93.7 ps), `ilo_axi_rd` (-74.3 ps),
+  `ilo_cmd_issue` (-49.0 ps), `ilo_axi_wr` (-42.9 ps), `ilo_bank_state`
+  (-24.1 ps), `ilo_dead_pin` (-11.9 ps), `ilo_refresh` (-7.0 ps) and
+  `ilo_regs` (-2.4 ps) fail on setup, `ilo_wr_data` on hold (-1.5 ps at
+  BC), `ilo_retry` has no record
   (-217.6 ps after global routing in its last run, whose router was stopped
   in detailed routing). Two attempts at the split were made (`doc/layout.rst`, Budgets
-  and Results), and these are their best figures. Most of these misses are
+  and Results). The figures above are one layout of each unit on the
+  present budgets, two for the write data path. Most of these misses are
   on a path that runs straight through the unit between two other units.
   On a path that passes through several units in a row (from the issue
   stage's slot registers through the bank state, the timing unit, the
@@ -313,9 +319,8 @@ Targets and features:
 - The `dead_pin_cfg` set and clear come from the APB access phase without
   a register, from `ilo_errlog` in the register block to the flops of
   `ilo_dead_pin`, so that a written mark decides a run that completes in
-  the same cycle. That path has +247.9 ps in `make synth`, and
-  `ilo_dead_pin` and `ilo_regs` pass their layouts with it (+9.5 ps and
-  +0.5 ps worst setup at WC).
+  the same cycle. That path has +247.9 ps in `make synth`, and it is not
+  the worst path of either unit's layout record.
 - The APB ports of `ilo_regs` have no setup guard in their committed
   budgets, because they face the block's own pins and the APB read path
   runs through the unit from `apb_i` to `apb_o`. With the guard the unit
