@@ -267,8 +267,9 @@ RAMs                     ``ILO_RAM_MACRO``, so every ``ilo_ram_1r1w`` is
                          built from ``fakeregfile`` macros, placed by the
                          flow's macro placer
 utilization              40 % (20 % for ``ilo_enq``, whose 1,321 port
-                         bits need a longer edge than its cells give, and
-                         15 % for ``ilo_wr_data``, see below)
+                         bits need a longer edge than its cells give,
+                         30 % for ``ilo_regs``, see Results, and 15 % for
+                         ``ilo_wr_data``, see below)
 macro halo               2 um (8 um for ``ilo_wr_data``)
 pin spacing              one track
 clock pin                ``clk_i`` alone in the middle of the left edge,
@@ -387,7 +388,7 @@ Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F  
 ``ilo_wr_data``    139,398   +32.7    +116.6   +17.5   -1.5    +1,314.0 +1,142.4 -376.1 171.6 0   fail
 ``ilo_bank_state`` 27,957    -24.1    +98.0    +50.2   +20.9   +1,765.0 +1,706.3 49.7   66.9  0   fail
 ``ilo_axi_wr``     24,189    -42.9    -2.1     +83.2   +17.2   +1,702.8 +1,068.5 349.1  518.7 0   fail
-``ilo_regs``       16,938    -2.4     +81.7    +37.9   +14.4   +1,627.3 +1,217.5 258.5  292.0 0   fail
+``ilo_regs``       18,766    +5.9     +84.0    +35.0   +15.7   +1,627.3 +1,360.8 251.7  266.5 0   pass
 ``ilo_cmd_issue``  9,831     -49.0    +7.3     +16.4   +16.3   +1,679.3 +1,502.1 119.4  192.8 0   fail
 ``ilo_timing``     9,747     -93.7    -46.9    +32.1   +0.2    +1,832.5 +1,756.3 60.2   70.6  0   fail
 ``ilo_refresh``    7,060     -7.0     +37.2    +18.6   +3.5    +1,674.3 +1,532.3 118.1  173.4 0   fail
@@ -423,8 +424,8 @@ straight to one of their outputs, between two other units:
 - ``ilo_dead_pin`` by 11.9 ps on ``obs_i`` to ``mark_next_o``.
 - ``ilo_refresh`` by 7.0 ps on ``hold_i`` to ``ref_pre_valid_o``, whose
   budgets leave 75 ps for the input buffer, one gate and the output buffer.
-- ``ilo_regs`` by 2.4 ps on the flop of ``sched_cfg_o`` to its port, under
-  an output budget that is the same as in its passing record before.
+  A second run at 30 % utilization missed by 10.8 ps, so the record is that
+  of the first run at 40 %.
 - ``ilo_wr_data`` meets setup (+32.7 ps at WC) but misses hold by 1.5 ps at
   BC. A second run with hold repair to a 20 ps margin stopped in its clock
   tree step at the resizer's buffer limit (Flow settings), so the record is
@@ -437,14 +438,16 @@ straight to one of their outputs, between two other units:
 
 The read return path passes with hold repair to a 20 ps margin (+7.6 ps
 setup at WC, +8.9 ps hold at BC), 35 minutes alone with eight threads.
+The register block missed setup by 2.4 ps at 40 % utilization, on the
+flop of ``sched_cfg_o`` to its port under an output budget that was the
+same as in its passing record before. At 30 % it passes (+5.9 ps).
 
 Against the budgets of the RTL before the refresh-wait change, the same
 units gave ``ilo_sched`` -464.4 ps, ``ilo_timing`` -101.0 ps, ``ilo_axi_rd``
 -79.8 ps, ``ilo_cmd_issue`` -53.6 ps, ``ilo_axi_wr`` -43.6 ps,
 ``ilo_dead_pin`` -22.5 ps and ``ilo_bank_state`` -4.6 ps, while
-``ilo_wr_data`` (+31.8 ps), ``ilo_regs`` (+5.8 ps) and ``ilo_refresh``
-(+7.3 ps) passed. So those three changed sides with their budgets and with
-the placement that followed.
+``ilo_wr_data`` (+31.8 ps) and ``ilo_refresh`` (+7.3 ps) passed. So those
+two changed sides with their budgets and with the placement that followed.
 
 The pass-through paths cross several units in one cycle. The path through
 the bank state and timing unit, for example, starts at the slot registers

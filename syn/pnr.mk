@@ -20,6 +20,8 @@ PNR_PARAMS_ilo_rd_return  :=
 PNR_PARAMS_ilo_wr_data    :=
 PNR_PARAMS_ilo_dead_pin   :=
 PNR_UTIL_ilo_enq          := 20
+# At 40 % the register block missed setup by 2.4 ps on a flop-to-port path
+PNR_UTIL_ilo_regs         := 30
 PNR_UTIL_ilo_wr_data      := 15
 PNR_HALO_ilo_wr_data      := 8 8
 # Hold repair to a margin, for a unit whose hold slack after the clock tree

@@ -189,7 +189,7 @@ WC). The records of the present RTL and budgets (`make pnr-<unit>`):
 | `ilo_wr_data` | 139,398 | +32.7 / +116.6 | +17.5 / -1.5 | 0 | fail |
 | `ilo_bank_state` | 27,957 | -24.1 / +98.0 | +50.2 / +20.9 | 0 | fail |
 | `ilo_axi_wr` | 24,189 | -42.9 / -2.1 | +83.2 / +17.2 | 0 | fail |
-| `ilo_regs` | 16,938 | -2.4 / +81.7 | +37.9 / +14.4 | 0 | fail |
+| `ilo_regs` | 18,766 | +5.9 / +84.0 | +35.0 / +15.7 | 0 | pass |
 | `ilo_cmd_issue` | 9,831 | -49.0 / +7.3 | +16.4 / +16.3 | 0 | fail |
 | `ilo_timing` | 9,747 | -93.7 / -46.9 | +32.1 / +0.2 | 0 | fail |
 | `ilo_refresh` | 7,060 | -7.0 / +37.2 | +18.6 / +3.5 | 0 | fail |
@@ -206,14 +206,14 @@ a read-queue entry, under budgets by port name), `ilo_timing` by 93.7 ps
 issue stage), `ilo_axi_rd` by 74.3 ps (`fatal_i` to `rd_line_valid_o`),
 `ilo_cmd_issue` by 49.0 ps (`col_pick_i` to `col_now_o`), `ilo_axi_wr` by
 42.9 ps (`fatal_i` to `wr_line_valid_o`), `ilo_bank_state` by 24.1 ps
-(`bank_open_o`), `ilo_dead_pin` by 11.9 ps (`obs_i` to `mark_next_o`),
-`ilo_refresh` by 7.0 ps (`hold_i` to `ref_pre_valid_o`) and `ilo_regs` by
-2.4 ps (`sched_cfg_o`). `ilo_wr_data` misses hold by 1.5 ps at BC, and a
+(`bank_open_o`), `ilo_dead_pin` by 11.9 ps (`obs_i` to `mark_next_o`)
+and `ilo_refresh` by 7.0 ps (`hold_i` to `ref_pre_valid_o`). `ilo_wr_data` misses hold by 1.5 ps at BC, and a
 second run with hold repair to a 20 ps margin stopped in its clock tree
 step at the resizer's buffer limit. The refresh-wait change in the
 scheduler moved the budgets of 14 of the 15 units, so their records were
-made again, but for the retry engine's. `ilo_wr_data`, `ilo_regs` and
-`ilo_refresh` passed on the budgets before (+31.8, +5.8 and +7.3 ps). `ilo_retry` (no record; -217.6 ps after global
+made again, but for the retry engine's. `ilo_wr_data` and `ilo_refresh`
+passed on the budgets before (+31.8 and +7.3 ps). `ilo_regs` passes at
+30 % utilization after missing by 2.4 ps at 40 %. `ilo_retry` (no record; -217.6 ps after global
 routing in its last run, stopped in detailed routing at 16.8 GB) was not
 laid out on the present budgets, for lack of time. Known issues below give
 the causes.
@@ -291,17 +291,18 @@ Failing tests:
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Eleven of the
+- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the
   fifteen units fail or have no current record: `ilo_sched` (-444.5 ps
   setup at WC), `ilo_timing` (-93.7 ps), `ilo_axi_rd` (-74.3 ps),
   `ilo_cmd_issue` (-49.0 ps), `ilo_axi_wr` (-42.9 ps), `ilo_bank_state`
-  (-24.1 ps), `ilo_dead_pin` (-11.9 ps), `ilo_refresh` (-7.0 ps) and
-  `ilo_regs` (-2.4 ps) fail on setup, `ilo_wr_data` on hold (-1.5 ps at
+  (-24.1 ps), `ilo_dead_pin` (-11.9 ps) and `ilo_refresh` (-7.0 ps) fail
+  on setup, `ilo_wr_data` on hold (-1.5 ps at
   BC), `ilo_retry` has no record
   (-217.6 ps after global routing in its last run, whose router was stopped
   in detailed routing). Two attempts at the split were made (`doc/layout.rst`, Budgets
   and Results). The figures above are one layout of each unit on the
-  present budgets, two for the write data path. Most of these misses are
+  present budgets, two for the write data path, the register block and the
+  refresh manager (the better one of each). Most of these misses are
   on a path that runs straight through the unit between two other units.
   On a path that passes through several units in a row (from the issue
   stage's slot registers through the bank state, the timing unit, the
