@@ -95,12 +95,12 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-`make synth` and up to three unit layouts sharing the machine, took 30.7
-minutes: the test builds with coverage counters, the 411 top-level runs
-(400 pass, 11 known), lint, elab, formal (17 proofs pass, none known), the
-coverage unit builds and `make test-ram-macro` in one parallel make run,
-then 6 minutes of `make mutants` (28 killed or proved equivalent, 2
-waived). The longest proof, `retry-rank`, took 248 s.
+two unit layouts sharing the machine, took 33.3 minutes: the test builds
+with coverage counters, the 426 top-level runs (415 pass, 11 known), lint,
+elab, formal (17 proofs pass, none known), the coverage unit builds and
+`make test-ram-macro` in one parallel make run, then 6.5 minutes of
+`make mutants` (28 killed or proved equivalent, 2 waived). The longest
+proof, `retry-rank`, took 239 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -143,9 +143,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (571 of 576) | at least 90 % |
-| branches (Verilator branch points) | 98.8 % (805 of 815) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 135 of 135 hit | all |
+| lines (Verilator line points) | 99.1 % (572 of 577) | at least 90 % |
+| branches (Verilator branch points) | 98.8 % (807 of 817) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 141 of 141 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
