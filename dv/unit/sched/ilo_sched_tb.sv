@@ -1441,6 +1441,18 @@ module ilo_sched_tb
   // After a refresh sent at sent, the first activate of the bank must open
   // the row of the waiting request within TurnLat of the end of tRFCpb, and
   // its column command must follow within tRCD and TurnLat
+  // Settings of the drain refresh tests: a refresh that outlasts the start
+  // limit, a write that ages early and reads that do not
+  function automatic void drain_refresh_setup();
+    idle_on = 1'b0;
+    timed = 1'b1;
+    rd_ok_pct = 30;
+    t_rfc_pb = 120;
+    cfg.wr_age_limit = 10'd20;
+    cfg.rd_age_limit = 10'd1000;
+    check_refresh_setup();
+  endfunction
+
   // The aged write of a refresh test: its row first after the refresh, and
   // its WR before a read turn of DRAIN_LIMIT could have ended
   function automatic void check_aged_write(int bank, int write, longint sent, longint aged);
@@ -1482,13 +1494,7 @@ module ilo_sched_tb
     int bank, write, lent;
     longint aged, sent;
     bank = NumBanks - 1;
-    idle_on = 1'b0;
-    timed = 1'b1;
-    rd_ok_pct = 30;
-    t_rfc_pb = 120;
-    cfg.wr_age_limit = 10'd20;
-    cfg.rd_age_limit = 10'd1000;
-    check_refresh_setup();
+    drain_refresh_setup();
 
     // Hits to the write's bank that stay queued, then a stream to the others
     rd_force_off[bank]  = 1'b1;
@@ -1586,13 +1592,7 @@ module ilo_sched_tb
     longint read_sent[2];
     bank = 2;
     read_banks = '{0, 1};
-    idle_on = 1'b0;
-    timed = 1'b1;
-    rd_ok_pct = 30;
-    t_rfc_pb = 120;
-    cfg.wr_age_limit = 10'd20;
-    cfg.rd_age_limit = 10'd1000;
-    check_refresh_setup();
+    drain_refresh_setup();
 
     // Every bank of the test is closed and owes a refresh
     ref_block_force[bank] = 1'b1;
