@@ -95,12 +95,12 @@ and `make mutants`).
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
 On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-two unit layouts sharing the machine, took 33.3 minutes: the test builds
+nothing else running, took 31.5 minutes: the test builds
 with coverage counters, the 426 top-level runs (415 pass, 11 known), lint,
 elab, formal (17 proofs pass, none known), the coverage unit builds and
-`make test-ram-macro` in one parallel make run, then 6.5 minutes of
+`make test-ram-macro` in one parallel make run, then 6.8 minutes of
 `make mutants` (28 killed or proved equivalent, 2 waived). The longest
-proof, `retry-rank`, took 239 s.
+proof, `retry-rank`, took 232 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
