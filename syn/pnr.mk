@@ -28,6 +28,8 @@ PNR_HALO_ilo_wr_data      := 8 8
 # fell below zero again once the routes were extracted
 PNR_HOLD_ilo_cmd_issue    := 20
 PNR_HOLD_ilo_rd_return    := 20
+# The write data path hits the resizer's buffer limit at 20 ps, so a smaller margin
+PNR_HOLD_ilo_wr_data      := 8
 pnr_params = $(if $(filter undefined,$(origin PNR_PARAMS_$(1))),NUM_SID 1,$(PNR_PARAMS_$(1)))
 
 # Instance of each unit in the small build
