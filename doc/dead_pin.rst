@@ -112,7 +112,10 @@ it in the cycle of the observation, which is the cycle after the completing
 result, as the interface specification requires. The path from the
 observation register through the run compare joins the read path's
 acceptance term, which is a few gates before the result leaves, and the
-write path registers it at once.
+write path registers it at once. To keep that path short, whether a grown
+run or a new run of one would reach ``threshold`` is worked out from the
+registered run alone, so the observation meets only the compare of its pin
+and level with the run's and the final select.
 
 The write path registers a one-hot copy of the marked pin before its parity
 stage, to keep the fan-out to 576 data and check bits off the parity path.

@@ -60,10 +60,16 @@ The beats of one visit are merged into an accumulator by strobe, later
 beats winning, and their strobes are ORed. Strobes outside the byte lanes
 of the beat (from the beat's address and size) are ignored, as AXI says
 they carry no data. The beat that closes a visit loads the merged line into
-the output register, which is the write line request (``wr_line_*``). W
-takes a closing beat only when that register is empty or being emptied in
-the same cycle, so full-size beats give one line request per cycle and
-consecutive bursts follow each other without a gap.
+the output register, which is the write line request (``wr_line_*``).
+Behind it sits a skid entry. A closing beat goes into the output register
+when that register is empty or being emptied in the same cycle, and into
+the skid entry otherwise, and the skid entry moves up when the output
+register empties. W takes a closing beat only while the skid entry is
+empty, so WREADY depends on registers alone and never on
+``wr_line_ready``. Full-size beats give one line request per cycle and
+consecutive bursts follow each other without a gap. When the enqueue
+arbiter holds a line back, W takes its next closing beat one cycle after
+that line leaves.
 
 B is pushed into a 16-entry queue when the last line of a burst is taken by
 the enqueue arbiter. BRESP is OKAY, also for an exclusive access, except
@@ -81,8 +87,16 @@ the cycle after the AR handshake. Each time a request is taken, the register
 steps to the next visit. The beats of a visit are the beats left in the line
 (``(63 - offset) >> size`` plus one) or the beats left in the burst,
 whichever is smaller. FIXED bursts and WRAP bursts whose window lies in one
-line are a single visit. The next AR is accepted in the cycle its last
-visit leaves, so single-visit bursts also run at one per cycle.
+line are a single visit.
+
+An AR that finds the splitter free, or freed by a last visit leaving in the
+same cycle, goes straight into it. Otherwise it waits in a one-entry holding
+register and moves into the splitter when the last visit ahead of it
+leaves. ARREADY is high while the holding register is empty and
+``accept_i`` is high, so it depends on registers only and never on
+``rd_line_ready``. Single-visit bursts still run at one per cycle, and an
+idle AR still gives its first line request in the cycle after the
+handshake.
 
 Every visit takes a reorder slot from a free list (``ROB_SLOTS`` entries,
 one pop and one push per cycle). The slot number goes to the scheduler with
@@ -149,7 +163,13 @@ the read data path. The unit test measures both figures.
 Enqueue arbiter
 ---------------
 
-``ilo_enq`` is combinational. A source competes only when the scheduler can
+The winner goes to the scheduler as a grant (``enq_grant_t``, with the
+bits ``rd``, ``wr``, ``scrub`` and ``partial``, the last for a write
+without all 64 strobes) in the cycle it wins, and its payload
+(``enq_req_t``) follows from a register of ``ilo_enq`` in the next cycle.
+The register is loaded every cycle, so the scheduler's payload input sees
+flops only. Apart from that register, ``ilo_enq`` is combinational. A
+source competes only when the scheduler can
 take its kind (``enq_rd_ready``, ``enq_wr_ready``, ``enq_scrub_ready``) and,
 for a write, when the write buffer can take the data (``fill_ready``). A
 competing scrub request always wins. Otherwise reads and writes take turns
@@ -159,7 +179,7 @@ it is enqueued. ``full`` is set when all 64 strobes of a write are set.
 The line of the winner is decoded by ``ilo_addr_map`` on the way.
 
 ``fill_ready`` and the three scheduler readies must not depend on
-``fill_valid`` or ``enq_valid``, because the arbiter uses them to decide.
+``fill_valid`` or ``enq_grant``, because the arbiter uses them to decide.
 
 Address map
 -----------
@@ -185,12 +205,15 @@ still answers every AW and AR that it had accepted, each exactly once.
 
 On the read side every slot still waiting for its line is marked filled and
 poisoned, so it sends SLVERR beats, and ``rob_wr`` is ignored. Visits of an
-AR already in the splitter still take slots, which are answered the same
-way in per-ID order, but are not offered to the scheduler.
+AR already in the splitter or the holding register still take slots, which
+are answered the same way in per-ID order, but are not offered to the
+scheduler.
 
 On the write side WREADY stays open for every burst that was accepted. The
-output register no longer makes a request and is emptied in the cycle after
-each closing beat, so W flows at one beat per cycle. A burst whose last
+output register no longer makes a request and is emptied every cycle, with
+the skid entry moving up behind it, so W flows at one beat per cycle from
+the second cycle of the fatal error. In the first cycle a closing beat may
+wait for the skid entry. A burst whose last
 line was taken by the enqueue arbiter before the fatal error keeps its OKAY
 B, and that includes a B already waiting in the B queue. Every other burst
 gets one B with SLVERR once its last beat is taken, in AW order behind the
@@ -236,7 +259,8 @@ Port                Module Meaning
 ``rd_line_*``       rd     read line request (valid, ready, addr, rob)
 ``rob_wr_i``        rd     line data for a slot from the read data path
 ``scrub_*``         enq    scrub request (valid, ready, line)
-``enq_*``           enq    enqueue port and the three readies of the scheduler
+``enq_*``           enq    enqueue grant and payload, and the three readies of
+                           the scheduler
 ``wr_free_entry_i`` enq    write entry that the next write enqueue takes
 ``fill_*``          enq    write buffer fill (valid, ready, entry, data, strb)
 ``bank_hash_i``     enq    bank XOR hashing (``sched_cfg_t.bank_hash``)
@@ -261,7 +285,9 @@ slot of the same ID, that each ID has at most one slot able to send, and
 that the registered candidates of every group are the picks of a flat round
 robin over the present slot state. The
 write side checks that the open-burst count matches the bursts it holds and
-that a visit never spans two lines or ends inside one. The arbiter checks
+that a visit never spans two lines or ends inside one. The AR holding
+register is full only behind a busy splitter, and the skid entry only behind
+a full output register. The arbiter checks
 the priority and the turn taking.
 
 Implementation cost

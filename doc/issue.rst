@@ -46,6 +46,13 @@ the modules as vectors of one bit per bank. ``ok_now`` leaves ``ilo_timing``
 in its compact form, ``slot_hold`` (see Channel rules), because stage two
 compares each entry's bank with the slots rather than select from a vector.
 
+``ilo_timing`` folds the same-bank part into its ``ok`` vectors for the
+scheduler, but not into its ``legal`` vectors. Those carry the channel rules
+alone, and each consumer (``ilo_cmd_issue``, ``ilo_retry`` and
+``ilo_refresh``) ANDs them with the ``legal`` vectors of ``ilo_bank_state``
+before it selects a bank. Both depend on the slot registers, so this keeps
+them side by side in the cycle instead of one behind the other.
+
 Bank state
 ----------
 
@@ -81,8 +88,8 @@ all-bank checks.
 Channel rules
 -------------
 
-``ilo_timing`` holds the rules between banks and combines them with the
-same-bank part into the per-bank vectors.
+``ilo_timing`` holds the rules between banks and expands them into
+per-bank vectors.
 
 =============== ============================ ==============================
 Timer           Loaded by                    Holds back
@@ -111,9 +118,25 @@ in the slots now, that oldest one is the third entry of the history, not the
 fourth, and this is also what ``ok_now`` checks. It is the case of design
 review finding 3.
 
-The all-bank checks are ``prea_legal``, ``refab_legal`` and ``mrw_legal``
-(every bank settled) and ``clear_legal`` for the clearing write, which waits
-only for tMRD. Requiring tRP before an MRW is stricter than the stack rules.
+The issue-stage outputs are the per-bank ``act_legal``, ``rd_legal``,
+``wr_legal`` and ``refpb_legal``, ``quiet_legal`` (tRFCab and tMRD, which are
+all that a PRE, PREA, REFAB or MRW needs from this module) and
+``clear_legal`` for the clearing write, which waits only for tMRD. The
+consumers combine them with the bank state as follows:
+
+============ ===================================================
+Command      Legal next cycle when
+============ ===================================================
+ACT          ``bank_act_legal`` and ``act_legal`` of its bank
+RD, WR       ``bank_col_legal`` and ``rd_legal`` or ``wr_legal``
+PRE          ``bank_pre_legal`` of its bank and ``quiet_legal``
+REFPB        ``bank_act_legal`` and ``refpb_legal`` of its bank
+PREA         ``bank_prea_legal`` and ``quiet_legal``
+REFAB, MRW   ``bank_settled`` and ``quiet_legal``
+clearing MRW ``clear_legal``
+============ ===================================================
+
+Requiring tRP before an MRW is stricter than the stack rules.
 
 Every rule behind ``ok_now`` has the scope of the whole channel, or of the
 bank group, stack ID or bank of one slot's command. ``slot_hold`` therefore
@@ -245,10 +268,10 @@ Two commands clash when they:
 - or are an ACT and a REFPB in one stack ID (tRREFD).
 
 Unused fields are set to zero and the parity bit is recomputed for every
-granted command, whatever the source sent. ``col_now`` carries the tag of a
-granted column pick or retry column command in the cycle of the grant, and
-``col_issue`` carries it aligned with the slot registers. A column command of
-the sequencer has no tag, so the data paths ignore it.
+granted command, whatever the source sent. ``col_issue`` carries the tag of
+a granted column pick or retry column command aligned with the slot
+registers. A column command of the sequencer has no tag, so the data paths
+ignore it.
 
 Column and maintenance commands are granted only while the command window
 has room (``win_room``), because each of them needs a row there.
@@ -311,6 +334,12 @@ Non-urgent refreshes wait (``hold``) while any of these holds:
   retry engine is busy.
 
 Urgent refreshes never wait, so the limit holds whatever the hold does.
+
+The manager uses ``hold`` for its candidates, but its request valids do not
+depend on it. The issue stage applies the hold instead (``ref_wait_i``), to
+the two non-urgent requests at the end of the grant order, so the late AR
+handshake term meets only those two grants and never the grants of the
+sources ahead of them.
 
 The Retry engine document (Alert recovery) explains the retry case.
 
@@ -388,20 +417,25 @@ Signal                        From                 To
 ============================= ==================== =============================
 ``slots``                     ``ilo_cmd_issue``    every module here, scheduler,
                                                    ``phy_cmd_o``
-``col_now``, ``col_issue``    ``ilo_cmd_issue``    data paths, command window
-``bank_*``                    ``ilo_bank_state``   ``ilo_timing`` (same-bank
+``col_issue``                 ``ilo_cmd_issue``    data paths, command window
+``bank_*_ok``                 ``ilo_bank_state``   ``ilo_timing`` (same-bank
                                                    part)
-``act_legal`` (same-bank)     ``ilo_bank_state``   ``bank_ready`` of
-                                                   ``ilo_refresh``
+``bank_*_legal``,             ``ilo_bank_state``   ``ilo_cmd_issue``,
+``bank_settled``                                   ``ilo_refresh``,
+                                                   ``ilo_retry``
+``bank_open``                 ``ilo_bank_state``   scheduler, ``ilo_retry``
 ``*_ok``, ``slot_hold``       ``ilo_timing``       scheduler
 ``*_legal``                   ``ilo_timing``       ``ilo_cmd_issue``,
-                                                   ``ilo_refresh``
+                                                   ``ilo_refresh``,
+                                                   ``ilo_retry``
 ``ref_block``, ``ref_claim``  ``ilo_refresh``      scheduler, ``ilo_cmd_issue``
                                                    (``ref_claim``)
 ``win_room``                  ``ilo_retry``        ``ilo_cmd_issue``
 ``block``                     ``ilo_cmd_issue``    scheduler (stage two)
 ``busy``                      ``ilo_retry``        ``hold`` of the pickers
 ``ref_wait``                  ``ilo_retry``        ``hold`` of ``ilo_refresh``
+                                                   and ``ref_wait_i`` of
+                                                   ``ilo_cmd_issue``
 ============================= ==================== =============================
 
 Assertions
@@ -417,9 +451,10 @@ same for the channel rules. Both assert the equality of the three checks
 described under Timers. ``ilo_refresh`` asserts that no count passes
 ``REF_POSTPONE + 1``, that every refresh request has a refresh owed, that its
 REFPB and REFAB requests keep ``t_rfc_pb`` and ``t_rfc_ab`` after its own
-grants, that it precharges a bank again only after an activate, and that
-nothing but an urgent request that cannot wait leaves it during ``hold`` or
-``ref_hold``. ``ilo_channel`` asserts that no non-urgent refresh is granted
+grants, that it precharges a bank again only after an activate, that
+nothing but an urgent request that cannot wait leaves it during ``ref_hold``,
+and that nothing but an urgent request is granted during ``hold``, which
+``ilo_cmd_issue`` asserts as well. ``ilo_channel`` asserts that no non-urgent refresh is granted
 while an idle read is on its way. ``ilo_retry`` asserts that a confirmation
 is never early and never follows an unhandled error.
 

@@ -71,9 +71,10 @@ the owed entries stay in their original order across any number of restarts
 (design review finding 6). In that cycle the row still holds its marks from
 before the grant, so the window reads it through a bypass as not owed, not
 past the horizon and of age zero, which is exactly what an update at the
-grant would have left. The grant itself reaches only the pick registers and
-the registered replay flags of the engine (``rep_col_q``, ``rep_mnt_q``,
-``rep_ptr_q``), and not the owed marks and stamps of all 48 rows.
+grant would have left. The grant itself reaches only a few flops of the
+engine, the registered replay flags (``rep_col_q``, ``rep_mnt_q``,
+``rep_ptr_q``), the state and ``took_second_q``, and not the owed marks and
+stamps of all 48 rows.
 
 ``win_room`` tells the other sources to stop sending column and maintenance
 commands once 36 of the 48 rows are in use, which covers the longest
@@ -120,7 +121,10 @@ The bank state comes from registers of the bank-state unit but reaches the
 engine through a 64-way select, and the request goes on into the grant logic
 of the issue stage. So the engine builds its request twice, once as if the
 current row were open and once as if it were not, and the row compare only
-picks one of the two at the end.
+picks one of the two at the end. The engine also keeps its own copy of the
+open banks, registered from ``bank_open_i`` and the slot registers, so the
+open test starts at its own flops and not across the unit boundary. An
+assertion holds the copy equal to ``bank_open_i`` in every cycle.
 
 Those registers take a command one cycle after it is on the PHY. The engine
 therefore applies the precharge-all, precharge and activate in the slot
@@ -130,22 +134,49 @@ activate it had just been granted, and the issue stage refused the request,
 so with tRP or tRCD of one cycle every replayed activate and column command
 came a cycle late. The index of the looked-up bank is compared with the
 slots beside the 64-way select, and only one AND-OR gate is added after the
-row compare. The look-ahead needs no open test of its own, because the
-channel's activate legality already holds a bank open in the slots as open.
+row compare. The look-ahead needs no open test of its own. The
+registered activate legality already holds a bank that was open, or opened
+in the slots, in the cycle before as not legal, and no look-ahead is asked
+for while an activate is in the slots.
 
 Replays go back to back. When the current part is granted, the second pick
-takes its place in the same cycle, so the next replay is requested in the
+takes its place in the next cycle, so the next replay is requested in the
 very next cycle. The second encoder searches the owed vector with the
-current part masked out, which needs only registered inputs, so the grant
-only selects between the two search results at the input of the pick
-registers. In the cycle of a write-parity error and in the cycle after it
-the engine requests nothing, because the newly owed write may be older than
-the registered pick. While the current column part
-waits for its bank's timing (its column command is not yet legal), the
-engine opens the bank of the second part if that bank is closed and differs
-from the current one, so the activate overlaps the wait. The engine takes
-the legality of activates and column commands from the channel timers for
-this choice.
+current part masked out, which needs only registered inputs. Both search
+results are registered with their commands and rows (``first_q`` and
+``second_q``), and the grant is registered alone (``took_second_q``) and
+picks one of the two after the flops. The grant arrives late in the cycle
+from the issue stage, so it meets no logic of its own before the flops.
+In the cycle of a write-parity error and in the cycle after it the engine
+requests nothing, because the newly owed write may be older than the
+registered pick.
+
+While the current column part waits for tRCD after the activate of its
+bank, the engine opens the bank of the second part if that bank is closed
+and differs from the current one, so the activate overlaps the wait.
+
+The channel's column legality arrives too late in the cycle to go into the
+request, so the engine finds the wait itself. It keeps the last four
+activates on the PHY with the tRCD count that the bank state keeps for
+their banks, and while the count of the current part's bank is above two,
+its column command cannot be legal in this cycle and the engine asks for
+the look-ahead activate instead. A look-ahead therefore never holds back a
+column command that could go, which an assertion checks against the
+channel's column legality. The other column spacings (tCCD, the read-write
+turnarounds) are not tracked, so no look-ahead is sent while the current
+part waits for one of those.
+
+The legality of the look-ahead activate is the one of the cycle before,
+the bank state's and the channel timers' parts ANDed and registered in the
+engine, which also keeps the channel timers off the
+request path to the issue stage. An activate that has just become legal
+therefore goes one cycle later than it could. The registered legality does
+not yet know the activate now on the PHY, so the engine asks for no
+look-ahead activate in that cycle, and the issue stage checks every request
+of the engine again before it grants it. For example, with ``tRRD_S`` of
+two cycles, a look-ahead activate on the PHY in cycle 51 allows the next
+activate on the PHY in cycle 53. The engine sees that legality in cycle 53
+instead of 52, so the next look-ahead activate is on the PHY in cycle 54.
 
 When the second part's bank needs nothing, or its activate is not legal
 yet, the engine can open a bank further ahead during a replay. A small
@@ -156,7 +187,9 @@ in this recovery. The second stage drops the part if any older owed column
 part uses the same bank, so the look-ahead never opens a bank that an older
 owed command needs. The third stage holds the part until the engine has a
 waiting cycle and the activate is legal, or drops it once its bank is open
-or it is no longer owed. Each stage takes registered inputs only. The
+or it is no longer owed. Each stage takes registered inputs only, and the
+grant does not reach them. After its activate is granted, the third stage
+drops the part in the next cycle, when the activate is on the PHY. The
 pipeline is emptied on an alert, on a write-parity mark and outside
 ``REPLAY``, and the look-at marks are cleared outside ``REPLAY``.
 
@@ -265,33 +298,46 @@ keeps the stack refreshed. The channel closes its AXI ports,
 Ports
 -----
 
-==================== ===== =================================================
-Port                 Dir   Purpose
-==================== ===== =================================================
-``alert_fatal_i``    in    consecutive-alert limit (``CTRL.ALERT_FATAL``)
-``bank_open_i``,     in    bank state, to rebuild rows for replays
+====================== ===== =================================================
+Port                   Dir   Purpose
+====================== ===== =================================================
+``alert_fatal_i``      in    consecutive-alert limit (``CTRL.ALERT_FATAL``)
+``bank_open_i``,       in    bank state, to rebuild rows for replays (the open
+                             banks through the engine's own copy)
 ``bank_row_i``
-``phy_alert_i``,     in    returns of the stack, registered here
+``phy_alert_i``,       in    returns of the stack, registered here
 ``phy_wpe_i``
-``alert_enable_i``   in    alerts are taken only while it is high (the
-                           initialization clearing write is out)
-``busy_o``           out   holds the pickers during a recovery
-``ref_wait_o``       out   holds non-urgent refreshes while anything is owed
-``fatal_o``          out   the channel is fatal until reset
-``cmd_event_o``      out   alert, wpe_replay, wpe_exhausted and fatal events
-``wpe_entry_o``,     out,  write entry of a write-parity event and its line
-``wpe_line_i``       in    from the hazard table
-``act_legal_i``,     in    channel legality, to overlap activates with a
-``rd_legal_i``,            waiting replay
+``alert_enable_i``     in    alerts are taken only while it is high (the
+                             initialization clearing write is out)
+``busy_o``             out   holds the pickers during a recovery
+``ref_wait_o``         out   holds non-urgent refreshes while anything is owed
+``fatal_o``            out   the channel is fatal until reset
+``cmd_event_o``        out   alert, wpe_replay, wpe_exhausted and fatal events
+``wpe_entry_o``,       out,  write entry of a write-parity event and its line
+``wpe_line_i``         in    from the hazard table
+``bank_act_legal_i``,  in    same-bank and channel legality, ANDed here, to
+``bank_col_legal_i``,        overlap activates with a waiting replay
+                             (activate legality registered)
+``act_legal_i``,
+``rd_legal_i``,
 ``wr_legal_i``
-``owed_query_i``,    in,   dropped-read query of the read data path
-``owed_hit_o``       out
-``rty_*``            both  one command per cycle to the issue stage
-``recovery_block_o`` out   no refresh until the precharge-all
-``owed_back_o``      out   a dropped refresh, owed again
-``ref_cancel_o``,    out   timers of dropped refreshes cleared
+``owed_query_i``,      in,   dropped-read query of the read data path
+``owed_hit_o``         out
+``rty_*``              both  one command per cycle to the issue stage
+``recovery_block_o``   out   no refresh until the precharge-all
+``owed_back_o``        out   a dropped refresh, owed again
+``ref_cancel_o``,      out   timers of dropped refreshes cleared
 ``refab_cancel_o``
-==================== ===== =================================================
+====================== ===== =================================================
+
+``busy_o``, ``fatal_o`` and ``win_empty_o`` come straight from flops of
+their own, and ``ref_wait_o`` comes from one gate after such flops
+(``busy_q``, ``live_q``). The state registers behind them (``alert_q``,
+``fatal_q`` and the window count) drive every window row, and their buffer
+trees would otherwise sit on the way to the port. Each copy is registered
+from the next value of its state, so the ports keep their cycle.
+``fatal_out_q`` takes its input from ``fatal_q`` and not from itself,
+because synthesis merges two flops with the same input.
 
 Assertions
 ----------
@@ -300,8 +346,10 @@ Assertions
 parts live only in valid rows, that the replayed row is the first owed one
 from the head, that a replayed command reaches the slots with the command
 and tag of its row, that no refresh follows a cycle with ``recovery_block``
-high, that neither look-ahead opens the bank of the current pick, and that
-nothing is confirmed or replayed after a fatal error. The issue stage keeps
+high, that neither look-ahead opens the bank of the current pick nor holds
+back a legal column command, that the port copies of the busy and fatal
+state match that state, and that nothing is confirmed or replayed after a
+fatal error. The issue stage keeps
 its checks of slot classes, parity and legality for every source.
 
 Tests
@@ -370,15 +418,30 @@ replay comes 27 cycles after the alert (``make unit-issue``, ``alert``): the
 clearing write is on the PHY 3 cycles after the alert, the precharge-all
 waits for tRAS of the last activate before the freeze, and the first replay
 then needs tRP and tRCD. In ``replay_full`` 33 owed column commands replay in
-61 cycles (121 before the deeper look-ahead, 62 before the pick blocks of
+67 cycles. Nearly every owed command there needs its own activate after
+the precharge-all, and the engine sends one command per cycle, so two
+cycles per command is the bound. The look-ahead with the channel's own
+column and activate legality of the same cycle took 61 cycles, and the
+look-ahead as it is now costs those 6 cycles in exchange for a request
+path without the channel timers (see Port timing below). Earlier figures
+were 121 cycles before the deeper look-ahead, 62 before the pick blocks of
 the issue stage were registered, where we have not found which cycles the
 registered blocks cost, and 69 before the bank lookup through the slot
-registers, where we have not traced which cycles that change saved). Nearly every owed command
-there needs its own activate after the precharge-all, and the engine sends
-one command per cycle, so two cycles per command is the bound. In
-``alert_refresh`` the first replay comes 45 cycles after the alert, whose
-recovery restarted 25 cycles after the stack began refreshing the bank of
+registers, where we have not traced which cycles that change saved. In
+``alert_refresh`` the first replay comes 41 cycles after the alert, whose
+recovery restarted 29 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
+
+In the top-level runs the first replay comes 24 to 34 cycles after the
+alert (``alert_read``, ``alert_write``, ``alert_refresh``, ``alert_window``
+and ``alert_recovery`` with seeds 1 and 2, ``random_recovery`` with seeds 1
+to 3, both builds), and at most 53 cycles after it in ``alert_refresh_owed``
+on the large build. The 34 cycles are an alert of ``random_recovery`` (large
+build, seed 3) whose first owed write waited behind a write-parity resend,
+and two look-ahead activates for younger owed writes went out before the
+activate of its bank. With the look-ahead on the activate legality of the
+same cycle these runs took 22 to 29 cycles, and 57 in
+``alert_refresh_owed``.
 
 Implementation cost
 -------------------
@@ -446,6 +509,49 @@ row payload has no reset and the simple step cannot match it.
 The narrower rows rely on the unused command fields being zero, which the
 window asserts.
 
+Port timing
+-----------
+
+The engine is laid out whole in the small build, against port budgets
+taken from the timing of the whole block. Three of its ports used to sit on
+long chains through other units. The legality inputs went through the
+look-ahead choice into ``rty_cmd_o`` and on through the issue stage into
+the PHY sequencer, ``rty_gnt_i`` came back from the issue stage into the
+pick registers, and ``fatal_o`` left a flop with a fanout over the whole
+window. Now the activate legality ends at a flop of the engine, the column
+legality is only checked by an assertion, the grant reaches only a few
+flops, and every status output leaves a flop of its own.
+
+The table gives the setup slack of the engine alone before placement (the
+synthesis of the layout flow and ``syn/pnr_sta.tcl``, slow corner), first
+against the committed budgets and then against the budgets that ``make
+pnr-budgets`` derives from the new RTL. The last column is the slack of the
+worst whole-block path through the port (OpenSTA on the small netlist of
+``make pnr-budget-check``).
+
+============================= =========== =========== =========== ==========
+Figure                        Before      After, old  After, new  Whole
+                                          budgets     budgets     block,
+                                                                  before /
+                                                                  after
+============================= =========== =========== =========== ==========
+worst setup slack             -296.2 ps   +62.9 ps    +46.9 ps
+failing endpoints             24          0           0
+``fatal_o``                   -296.2 ps   +146.9 ps   +96.9 ps    781 / 836
+``rty_cmd_o``                 -148.4 ps   +348.9 ps   +123.9 ps   351 / 724
+legality inputs               -148.4 ps   +1,390 ps   +59.8 ps    290 / 1,533
+``rty_gnt_i``                 +87.9 ps    +259.2 ps   +64.2 ps    344 / 942
+============================= =========== =========== =========== ==========
+
+After the change only ``act_legal_i`` is timed of the legality inputs, and
+its figure on the old budgets is worked out from the path of the run on the
+new ones (55 ps from the port to the setup of ``act_legal_q``). The hold
+slack before placement is -34.7 ps on the old budgets and -4.7 ps on the new
+ones, from ``act_legal_i`` straight into ``act_legal_q``. That is left to
+the hold repair of the layout, which was not run for this change. The worst
+port paths left are flops straight to ports (``win_empty_o``, ``busy_o``,
+``win_room_o``) and ``wpe_line_i``, which meets one gate before its flop.
+
 Known limits
 ------------
 
@@ -462,5 +568,8 @@ Known limits
   needs an activate costs two cycles of the retry source. A window of owed
   commands to closed banks therefore replays at about half the column rate.
 - The look-ahead skips an owed command whose bank an older owed command
-  also uses, even with the same row, and opens banks only during
-  ``REPLAY``, not for write-parity resends in normal issue.
+  also uses, even with the same row, and the far look-ahead opens banks
+  only during ``REPLAY``, not for write-parity resends in normal issue.
+- A look-ahead activate is sent only while the current column command
+  waits for tRCD, and it goes a cycle after its first legal cycle when its
+  legality has just changed.

@@ -55,9 +55,33 @@ and a tail bit of every entry.
 Enqueue
 -------
 
-The enqueue port fires when ``enq_valid`` and the ready of the request's kind
-are high. The readies and ``wr_free_entry`` are registers computed from the
-occupancy after the current cycle, so they never depend on ``enq_valid``.
+The front end names the kind of each request on ``enq_grant``
+(``enq_grant_t``), with one bit each for an AXI read, a write and a scrub,
+and a ``partial`` bit set with the write bit when not all 64 strobes are
+set. A request is taken when its grant bit and the ready of its kind are
+high. The readies and ``wr_free_entry`` are registers computed from the
+occupancy after the current cycle, so they never depend on the grant.
+
+A request is taken in two steps. In the cycle of the grant only the grant
+bits are used. They update the occupancy counts, the readies and
+``wr_free_entry``, and the kind goes into a one-entry stage together with
+the write entry that the front end filled. In the next cycle the payload
+(``enq_i``) arrives from the register of the enqueue arbiter and the
+request leaves the stage: it takes its read entry, its line is compared for
+the same-line chain and its bank is checked for a row hit, all as described
+below. The arbiter and the address map take most of the cycle of the grant,
+so the payload is registered there, and the scheduler meets it at the start
+of a cycle.
+
+The counts include the staged request, so the readies lose no queue entry,
+and ``rd_pending``, ``wr_pending`` and ``idle`` cover the stage. A write takes
+its write entry at the grant, because the front end fills that write buffer
+entry in the same cycle, and the free-entry search skips the entry held in
+the stage until it is valid in the write queue. A read entry is chosen when
+the request leaves the stage. For example, an AXI read granted in cycle T is
+counted in ``rd_pending`` from T + 1, is allocated and linked in T + 1, and
+stage one sees it from T + 2. The stage adds that one cycle to every
+request.
 
 ============ =========================================================== ========================
 Kind         Takes                                                       Ready while
@@ -77,8 +101,9 @@ included. Its write entry starts in the merging state and becomes pending
 when ``merge_done`` for it arrives, with the poison bit from ``merge_done``.
 The merge read never passes through the enqueue port.
 
-A new entry learns whether its bank is open on its row from ``bank_open`` and
-``bank_row``, corrected by the PRE, PREA and ACT in the slot registers. After
+In the cycle it leaves the stage, a new entry learns whether its bank is open
+on its row from ``bank_open`` and ``bank_row``, corrected by the PRE, PREA and
+ACT in the slot registers. After
 that every entry follows its own bank by comparing its bank and row with the
 precharge and activate slots each cycle, so stage one needs no per-entry
 row multiplexer. Because the correction is idempotent it works whether
@@ -87,8 +112,8 @@ row multiplexer. Because the correction is idempotent it works whether
 Same-line chains
 ----------------
 
-At enqueue the line is compared in parallel with every valid entry that has
-its tail bit set. Only the youngest entry of a line carries the tail bit, so
+When a request leaves the stage its line is compared in parallel with every
+valid entry that has its tail bit set. Only the youngest entry of a line carries the tail bit, so
 at most one entry matches. The new entry records it as its predecessor and
 stays blocked until the predecessor retires, and the match loses its tail
 bit. Retirement is broadcast: every blocked entry whose link names the
@@ -102,8 +127,8 @@ retired, ``merge_done`` turns W into a full write, W retires on
 ``wr_confirm``, and only then is R2 released. R1 and R2 may come from
 different AXI IDs.
 
-If the predecessor retires in the enqueue cycle itself, the new entry starts
-unblocked. An AXI read that links to a write also marks that write as waited
+If the predecessor retires in the cycle the new entry leaves the stage, the
+new entry starts unblocked. An AXI read that links to a write also marks that write as waited
 on, which raises its drain priority.
 
 =================== ============================== ===========================
@@ -400,8 +425,9 @@ Port                    Dir   Type                   Meaning
 ``cfg_i``               in    ``sched_cfg_t``        watermarks, age and drain limits
 ``timing_i``            in    ``timing_cfg_t``       timings of the start limit
 ``hold_i``              in    logic                  no picks this cycle
-``enq_valid_i``         in    logic                  enqueue request
+``enq_grant_i``         in    ``enq_grant_t``        kind of the request taken this cycle
 ``enq_i``               in    ``enq_req_t``          kind, line, decoded address, rob, full
+                                                     (the cycle after the grant)
 ``enq_*_ready_o``       out   logic                  per-kind readies (registered)
 ``wr_free_entry_o``     out   ``wr_tag_t``           write entry of the next write
 ``bank_open_i``         in    [NUM_BANKS]            bank state from ``ilo_bank_state``
@@ -520,9 +546,10 @@ allocation of free entries only, chain links to a valid older entry of the
 same line, that a granted column command finds its bank open on its row (by
 the entry's own tracking and by ``bank_open`` and ``bank_row``), that
 activates go to closed banks and precharges to open ones, that no two picks
-of a cycle target one bank, occupancy counts against the valid bits, the
-read and write reservations, and that every completion arrives for an entry
-in the matching state.
+of a cycle target one bank, occupancy counts against the valid bits and the
+stage, grant bits that agree with the staged kind, a write entry that is
+never handed out while it is staged, the read and write reservations, and
+that every completion arrives for an entry in the matching state.
 
 Unit testbench
 --------------

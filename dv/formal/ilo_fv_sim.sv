@@ -312,16 +312,19 @@ module ilo_fv_sim
   endfunction
 
   // Grants follow the requests of this cycle, after the inputs have settled,
-  // and activates keep out of the granted commands
+  // the hold keeps back those that are not urgent, and activates keep out of
+  // the granted commands
   always @(negedge clk) begin
     logic urgent_due;
     logic act_ok;
     logic [BANK_W-1:0] bank;
     urgent_due  = !u_refresh.block_q && !u_refresh.replay_q;
     ref_pre_gnt = u_refresh.ref_pre_valid && u_refresh.pre_legal_now
+                  && !(ref_hold && !u_refresh.ref_pre_urgent)
                   && ($urandom % 3 == 0 || (urgent_due && u_refresh.ref_pre_urgent
                                             && u_refresh.pre_wait_q >= 2'd1));
     ref_gnt = u_refresh.ref_valid && u_refresh.ref_legal_now
+              && !(ref_hold && !u_refresh.ref_urgent)
               && ($urandom % 3 == 0 || (urgent_due && u_refresh.ref_urgent
                                         && u_refresh.ref_wait_q >= 2'd1));
     bank   = ref_other_act_bank;

@@ -139,33 +139,34 @@ module ilo_refresh_fv
   ilo_refresh #(
       .NUM_SID(NUM_SID)
   ) u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .timing_i        (timing),
-      .sched_cfg_i     (sched_cfg),
-      .owed_back_i     (owed_back),
-      .slots_i         (slots_q),
-      .bank_pending_i  (bank_pending_i),
-      .bank_ready_i    (bank_ready_i),
-      .pre_legal_i     (pre_legal_i),
-      .refpb_legal_i   (refpb_legal_i),
-      .prea_legal_i    (prea_legal_i),
-      .refab_legal_i   (refab_legal_i),
-      .init_done_i     (init_done_i),
-      .hold_i          (hold_i),
-      .ref_hold_i      (ref_hold_i),
-      .recovery_block_i(block_q),
-      .ref_block_o     (ref_block),
-      .ref_claim_o     (ref_claim),
-      .ref_owed_o      (ref_owed),
-      .ref_pre_valid_o (ref_pre_valid),
-      .ref_pre_urgent_o(ref_pre_urgent),
-      .ref_pre_o       (ref_pre),
-      .ref_pre_gnt_i   (ref_pre_gnt_i),
-      .ref_valid_o     (ref_valid),
-      .ref_urgent_o    (ref_urgent),
-      .ref_cmd_o       (ref_cmd),
-      .ref_gnt_i       (ref_gnt_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .timing_i         (timing),
+      .sched_cfg_i      (sched_cfg),
+      .owed_back_i      (owed_back),
+      .slots_i          (slots_q),
+      .bank_pending_i   (bank_pending_i),
+      .bank_ready_i     (bank_ready_i),
+      .bank_pre_legal_i (pre_legal_i),
+      .bank_prea_legal_i(prea_legal_i),
+      .bank_settled_i   (refab_legal_i),
+      .refpb_legal_i    (refpb_legal_i),
+      .quiet_legal_i    (1'b1),
+      .init_done_i      (init_done_i),
+      .hold_i           (hold_i),
+      .ref_hold_i       (ref_hold_i),
+      .recovery_block_i (block_q),
+      .ref_block_o      (ref_block),
+      .ref_claim_o      (ref_claim),
+      .ref_owed_o       (ref_owed),
+      .ref_pre_valid_o  (ref_pre_valid),
+      .ref_pre_urgent_o (ref_pre_urgent),
+      .ref_pre_o        (ref_pre),
+      .ref_pre_gnt_i    (ref_pre_gnt_i),
+      .ref_valid_o      (ref_valid),
+      .ref_urgent_o     (ref_urgent),
+      .ref_cmd_o        (ref_cmd),
+      .ref_gnt_i        (ref_gnt_i)
   );
 
   phy_cmd_t slot_pre;
@@ -303,7 +304,8 @@ module ilo_refresh_fv
   end
 
   // Environment: init_done holds once set, every grant is for a valid and
-  // legal request, and the issue stage blocks activates during a recovery
+  // legal request that the hold leaves alone, as in the issue stage, and the
+  // issue stage blocks activates during a recovery
   // block and, outside a replay, to banks whose ref_block it saw two cycles
   // earlier (stage one)
   logic                init_q;
@@ -340,9 +342,11 @@ module ilo_refresh_fv
                                  (limit_q >= 4'd1 && limit_q <= 4'd8));
   ref_env_init: assume property (@(posedge clk_i) disable iff (!rst_ni) (!init_q || init_done_i));
   ref_env_pre_gnt: assume property (@(posedge clk_i) disable iff (!rst_ni)
-                                   (!ref_pre_gnt_i || (ref_pre_valid && pre_legal_now)));
+                                   (!ref_pre_gnt_i || (ref_pre_valid && pre_legal_now
+                                                       && !(hold_i && !ref_pre_urgent))));
   ref_env_gnt: assume property (@(posedge clk_i) disable iff (!rst_ni)
-                               (!ref_gnt_i || (ref_valid && ref_legal_now)));
+                               (!ref_gnt_i || (ref_valid && ref_legal_now
+                                                   && !(hold_i && !ref_urgent))));
   logic [BankIdxW-1:0] act_bank;
 
   assign act_bank = other_act_bank_i[BankIdxW-1:0];

@@ -158,9 +158,11 @@ module ilo_retry_fv
       .wpe_line_i      ('0),
       .owed_query_i    ('0),
       .owed_hit_o      (owed_hit),
-      .act_legal_i     (act_legal),
-      .rd_legal_i      (col_legal),
-      .wr_legal_i      (col_legal),
+      .bank_act_legal_i(act_legal),
+      .bank_col_legal_i(col_legal),
+      .act_legal_i     ('1),
+      .rd_legal_i      ('1),
+      .wr_legal_i      ('1),
       .rty_valid_o     (rty_valid),
       .rty_cmd_o       (rty_cmd),
       .rty_col_o       (rty_col),
@@ -676,6 +678,10 @@ module ilo_retry_fv
   logic stack_ok;
 
   assign engine_ok = !u_dut.fatal_q && !u_dut.wpe_q && !u_dut.mark_pending_q
+                     && !u_dut.fatal_out_q && u_dut.live_q
+                     && (u_dut.act_count_q[0] <= 8'd1) && (u_dut.act_count_q[1] <= 8'd1)
+                     && (u_dut.act_count_q[2] <= 8'd1) && (u_dut.act_count_q[3] <= 8'd1)
+                     && u_dut.busy_q == (u_dut.alert_q.valid || u_dut.state_q != StateIdle)
                      && u_dut.state_q inside {StateIdle, StateClear, StatePrea, StateReplay}
                      && (!slots_q[SLOT_MNT].valid || is_clear(slots_q[SLOT_MNT]))
                      && (!slots_q[SLOT_COL].valid || slots_q[SLOT_COL].cmd inside {CMD_RD, CMD_WR});
@@ -692,16 +698,16 @@ module ilo_retry_fv
   logic replay_pick_ok;
 
   always_comb begin
-    replay_pick_ok = 32'(u_dut.cur_ptr_q) < WIN_DEPTH && 32'(u_dut.rep_ptr_q) < WIN_DEPTH;
-    if (u_dut.cur_valid_q && !(u_dut.cur_col_q && col_owed[u_dut.cur_ptr_q])) replay_pick_ok = 1'b0;
+    replay_pick_ok = 32'(u_dut.cur_ptr) < WIN_DEPTH && 32'(u_dut.rep_ptr_q) < WIN_DEPTH;
+    if (u_dut.cur_valid && !(u_dut.cur_col && col_owed[u_dut.cur_ptr])) replay_pick_ok = 1'b0;
     if (u_dut.rep_col_q && !(col_valid[u_dut.rep_ptr_q] && !col_owed[u_dut.rep_ptr_q]
                              && slots_q[SLOT_COL].valid
                              && col_issue_q == u_dut.u_window.rows_q[u_dut.rep_ptr_q].col_tag))
       replay_pick_ok = 1'b0;
     if (u_dut.rep_mnt_q) replay_pick_ok = 1'b0;
     for (int unsigned i = 0; i < WIN_DEPTH; i++) begin
-      if (u_dut.cur_valid_q && u_dut.state_q inside {StateIdle, StateReplay} && col_owed[i]
-          && row_offset(ptr_t'(i), head) < row_offset(u_dut.cur_ptr_q, head))
+      if (u_dut.cur_valid && u_dut.state_q inside {StateIdle, StateReplay} && col_owed[i]
+          && row_offset(ptr_t'(i), head) < row_offset(u_dut.cur_ptr, head))
         replay_pick_ok = 1'b0;
     end
   end
@@ -712,6 +718,8 @@ module ilo_retry_fv
   ret_inv_window: assert property (@(posedge clk_i) disable iff (!rst_ni) (window_ok));
   ret_inv_rows: assert property (@(posedge clk_i) disable iff (!rst_ni) (rows_ok));
   ret_inv_owed: assert property (@(posedge clk_i) disable iff (!rst_ni) (owed_ok));
+  // The engine's own copy of the open banks
+  ret_inv_open: assert property (@(posedge clk_i) disable iff (!rst_ni) (u_dut.open_q == bank_open));
 
   // Invariants of the replay limit, proved with ret_replay so that it is
   // inductive. They follow every owed command of the list, not only the
@@ -849,10 +857,10 @@ module ilo_retry_fv
     if (slots_q[SLOT_COL].valid && slots_q[SLOT_COL].bank[BANK_W-1:1] != '0) slots_ok = 1'b0;
     // Registered picks and look-aheads of the engine hold banks 0 and 1 and
     // one-bit rows, as the window rows that they were taken from
-    if (u_dut.cur_valid_q && (u_dut.cur_cmd_q.bank[BANK_W-1:1] != '0
-                              || u_dut.cur_row_q[ROW_W-1:1] != '0))
+    if (u_dut.cur_valid && (u_dut.cur_cmd.bank[BANK_W-1:1] != '0
+                              || u_dut.cur_row[ROW_W-1:1] != '0))
       slots_ok = 1'b0;
-    if (u_dut.next_valid_q && (u_dut.next_bank_q[BANK_W-1:1] != '0
+    if (u_dut.next_valid && (u_dut.next_bank_q[BANK_W-1:1] != '0
                                || u_dut.next_row_q[ROW_W-1:1] != '0))
       slots_ok = 1'b0;
     if (u_dut.chk_valid_q && (u_dut.chk_bank_q[BANK_W-1:1] != '0
@@ -893,9 +901,9 @@ module ilo_retry_fv
       if (fail_wait_q >= WaitW'(4) && (error_q || u_dut.u_window.dropping_q)) phase_ok = 1'b0;
       if (fail_wait_q >= WaitW'(4) && list_owed_q != '0 && u_dut.state_q != StateReplay)
         phase_ok = 1'b0;
-      if (fail_wait_q >= WaitW'(3) && u_dut.cur_valid_q != replay_any) phase_ok = 1'b0;
+      if (fail_wait_q >= WaitW'(3) && u_dut.cur_valid != replay_any) phase_ok = 1'b0;
       // The engine is idle only with nothing owed and no replay under way
-      if (u_dut.state_q == StateIdle && (replay_any || u_dut.cur_valid_q || u_dut.rep_col_q))
+      if (u_dut.state_q == StateIdle && (replay_any || u_dut.cur_valid || u_dut.rep_col_q))
         phase_ok = 1'b0;
     end else begin
       if (alert_q.valid || u_dut.alert_q.valid || error_q || list_owed_q != '0 || first_owed_q)

@@ -43,16 +43,26 @@ module ilo_dead_pin
   run_t      found_run;
   logic      found_event;
 
-  // Observation that extends or starts a run
+  // Observation that extends or starts a run. Whether either reaches the
+  // threshold comes from the registered run alone, so the observation only
+  // meets the pin compare on its way to the early mark.
   logic      obs_pin_read;
   logic      obs_same;
+  run_len_t  run_grown;
+  logic      grown_full;
+  logic      fresh_full;
   run_len_t  run_next;
+  logic      run_full;
 
   assign obs_pin_read = obs_i.valid && obs_i.single_pin && obs_i.level_valid &&
                         (32'(obs_i.pin) < NUM_PINS);
   assign obs_same = (run_q.length != '0) && (obs_i.pin == run_q.pin) &&
                     (obs_i.level == run_q.level);
-  assign run_next = obs_same ? run_q.length + 1'b1 : run_len_t'(1);
+  assign run_grown = run_q.length + 1'b1;
+  assign grown_full = run_grown >= cfg_i.threshold;
+  assign fresh_full = run_len_t'(1) >= cfg_i.threshold;
+  assign run_next = obs_same ? run_grown : run_len_t'(1);
+  assign run_full = obs_same ? grown_full : fresh_full;
 
   // Run and hardware mark
   always_comb begin
@@ -63,7 +73,7 @@ module ilo_dead_pin
     if (mark_q.valid || cfg_i.threshold == '0) begin
       found_run = '0;
     end else if (obs_pin_read) begin
-      if (run_next >= cfg_i.threshold) begin
+      if (run_full) begin
         found_mark  = '{valid: 1'b1, pin: obs_i.pin, level: obs_i.level};
         found_run   = '0;
         found_event = 1'b1;

@@ -1,7 +1,9 @@
 // AXI read channels. The AR register is also the burst splitter: it sends
 // one line request per visit straight from its own state and steps to the
 // next visit when the request is taken, each visit with a reorder slot of
-// its own. The reorder buffer returns the lines as R beats in per-ID order.
+// its own. An AR that finds the splitter busy waits in a one-entry holding
+// register, so ARREADY comes from flops. The reorder buffer returns the lines
+// as R beats in per-ID order.
 `include "ilo_assert.svh"
 
 module ilo_axi_rd
@@ -91,7 +93,11 @@ module ilo_axi_rd
   logic        busy_q;
   rd_burst_t   cur_d;
   rd_burst_t   cur_q;
+  logic        held_d;
+  logic        held_q;
+  rd_burst_t   held_burst_q;
   logic        ar_fire;
+  logic        split_free;
   logic        alloc_ready;
   rob_tag_t    alloc_slot;
   logic        advance;
@@ -128,12 +134,17 @@ module ilo_axi_rd
   assign rd_line_rob_o = alloc_slot;
   assign advance = busy_q && alloc_ready && (rd_line_ready_i || fatal_i);
 
-  assign ar_ready_o = accept_i && (!busy_q || (advance && visit_last));
+  // AR is taken while the holding register is empty. The AR goes straight
+  // into the splitter when the splitter is free by the end of the cycle, and
+  // into the holding register otherwise.
+  assign ar_ready_o = accept_i && !held_q;
   assign ar_fire = ar_valid_i && ar_ready_o;
+  assign split_free = !busy_q || (advance && visit_last);
 
   always_comb begin
     busy_d = busy_q;
     cur_d  = cur_q;
+    held_d = held_q;
     if (advance) begin
       if (visit_last) begin
         busy_d = 1'b0;
@@ -143,19 +154,29 @@ module ilo_axi_rd
         cur_d.beats  = cur_q.beats - beats_t'(to_line_end) - 1'b1;
       end
     end
-    if (ar_fire) begin
+    if (split_free && held_q) begin
+      busy_d = 1'b1;
+      cur_d  = held_burst_q;
+      held_d = 1'b0;
+    end else if (split_free && ar_fire) begin
       busy_d = 1'b1;
       cur_d  = describe(ar_i);
+    end else if (ar_fire) begin
+      held_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      cur_q  <= '0;
+      busy_q       <= 1'b0;
+      cur_q        <= '0;
+      held_q       <= 1'b0;
+      held_burst_q <= '0;
     end else begin
       busy_q <= busy_d;
       cur_q  <= cur_d;
+      held_q <= held_d;
+      if (ar_fire) held_burst_q <= describe(ar_i);
     end
   end
 
@@ -178,7 +199,7 @@ module ilo_axi_rd
       .idle_o       (rob_idle)
   );
 
-  assign idle_o = !busy_q && rob_idle;
+  assign idle_o = !busy_q && !held_q && rob_idle;
 
   // Handshakes
   `ILO_ASSERT_HANDSHAKE(rd_ar_hs, ar_valid_i, ar_ready_o, ar_i)
@@ -189,6 +210,7 @@ module ilo_axi_rd
   `ILO_ASSERT_KNOWN(rd_line_valid_known, rd_line_valid_o)
   `ILO_ASSERT(rd_no_line_when_fatal, !(fatal_i && rd_line_valid_o))
   `ILO_ASSERT(rd_closed_when_not_accepting, accept_i || !ar_ready_o)
+  `ILO_ASSERT(rd_held_behind_busy, !held_q || busy_q)
   `ILO_ASSERT(rd_ar_legal, !ar_fire || ax_legal(ar_i))
 
   // Splitter

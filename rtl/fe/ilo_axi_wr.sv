@@ -1,6 +1,7 @@
 // AXI write channels to line requests. Each accepted AW is walked beat by
 // beat, and the beats that fall in one line back to back are merged by strobe
-// into one line request. B is queued in AW order once the last line request of
+// into one line request, which leaves from a two-entry output register so
+// that WREADY sees only registered fullness. B is queued in AW order once the last line request of
 // its burst has been taken. After a fatal error we still take the W beats of
 // every open burst but enqueue nothing, and a burst not yet enqueued in full
 // gets SLVERR.
@@ -141,7 +142,18 @@ module ilo_axi_wr
   logic                                 out_last_q;
   axi_id_t                              out_id_d;
   axi_id_t                              out_id_q;
-  logic                                 out_free;
+  logic                                 skid_valid_d;
+  logic                                 skid_valid_q;
+  line_addr_t                           skid_line_d;
+  line_addr_t                           skid_line_q;
+  line_data_t                           skid_data_d;
+  line_data_t                           skid_data_q;
+  line_strb_t                           skid_strb_d;
+  line_strb_t                           skid_strb_q;
+  logic                                 skid_last_d;
+  logic                                 skid_last_q;
+  axi_id_t                              skid_id_d;
+  axi_id_t                              skid_id_q;
   logic                                 out_leave;
   logic                                 line_fire;
 
@@ -227,13 +239,12 @@ module ilo_axi_wr
   assign next_line = line_addr_t'(next_addr[ADDR_W-1:LINE_OFFSET_W]);
 
   // W is taken only for a known burst, and a beat that closes a visit needs
-  // the output register. After a fatal error the register is emptied every
-  // cycle without a request.
+  // a free skid entry. After a fatal error the output register is emptied
+  // every cycle without a request.
   assign out_leave = out_valid_q && (wr_line_ready_i || fatal_i);
-  assign out_free = !out_valid_q || out_leave;
   // W of a burst already accepted keeps flowing when accept_i drops, so a
   // disabled channel can still complete its open bursts and quiesce
-  assign w_ready_o = cur_valid_q && (!visit_end || out_free);
+  assign w_ready_o = cur_valid_q && (!visit_end || !skid_valid_q);
   assign w_fire = w_valid_i && w_ready_o;
 
   always_comb begin
@@ -268,17 +279,42 @@ module ilo_axi_wr
     out_strb_d = out_strb_q;
     out_last_d = out_last_q;
     out_id_d = out_id_q;
+    skid_valid_d = skid_valid_q;
+    skid_line_d = skid_line_q;
+    skid_data_d = skid_data_q;
+    skid_strb_d = skid_strb_q;
+    skid_last_d = skid_last_q;
+    skid_id_d = skid_id_q;
+
+    // The skid entry moves up when the output register empties
+    if (out_leave && skid_valid_q) begin
+      out_valid_d = 1'b1;
+      out_line_d = skid_line_q;
+      out_data_d = skid_data_q;
+      out_strb_d = skid_strb_q;
+      out_last_d = skid_last_q;
+      out_id_d = skid_id_q;
+      skid_valid_d = 1'b0;
+    end
+
     if (w_fire) begin
       acc_open_d = !visit_end;
       acc_data_d = merged_data;
       acc_strb_d = merged_strb;
-      if (visit_end) begin
+      if (visit_end && !out_valid_d) begin
         out_valid_d = 1'b1;
         out_line_d = beat_line;
         out_data_d = merged_data;
         out_strb_d = merged_strb;
         out_last_d = last_beat;
         out_id_d = cur_q.id;
+      end else if (visit_end) begin
+        skid_valid_d = 1'b1;
+        skid_line_d = beat_line;
+        skid_data_d = merged_data;
+        skid_strb_d = merged_strb;
+        skid_last_d = last_beat;
+        skid_id_d = cur_q.id;
       end
     end
   end
@@ -295,6 +331,11 @@ module ilo_axi_wr
       out_strb_q <= '0;
       out_last_q <= 1'b0;
       out_id_q <= '0;
+      skid_valid_q <= 1'b0;
+      skid_line_q <= '0;
+      skid_strb_q <= '0;
+      skid_last_q <= 1'b0;
+      skid_id_q <= '0;
       outstanding_q <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
@@ -307,6 +348,11 @@ module ilo_axi_wr
       out_strb_q <= out_strb_d;
       out_last_q <= out_last_d;
       out_id_q <= out_id_d;
+      skid_valid_q <= skid_valid_d;
+      skid_line_q <= skid_line_d;
+      skid_strb_q <= skid_strb_d;
+      skid_last_q <= skid_last_d;
+      skid_id_q <= skid_id_d;
       outstanding_q <= outstanding_d;
     end
   end
@@ -315,6 +361,7 @@ module ilo_axi_wr
   always_ff @(posedge clk_i) begin
     acc_data_q <= acc_data_d;
     out_data_q <= out_data_d;
+    skid_data_q <= skid_data_d;
   end
 
   // A request still waiting when the fatal error comes is withdrawn
@@ -357,7 +404,7 @@ module ilo_axi_wr
 
   // Every open burst is queued, walked, in the output register or waiting for B
   assign held_bursts = 32'(aw_count) + 32'(cur_valid_q) + 32'(out_valid_q && out_last_q) +
-      32'(b_count);
+      32'(skid_valid_q && skid_last_q) + 32'(b_count);
 
   // Handshakes
   `ILO_ASSERT_HANDSHAKE(wr_aw_hs, aw_valid_i, aw_ready_o, aw_i)
@@ -381,7 +428,9 @@ module ilo_axi_wr
   // Bookkeeping
   `ILO_ASSERT(wr_b_room, !b_push || b_push_ready)
   `ILO_ASSERT(wr_slverr_when_fatal, !b_push || fatal_i || b_push_data.resp == RESP_OKAY)
-  `ILO_ASSERT(wr_w_open_when_fatal, fatal_i && cur_valid_q |-> w_ready_o)
+  // A closing beat may wait one cycle for the skid entry in the first fatal cycle
+  `ILO_ASSERT(wr_w_open_when_fatal, fatal_i && $past(fatal_i) && cur_valid_q |-> w_ready_o)
+  `ILO_ASSERT(wr_skid_behind_out, !skid_valid_q || out_valid_q)
   `ILO_ASSERT(wr_outstanding_range, outstanding_q <= OutstandW'(B_DEPTH))
   `ILO_ASSERT(wr_open_bursts, 32'(outstanding_q) == held_bursts)
   `ILO_ASSERT(wr_visit_one_line, !(w_fire && !visit_end) || next_line == beat_line)

@@ -30,12 +30,12 @@ module ilo_enq
     input  line_strb_t wr_line_strb_i,
 
     // Scheduler enqueue port
-    output logic     enq_valid_o,
-    output enq_req_t enq_o,
-    input  logic     enq_rd_ready_i,
-    input  logic     enq_wr_ready_i,
-    input  logic     enq_scrub_ready_i,
-    input  wr_tag_t  wr_free_entry_i,
+    output enq_grant_t enq_grant_o,
+    output enq_req_t   enq_o,
+    input  logic       enq_rd_ready_i,
+    input  logic       enq_wr_ready_i,
+    input  logic       enq_scrub_ready_i,
+    input  wr_tag_t    wr_free_entry_i,
 
     // Write buffer fill
     output logic       fill_valid_o,
@@ -50,6 +50,9 @@ module ilo_enq
   logic       wr_req;
   logic       rd_go;
   logic       wr_go;
+  logic       enq_valid;
+  enq_req_t   enq_d;
+  enq_req_t   enq_q;
   logic       wr_first_d;
   logic       wr_first_q;
   line_addr_t line;
@@ -77,21 +80,21 @@ module ilo_enq
 
   // Enqueue payload
   always_comb begin
-    enq_o = '0;
+    enq_d = '0;
     if (scrub_go) begin
-      enq_o.kind = ENQ_SCRUB;
+      enq_d.kind = ENQ_SCRUB;
       line = scrub_line_i;
     end else if (wr_go) begin
-      enq_o.kind = ENQ_WRITE;
-      enq_o.full = &wr_line_strb_i;
+      enq_d.kind = ENQ_WRITE;
+      enq_d.full = &wr_line_strb_i;
       line = wr_line_addr_i;
     end else begin
-      enq_o.kind = ENQ_READ;
-      enq_o.rob = rd_line_rob_i;
+      enq_d.kind = ENQ_READ;
+      enq_d.rob = rd_line_rob_i;
       line = rd_line_addr_i;
     end
-    enq_o.line = line;
-    enq_o.addr = mapped;
+    enq_d.line = line;
+    enq_d.addr = mapped;
   end
 
   ilo_addr_map #(
@@ -104,7 +107,21 @@ module ilo_enq
       .addr_o     (mapped)
   );
 
-  assign enq_valid_o = scrub_go || rd_go || wr_go;
+  // The scheduler takes a request by the grant in this cycle and reads its
+  // payload from our register in the next one. The payload is loaded every
+  // cycle, so the scheduler's input sees flops only, which its reduced layout
+  // needs because its port budgets go by port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) enq_q <= '0;
+    else enq_q <= enq_d;
+  end
+
+  assign enq_o = enq_q;
+  assign enq_grant_o.rd = rd_go;
+  assign enq_grant_o.wr = wr_go;
+  assign enq_grant_o.partial = wr_go && !(&wr_line_strb_i);
+  assign enq_grant_o.scrub = scrub_go;
+  assign enq_valid = scrub_go || rd_go || wr_go;
   assign scrub_ready_o = scrub_go;
   assign rd_line_ready_o = rd_go;
   assign wr_line_ready_o = wr_go;
@@ -116,9 +133,14 @@ module ilo_enq
   assign fill_strb_o = wr_line_strb_i;
 
   `ILO_ASSERT_ONEHOT0(enq_one_source, {scrub_go, rd_go, wr_go})
-  `ILO_ASSERT(enq_rd_ready, !(enq_valid_o && enq_o.kind == ENQ_READ) || enq_rd_ready_i)
-  `ILO_ASSERT(enq_wr_ready, !(enq_valid_o && enq_o.kind == ENQ_WRITE) || enq_wr_ready_i)
-  `ILO_ASSERT(enq_scrub_ready, !(enq_valid_o && enq_o.kind == ENQ_SCRUB) || enq_scrub_ready_i)
+  `ILO_ASSERT(enq_rd_ready, !(enq_valid && enq_d.kind == ENQ_READ) || enq_rd_ready_i)
+  `ILO_ASSERT(enq_wr_ready, !(enq_valid && enq_d.kind == ENQ_WRITE) || enq_wr_ready_i)
+  `ILO_ASSERT(enq_scrub_ready, !(enq_valid && enq_d.kind == ENQ_SCRUB) || enq_scrub_ready_i)
+  `ILO_ASSERT(enq_grant_kind,
+              enq_grant_o.rd == (enq_valid && enq_d.kind == ENQ_READ) &&
+              enq_grant_o.wr == (enq_valid && enq_d.kind == ENQ_WRITE) &&
+              enq_grant_o.scrub == (enq_valid && enq_d.kind == ENQ_SCRUB))
+  `ILO_ASSERT(enq_grant_partial, enq_grant_o.partial == (enq_grant_o.wr && !enq_d.full))
   `ILO_ASSERT(enq_fill_ready, !fill_valid_o || fill_ready_i)
   `ILO_ASSERT(enq_scrub_first, !(scrub_valid_i && enq_scrub_ready_i) || scrub_go)
   `ILO_ASSERT(enq_rd_turn, wr_go && rd_req |=> !(rd_req && !scrub_go) || rd_go)
@@ -143,6 +165,6 @@ module ilo_enq
               wr_line_valid_i && !wr_line_ready_o |=> fatal_i || (wr_line_valid_i && $stable
               (wr_line_strb_i)))
   `ILO_ASSERT(enq_no_axi_when_fatal, !(fatal_i && (rd_line_valid_i || wr_line_valid_i)))
-  `ILO_ASSERT_KNOWN(enq_valid_known, enq_valid_o)
+  `ILO_ASSERT_KNOWN(enq_grant_known, enq_grant_o)
 
 endmodule

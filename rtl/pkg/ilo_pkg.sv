@@ -289,6 +289,15 @@ package ilo_pkg;
     logic       full;
   } enq_req_t;
 
+  // Enqueue grant. partial comes with wr for a write whose strobes are not
+  // all set, which brings a merge read along.
+  typedef struct packed {
+    logic rd;
+    logic wr;
+    logic partial;
+    logic scrub;
+  } enq_grant_t;
+
   // Where a read's data goes
   typedef enum logic [1:0] {
     DEST_AXI   = 2'd0,

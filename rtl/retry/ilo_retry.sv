@@ -17,7 +17,7 @@ module ilo_retry
     input  logic                          clk_i,
     input  logic                          rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Shared configuration struct, of which the latencies and tREFI are used
+    // Shared configuration struct, of which the latencies, tRCD and tREFI are used
     input  timing_cfg_t                   timing_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [         3:0] alert_fatal_i,
@@ -41,7 +41,11 @@ module ilo_retry
     // Missing read data: was this read dropped by the stack, answered next cycle
     input  rd_tag_t                       owed_query_i,
     output logic                          owed_hit_o,
-    // Channel legality, to open the next replay's bank while one waits
+    // Legality, to open the next replay's bank while one waits: the bank
+    // state's part and the channel rules, ANDed here. The column legality is
+    // only checked by the assertions.
+    input  logic           [NumBanks-1:0] bank_act_legal_i,
+    input  logic           [NumBanks-1:0] bank_col_legal_i,
     input  logic           [NumBanks-1:0] act_legal_i,
     input  logic           [NumBanks-1:0] rd_legal_i,
     input  logic           [NumBanks-1:0] wr_legal_i,
@@ -118,9 +122,10 @@ module ilo_retry
   end
 
   // Replayed commands now on the PHY, which update their own window row
+  logic req_is_replay;
   logic gnt_replay;
-  logic cur_col_q;
-  ptr_t cur_ptr_q;
+  logic cur_col;
+  ptr_t cur_ptr;
   logic rep_col_q;
   logic rep_mnt_q;
   ptr_t rep_ptr_q;
@@ -131,15 +136,15 @@ module ilo_retry
       rep_mnt_q <= 1'b0;
       rep_ptr_q <= '0;
     end else begin
-      rep_col_q <= gnt_replay && cur_col_q;
-      rep_mnt_q <= gnt_replay && !cur_col_q;
-      rep_ptr_q <= cur_ptr_q;
+      rep_col_q <= gnt_replay && cur_col;
+      rep_mnt_q <= gnt_replay && !cur_col;
+      rep_ptr_q <= cur_ptr;
     end
   end
 
   // Command window
   row_t                     col_row;
-  logic                     cur_valid_q;
+  logic                     cur_valid;
   win_row_t [WIN_DEPTH-1:0] rows_q;
   logic     [WIN_DEPTH-1:0] row_valid_q;
   logic     [WIN_DEPTH-1:0] col_valid_q;
@@ -227,7 +232,28 @@ module ilo_retry
     if (phy_pre) pre_vec[pre_bank] = 1'b1;
   end
 
-  assign any_open_now = !phy_prea && (phy_act || ((bank_open_i & ~pre_vec) != '0));
+  // Open banks, a copy of the bank state taken from its next value, so that
+  // the request path starts at our own flops. It equals bank_open_i in every
+  // cycle.
+  logic [NumBanks-1:0] act_vec;
+  logic [NumBanks-1:0] open_q;
+
+  always_comb begin
+    act_vec = '0;
+    if (phy_act) act_vec[act_bank] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= act_vec | (bank_open_i & ~pre_vec & ~{NumBanks{phy_prea}});
+    end
+  end
+
+  `ILO_ASSERT(open_copy_exact, open_q == bank_open_i)
+
+  assign any_open_now = !phy_prea && (phy_act || ((open_q & ~pre_vec) != '0));
 
   // The two oldest owed reads, writes or mode-register writes. The current
   // pick is registered, and the second search masks it out, so that a grant
@@ -238,10 +264,10 @@ module ilo_retry
   ptr_t                       replay_ptr;
   ptr_t                       second_ptr;
 
-  phy_cmd_t                   cur_cmd_q;
-  row_t                       cur_row_q;
-  col_issue_t                 cur_tag_q;
-  logic                       next_valid_q;
+  phy_cmd_t                   cur_cmd;
+  row_t                       cur_row;
+  col_issue_t                 cur_tag;
+  logic                       next_valid;
   bank_addr_t                 next_bank_q;
   row_t                       next_row_q;
   ptr_t                       next_ptr_q;
@@ -262,7 +288,7 @@ module ilo_retry
 
   always_comb begin
     second_owed = replay_owed;
-    if (cur_valid_q) second_owed[cur_ptr_q] = 1'b0;
+    if (cur_valid) second_owed[cur_ptr] = 1'b0;
   end
 
   assign second_any = (second_owed != '0);
@@ -277,44 +303,73 @@ module ilo_retry
       .index_o(second_ptr)
   );
 
+  // Pick registers. Both picks that the next cycle can need are
+  // registered, the oldest owed part and the one after it. The grant comes
+  // late in the cycle, so it is registered alone and chooses between them
+  // after the flops.
+  typedef struct packed {
+    logic       valid;
+    logic       col;
+    ptr_t       ptr;
+    logic       next_valid;
+    phy_cmd_t   cmd;
+    row_t       row;
+    col_issue_t tag;
+  } pick_t;
+
+  pick_t first_pick;
+  pick_t second_pick;
+  pick_t first_q;
+  pick_t second_q;
+  pick_t cur_pick;
+  logic  took_second_q;
+
+  function automatic pick_t pick_of(logic valid, ptr_t ptr, logic col, col_part_t col_cmd,
+                                    mnt_part_t mnt_cmd, row_t row, col_issue_t tag);
+    pick_t out;
+    out.valid      = valid;
+    out.col        = col;
+    out.ptr        = ptr;
+    out.next_valid = 1'b0;
+    out.cmd        = col ? col_command(col_cmd) : mnt_command(mnt_cmd);
+    out.row        = row;
+    out.tag        = tag;
+    return out;
+  endfunction
+
+  always_comb begin
+    first_pick = pick_of(replay_any, replay_ptr, col_valid_q[replay_ptr] && col_owed_q[replay_ptr],
+                         rows_q[replay_ptr].col_cmd, rows_q[replay_ptr].mnt_cmd,
+                         rows_q[replay_ptr].col_row, rows_q[replay_ptr].col_tag);
+    first_pick.next_valid = cur_valid && second_any && (replay_ptr == cur_ptr) &&
+                            col_valid_q[second_ptr] && col_owed_q[second_ptr];
+    second_pick = pick_of(second_any, second_ptr, col_valid_q[second_ptr] && col_owed_q[second_ptr],
+                          rows_q[second_ptr].col_cmd, rows_q[second_ptr].mnt_cmd,
+                          rows_q[second_ptr].col_row, rows_q[second_ptr].col_tag);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q  <= 1'b0;
-      cur_col_q    <= 1'b0;
-      cur_ptr_q    <= '0;
-      next_valid_q <= 1'b0;
-    end else if (gnt_replay) begin
-      cur_valid_q  <= second_any;
-      cur_col_q    <= col_valid_q[second_ptr] && col_owed_q[second_ptr];
-      cur_ptr_q    <= second_ptr;
-      next_valid_q <= 1'b0;
+      first_q       <= '0;
+      second_q      <= '0;
+      took_second_q <= 1'b0;
     end else begin
-      cur_valid_q <= replay_any;
-      cur_col_q <= col_valid_q[replay_ptr] && col_owed_q[replay_ptr];
-      cur_ptr_q <= replay_ptr;
-      next_valid_q <= cur_valid_q && second_any && (replay_ptr == cur_ptr_q) &&
-                      col_valid_q[second_ptr] && col_owed_q[second_ptr];
+      first_q       <= first_pick;
+      second_q      <= second_pick;
+      took_second_q <= gnt_replay;
     end
   end
 
+  assign cur_pick   = took_second_q ? second_q : first_q;
+  assign cur_valid  = cur_pick.valid;
+  assign cur_col    = cur_pick.col;
+  assign cur_ptr    = cur_pick.ptr;
+  assign next_valid = cur_pick.next_valid;
+  assign cur_cmd    = cur_pick.cmd;
+  assign cur_row    = cur_pick.row;
+  assign cur_tag    = cur_pick.tag;
+
   always_ff @(posedge clk_i) begin
-    if (gnt_replay) begin
-      cur_cmd_q <= (col_valid_q[second_ptr] && col_owed_q[second_ptr]) ? col_command(
-          rows_q[second_ptr].col_cmd
-      ) : mnt_command(
-          rows_q[second_ptr].mnt_cmd
-      );
-      cur_row_q <= rows_q[second_ptr].col_row;
-      cur_tag_q <= rows_q[second_ptr].col_tag;
-    end else begin
-      cur_cmd_q <= (col_valid_q[replay_ptr] && col_owed_q[replay_ptr]) ? col_command(
-          rows_q[replay_ptr].col_cmd
-      ) : mnt_command(
-          rows_q[replay_ptr].mnt_cmd
-      );
-      cur_row_q <= rows_q[replay_ptr].col_row;
-      cur_tag_q <= rows_q[replay_ptr].col_tag;
-    end
     next_bank_q <= rows_q[second_ptr].col_cmd.bank;
     next_row_q  <= rows_q[second_ptr].col_row;
     next_ptr_q  <= second_ptr;
@@ -347,13 +402,12 @@ module ilo_retry
   bank_idx_t                  far_bank;
   logic                       far_drop;
   logic                       far_free;
-  logic                       far_gnt;
   logic                       chk_move;
   logic                       ahead_flush;
 
   always_comb begin
     scan_owed = row_valid_q & col_valid_q & col_owed_q & ~scanned_q;
-    if (cur_valid_q) scan_owed[cur_ptr_q] = 1'b0;
+    if (cur_valid) scan_owed[cur_ptr] = 1'b0;
     if (next_any_q) scan_owed[next_ptr_q] = 1'b0;
     if (chk_valid_q) scan_owed[chk_ptr_q] = 1'b0;
     if (far_valid_q) scan_owed[far_ptr_q] = 1'b0;
@@ -382,12 +436,12 @@ module ilo_retry
 
   assign chk_clash = (chk_older != '0);
   assign far_bank = far_bank_q[BankIdxW-1:0];
-  assign far_drop = !col_owed_q[far_ptr_q] || ((bank_open_i[far_bank] || act_now(
+  assign far_drop = !col_owed_q[far_ptr_q] || ((open_q[far_bank] || act_now(
       phy_act, act_bank, far_bank
   )) && !pre_now(
       phy_pre, phy_prea, pre_bank, far_bank
   ));
-  assign far_free = !far_valid_q || far_drop || far_gnt;
+  assign far_free = !far_valid_q || far_drop;
   assign chk_move = chk_valid_q && !chk_clash && far_free;
   assign ahead_flush = (state_q != RTY_REPLAY) || alert_q.valid || mark_pending_q || wpe_mark;
 
@@ -401,7 +455,7 @@ module ilo_retry
       chk_valid_q <= 1'b0;
       far_valid_q <= 1'b0;
     end else begin
-      if (far_valid_q && (far_drop || far_gnt)) scanned_q[far_ptr_q] <= 1'b1;
+      if (far_valid_q && far_drop) scanned_q[far_ptr_q] <= 1'b1;
       if (chk_valid_q && chk_clash) scanned_q[chk_ptr_q] <= 1'b1;
       if (chk_move) far_valid_q <= 1'b1;
       else if (far_free) far_valid_q <= 1'b0;
@@ -441,55 +495,126 @@ module ilo_retry
   logic      cur_hit;
   logic      req_replay;
   logic      req_valid;
-  logic      req_is_replay;
+  logic      base_is_replay;
   phy_cmd_t  req_cmd;
   bank_idx_t next_bank;
   logic      cur_col_legal;
-  logic      ahead_if_hit;
-  logic      far_if_hit;
+  logic      ahead_ready;
+  logic      far_ready;
+  logic      look_ready;
+  logic      look;
   logic      look_ahead;
   logic      look_far;
+  phy_cmd_t  look_cmd;
   phy_cmd_t  hit_cmd;
   logic      hit_is_replay;
   phy_cmd_t  miss_cmd;
   logic      miss_is_replay;
 
-  assign cur_bank = cur_cmd_q.bank[BankIdxW-1:0];
+  assign cur_bank = cur_cmd.bank[BankIdxW-1:0];
   assign cur_act_now = act_now(phy_act, act_bank, cur_bank);
   assign cur_pre_now = pre_now(phy_pre, phy_prea, pre_bank, cur_bank);
-  assign cur_open = (bank_open_i[cur_bank] || cur_act_now) && !cur_pre_now;
+  assign cur_open = (open_q[cur_bank] || cur_act_now) && !cur_pre_now;
 
   // The slot terms are early, so the late compare only meets one AND-OR
   assign cur_keep = !cur_act_now && !cur_pre_now;
-  assign cur_hit = (cur_act_now && (slots_i[SLOT_ACT].row == cur_row_q)) ||
-                   (cur_keep && bank_open_i[cur_bank] && (bank_row_i[cur_bank] == cur_row_q));
+  assign cur_hit = (cur_act_now && (slots_i[SLOT_ACT].row == cur_row)) ||
+                   (cur_keep && open_q[cur_bank] && (bank_row_i[cur_bank] == cur_row));
   assign next_bank = next_bank_q[BankIdxW-1:0];
-  assign cur_col_legal = (cur_cmd_q.cmd == CMD_WR) ? wr_legal_i[cur_bank] : rd_legal_i[cur_bank];
+
+  // The last four activates on the PHY, each with the tRCD count that the
+  // bank state keeps for its bank. While the count of the current pick's bank is
+  // above two, its column command cannot be legal in this cycle, so the
+  // engine can open another bank instead. The channel's own column legality
+  // arrives too late for the request, and is only checked against this.
+  localparam int unsigned ActDepth = 4;
+
+  bank_idx_t [ActDepth-1:0] act_bank_q;
+  timer_t    [ActDepth-1:0] act_count_q;
+  logic                     cur_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_bank_q  <= '0;
+      act_count_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < ActDepth; k++) begin
+        if (act_count_q[k] != '0) act_count_q[k] <= act_count_q[k] - 1'b1;
+      end
+      if (phy_act) begin
+        for (int unsigned k = ActDepth - 1; k > 0; k--) begin
+          act_bank_q[k]  <= act_bank_q[k-1];
+          act_count_q[k] <= (act_count_q[k-1] != '0) ? act_count_q[k-1] - 1'b1 : '0;
+        end
+        act_bank_q[0]  <= act_bank;
+        act_count_q[0] <= timing_i.t_rcd;
+      end
+    end
+  end
+
+  always_comb begin
+    cur_wait = cur_act_now && (timing_i.t_rcd > timer_t'(1));
+    for (int unsigned k = 0; k < ActDepth; k++) begin
+      if ((act_bank_q[k] == cur_bank) && (act_count_q[k] > timer_t'(2))) cur_wait = 1'b1;
+    end
+  end
+
+  // Column legality of the current pick, for the assertions
+  logic [NumBanks-1:0] rd_select;
+  logic [NumBanks-1:0] wr_select;
+
+  always_comb begin
+    rd_select = '0;
+    wr_select = '0;
+    if (cur_cmd.cmd == CMD_WR) wr_select[cur_bank] = 1'b1;
+    else rd_select[cur_bank] = 1'b1;
+  end
+
+  assign cur_col_legal = (((rd_select & rd_legal_i) | (wr_select & wr_legal_i)) & bank_col_legal_i) != '0;
+
+  // Activate legality of the cycle before, which keeps the channel timers
+  // off the request path. An activate that has just become legal therefore
+  // waits a cycle. The activate now on the PHY is not in it yet, so we ask
+  // for none behind it, and the issue stage checks every request again.
+  logic [NumBanks-1:0] act_legal_q;
+  logic                act_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) act_legal_q <= '0;
+    else act_legal_q <= bank_act_legal_i & act_legal_i;
+  end
+
+  assign act_free = !phy_act;
 
   // While the current column command waits for its timing, the bank of the
   // next one is opened, if it is closed and another bank
-  assign ahead_if_hit = cur_col_q && !cur_col_legal && next_valid_q && (next_bank != cur_bank) &&
-                        act_legal_i[next_bank];
+  assign ahead_ready = cur_col && next_valid && (next_bank != cur_bank) && act_free &&
+                       act_legal_q[next_bank];
 
   // Failing that, the bank of a later owed command is opened
-  assign far_if_hit = (state_q == RTY_REPLAY) && cur_col_q && !cur_col_legal && !ahead_if_hit &&
-                      far_valid_q && !far_drop && act_legal_i[far_bank];
+  assign far_ready = (state_q == RTY_REPLAY) && cur_col && !ahead_ready && far_valid_q &&
+                     !far_drop && act_free && act_legal_q[far_bank];
 
-  assign look_ahead = cur_hit && ahead_if_hit;
-  assign look_far = cur_hit && far_if_hit;
+  assign look_cmd = ahead_ready ? make_cmd(CMD_ACT, next_bank_q, next_row_q) :
+                                  make_cmd(CMD_ACT, far_bank_q, far_row_q);
 
   // Owed entries go out in recovery, and write-parity resends in normal issue.
   // A write-parity mark taken in this cycle or the one before may be older
   // than the pick, so we request nothing until the pick has seen it.
   assign req_replay = ((state_q == RTY_REPLAY) || ((state_q == RTY_IDLE) && !fatal_q)) &&
-                      cur_valid_q && !wpe_q && !mark_pending_q;
+                      cur_valid && !wpe_q && !mark_pending_q;
+
+  assign look_ready = req_replay && cur_hit && (ahead_ready || far_ready);
+  assign look = look_ready && cur_wait;
+  assign look_ahead = look && ahead_ready;
+  assign look_far = look && !ahead_ready;
 
   always_comb begin
-    hit_cmd        = cur_cmd_q;
+    hit_cmd        = cur_cmd;
     hit_is_replay  = 1'b1;
-    miss_cmd       = cur_cmd_q;
+    miss_cmd       = cur_cmd;
     miss_is_replay = 1'b1;
-    if (!cur_col_q) begin
+    if (!cur_col) begin
       if (any_open_now) begin
         hit_cmd        = make_cmd(CMD_PREA, '0, '0);
         hit_is_replay  = 1'b0;
@@ -497,23 +622,16 @@ module ilo_retry
         miss_is_replay = 1'b0;
       end
     end else begin
-      if (ahead_if_hit) begin
-        hit_cmd       = make_cmd(CMD_ACT, next_bank_q, next_row_q);
-        hit_is_replay = 1'b0;
-      end else if (far_if_hit) begin
-        hit_cmd       = make_cmd(CMD_ACT, far_bank_q, far_row_q);
-        hit_is_replay = 1'b0;
-      end
       miss_is_replay = 1'b0;
-      if (cur_open) miss_cmd = make_cmd(CMD_PRE, cur_cmd_q.bank, '0);
-      else miss_cmd = make_cmd(CMD_ACT, cur_cmd_q.bank, cur_row_q);
+      if (cur_open) miss_cmd = make_cmd(CMD_PRE, cur_cmd.bank, '0);
+      else miss_cmd = make_cmd(CMD_ACT, cur_cmd.bank, cur_row);
     end
   end
 
   always_comb begin
-    req_valid     = 1'b0;
-    req_is_replay = 1'b0;
-    req_cmd       = '0;
+    req_valid      = 1'b0;
+    base_is_replay = 1'b0;
+    req_cmd        = '0;
     case (state_q)
       RTY_CLEAR: begin
         req_valid       = 1'b1;
@@ -529,8 +647,8 @@ module ilo_retry
       RTY_IDLE, RTY_REPLAY: begin
         req_valid = req_replay;
         if (req_replay) begin
-          req_cmd       = cur_hit ? hit_cmd : miss_cmd;
-          req_is_replay = cur_hit ? hit_is_replay : miss_is_replay;
+          req_cmd        = cur_hit ? hit_cmd : miss_cmd;
+          base_is_replay = cur_hit ? hit_is_replay : miss_is_replay;
         end
       end
       RTY_HALT: ;
@@ -539,11 +657,11 @@ module ilo_retry
   end
 
   // Nothing is sent in the cycle an alert is taken
+  assign req_is_replay = base_is_replay && !look;
   assign rty_valid_o = req_valid && !alert_q.valid;
-  assign rty_cmd_o   = req_cmd;
-  assign rty_col_o   = (req_is_replay && cur_col_q) ? cur_tag_q : '0;
+  assign rty_cmd_o   = look ? look_cmd : req_cmd;
+  assign rty_col_o   = (req_is_replay && cur_col) ? cur_tag : '0;
   assign gnt_replay  = rty_gnt_i && req_is_replay;
-  assign far_gnt     = rty_gnt_i && req_replay && look_far && !alert_q.valid;
 
   always_comb begin
     state_d = state_q;
@@ -551,7 +669,7 @@ module ilo_retry
       RTY_IDLE:   ;
       RTY_CLEAR:  if (rty_gnt_i) state_d = RTY_PREA;
       RTY_PREA:   if (rty_gnt_i) state_d = fatal_q ? RTY_HALT : RTY_REPLAY;
-      RTY_REPLAY: if (!replay_any && !cur_valid_q) state_d = RTY_IDLE;
+      RTY_REPLAY: if (!replay_any && !cur_valid) state_d = RTY_IDLE;
       RTY_HALT:   if (halt_wait_q == '0) state_d = RTY_CLEAR;
       default:    state_d = RTY_IDLE;
     endcase
@@ -607,14 +725,45 @@ module ilo_retry
       .event_o    (cmd_event_o)
   );
 
-  assign busy_o = alert_q.valid || (state_q != RTY_IDLE);
-  assign fatal_o = fatal_q;
+  // Port copies of the busy and fatal state. fatal_q and alert_q drive the
+  // whole window, so the ports get flops of their own, each with the next
+  // value of its state. fatal_out_q takes its input from fatal_q rather than
+  // from itself, so that synthesis does not merge it back into fatal_q.
+  logic busy_d;
+  logic busy_q;
+  logic fatal_out_q;
+  logic live_q;
+
+  always_comb begin
+    case (state_q)
+      RTY_CLEAR, RTY_PREA, RTY_HALT: busy_d = 1'b1;
+      RTY_REPLAY:                    busy_d = replay_any || cur_valid;
+      RTY_IDLE:                      busy_d = 1'b0;
+      default:                       busy_d = 1'b0;
+    endcase
+    if (alert_q.valid || (alert_enable_i && phy_alert_i.valid)) busy_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      fatal_out_q <= 1'b0;
+      live_q      <= 1'b1;
+    end else begin
+      busy_q      <= busy_d;
+      fatal_out_q <= fatal_q || fatal_now;
+      live_q      <= !(fatal_q || fatal_now);
+    end
+  end
+
+  assign busy_o  = busy_q;
+  assign fatal_o = fatal_out_q;
 
   // Non-urgent refreshes wait from an alert or write-parity error until
   // nothing is owed. After the precharge-all a refresh would otherwise take
   // the closed bank of an owed command, and every replay behind it would
   // wait t_rfc_pb. Urgent refreshes do not wait.
-  assign ref_wait_o = !fatal_q && (busy_o || wpe_q || mark_pending_q || cur_valid_q);
+  assign ref_wait_o = live_q && (busy_q || wpe_q || mark_pending_q || cur_valid);
 
   // No refresh from the alert until the recovery precharge-all is on the PHY.
   // The issue stage drops refreshes of the alert cycle itself.
@@ -623,8 +772,8 @@ module ilo_retry
   // Replays go out oldest first: the replayed row is the first owed one from the head
   for (genvar i = 0; i < WIN_DEPTH; i++) begin : g_order
     logic older;
-    assign older = (head_q <= cur_ptr_q) ? (ptr_t'(i) >= head_q) && (ptr_t'(i) < cur_ptr_q) :
-                                           (ptr_t'(i) >= head_q) || (ptr_t'(i) < cur_ptr_q);
+    assign older = (head_q <= cur_ptr) ? (ptr_t'(i) >= head_q) && (ptr_t'(i) < cur_ptr) :
+                                           (ptr_t'(i) >= head_q) || (ptr_t'(i) < cur_ptr);
     `ILO_ASSERT(replay_oldest_first, gnt_replay |-> !(older && replay_owed[i]))
   end
 
@@ -632,16 +781,19 @@ module ilo_retry
   `ILO_ASSERT(rty_gnt_requested, rty_gnt_i |-> rty_valid_o)
   `ILO_ASSERT(look_ahead_other_bank, look_ahead |-> next_bank != cur_bank)
   `ILO_ASSERT(look_far_other_bank, look_far |-> far_bank != cur_bank)
+  `ILO_ASSERT(look_only_while_waiting, look |-> !cur_col_legal)
   `ILO_ASSERT(look_far_owed, far_valid_q |-> row_valid_q[far_ptr_q] && col_valid_q[far_ptr_q])
   `ILO_ASSERT(rty_no_replay_when_fatal, fatal_q |-> !gnt_replay)
   `ILO_ASSERT(refresh_blocked, $past(recovery_block_o) |-> !(slots_i[SLOT_MNT].valid && is_refresh(
                                slots_i[SLOT_MNT])))
+  `ILO_ASSERT(busy_copy, busy_q == (alert_q.valid || (state_q != RTY_IDLE)))
+  `ILO_ASSERT(fatal_copy, (fatal_out_q == fatal_q) && (live_q == !fatal_q))
   `ILO_ASSERT_KNOWN(rty_valid_known, rty_valid_o)
   `ILO_ASSERT_KNOWN(state_known, state_q)
   `ILO_COVER(cover_restart_in_replay, alert_q.valid && (state_q == RTY_REPLAY))
   `ILO_COVER(cover_alert_on_clear, alert_q.valid && (state_q == RTY_PREA))
   `ILO_COVER(cover_back_to_back, gnt_replay && $past(gnt_replay))
   `ILO_COVER(cover_look_ahead, look_ahead && rty_gnt_i)
-  `ILO_COVER(cover_look_far, far_gnt)
+  `ILO_COVER(cover_look_far, look_far && rty_gnt_i)
 
 endmodule

@@ -324,20 +324,33 @@ module ilo_retry_window
     end
   end
 
-  // Room is registered from the count of the next cycle, because it blocks
-  // the column picker and must reach it straight from a register
+  // Room and empty are registered from the count of the next cycle, because
+  // both leave the engine as ports and room blocks the column picker
   logic room_q;
   logic room_next;
+  logic empty_q;
+  logic empty_next;
 
   always_comb begin
-    room_next = (count_q < count_t'(WIN_DEPTH - Reserve));
-    if (insert && !retire) room_next = (count_q < count_t'(WIN_DEPTH - Reserve - 1));
-    else if (retire && !insert) room_next = (count_q <= count_t'(WIN_DEPTH - Reserve));
+    room_next  = (count_q < count_t'(WIN_DEPTH - Reserve));
+    empty_next = (count_q == '0);
+    if (insert && !retire) begin
+      room_next  = (count_q < count_t'(WIN_DEPTH - Reserve - 1));
+      empty_next = 1'b0;
+    end else if (retire && !insert) begin
+      room_next  = (count_q <= count_t'(WIN_DEPTH - Reserve));
+      empty_next = (count_q == count_t'(1));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) room_q <= 1'b1;
-    else room_q <= room_next;
+    if (!rst_ni) begin
+      room_q  <= 1'b1;
+      empty_q <= 1'b1;
+    end else begin
+      room_q  <= room_next;
+      empty_q <= empty_next;
+    end
   end
 
   // Row payload is read only while its valid bits are set
@@ -418,7 +431,7 @@ module ilo_retry_window
   assign wpe_mark_o = (wpe_mark != '0);
   assign wpe_spent_o = (wpe_spent != '0);
   assign room_o = room_q;
-  assign empty_o = (count_q == '0);
+  assign empty_o = empty_q;
   assign wr_confirm_o = confirm_q;
   assign owed_hit_o = owed_hit_q;
   assign owed_back_o = back_q;
@@ -429,6 +442,7 @@ module ilo_retry_window
   `ILO_ASSERT(win_no_overflow, insert |-> (count_q < count_t'(WIN_DEPTH)) || retire)
   `ILO_ASSERT(win_count_matches, count_q == count_t'($countones(row_valid_q)))
   `ILO_ASSERT(win_room_matches, room_q == (count_q < count_t'(WIN_DEPTH - Reserve)))
+  `ILO_ASSERT(win_empty_matches, empty_q == (count_q == '0))
   `ILO_ASSERT(win_confirm_old_enough, confirm_q.valid |-> $past(head_done))
   `ILO_ASSERT(win_col_tag_aligned, col_issue_i.valid |-> col_cmd_i.valid)
   `ILO_ASSERT(win_col_fields_unused, col_cmd_i.valid |-> (col_cmd_i == col_command(col_part(

@@ -36,6 +36,8 @@ module ilo_cmd_issue
     input  logic                          ref_urgent_i,
     input  phy_cmd_t                      ref_cmd_i,
     output logic                          ref_gnt_o,
+    // Holds the refreshes that are not urgent
+    input  logic                          ref_wait_i,
     // PHY sequencer
     input  logic                          seq_valid_i,
     input  phy_cmd_t                      seq_cmd_i,
@@ -52,15 +54,18 @@ module ilo_cmd_issue
     // Alert on the pins this cycle, and an alert recovery under way
     input  logic                          alert_i,
     input  logic                          recovery_busy_i,
-    // Legal next cycle, from ilo_timing
+    // Legal next cycle, the same-bank part from ilo_bank_state
+    input  logic           [NumBanks-1:0] bank_act_legal_i,
+    input  logic           [NumBanks-1:0] bank_col_legal_i,
+    input  logic           [NumBanks-1:0] bank_pre_legal_i,
+    input  logic                          bank_prea_legal_i,
+    input  logic                          bank_settled_i,
+    // and the channel rules from ilo_timing
     input  logic           [NumBanks-1:0] act_legal_i,
-    input  logic           [NumBanks-1:0] pre_legal_i,
     input  logic           [NumBanks-1:0] rd_legal_i,
     input  logic           [NumBanks-1:0] wr_legal_i,
     input  logic           [NumBanks-1:0] refpb_legal_i,
-    input  logic                          prea_legal_i,
-    input  logic                          refab_legal_i,
-    input  logic                          mrw_legal_i,
+    input  logic                          quiet_legal_i,
     input  logic                          clear_legal_i,
     // Banks that stage one keeps from the pickers for urgent refreshes
     input  logic           [NumBanks-1:0] ref_claim_i,
@@ -68,7 +73,6 @@ module ilo_cmd_issue
     output pick_block_t                   block_o,
     // Slot registers and the column command tags
     output phy_cmd_slots_t                slots_o,
-    output col_issue_t                    col_now_o,
     output col_issue_t                    col_issue_o
 );
 
@@ -202,9 +206,26 @@ module ilo_cmd_issue
     req_valid[ReqCol]          = col_pick_i.valid;
     req_valid[ReqAct]          = act_pick_i.valid;
     req_valid[ReqPre]          = pre_pick_i.valid;
-    req_valid[ReqRefPre]       = ref_pre_valid_i && !ref_pre_urgent_i;
-    req_valid[ReqRef]          = ref_valid_i && !ref_urgent_i;
+    req_valid[ReqRefPre]       = ref_pre_valid_i && !ref_pre_urgent_i && !ref_wait_i;
+    req_valid[ReqRef]          = ref_valid_i && !ref_urgent_i && !ref_wait_i;
   end
+
+  // Bank state and channel rules together
+  logic [NumBanks-1:0] act_legal;
+  logic [NumBanks-1:0] pre_legal;
+  logic [NumBanks-1:0] rd_legal;
+  logic [NumBanks-1:0] wr_legal;
+  logic [NumBanks-1:0] refpb_legal;
+  logic                prea_legal;
+  logic                settled_legal;
+
+  assign act_legal     = bank_act_legal_i & act_legal_i;
+  assign pre_legal     = bank_pre_legal_i & {NumBanks{quiet_legal_i}};
+  assign rd_legal      = bank_col_legal_i & rd_legal_i;
+  assign wr_legal      = bank_col_legal_i & wr_legal_i;
+  assign refpb_legal   = bank_act_legal_i & refpb_legal_i;
+  assign prea_legal    = bank_prea_legal_i && quiet_legal_i;
+  assign settled_legal = bank_settled_i && quiet_legal_i;
 
   // Legal next cycle against every command up to now
   logic      [NumReq-1:0] req_legal;
@@ -216,18 +237,18 @@ module ilo_cmd_issue
       bank = req_cmd[r].bank[BankIdxW-1:0];
       req_slot[r] = slot_of(req_cmd[r].cmd);
       case (req_cmd[r].cmd)
-        CMD_PRE:   req_legal[r] = pre_legal_i[bank];
-        CMD_PREA:  req_legal[r] = prea_legal_i;
-        CMD_ACT:   req_legal[r] = act_legal_i[bank];
-        CMD_RD:    req_legal[r] = rd_legal_i[bank];
-        CMD_WR:    req_legal[r] = wr_legal_i[bank];
-        CMD_REFPB: req_legal[r] = refpb_legal_i[bank];
-        CMD_REFAB: req_legal[r] = refab_legal_i;
+        CMD_PRE:   req_legal[r] = pre_legal[bank];
+        CMD_PREA:  req_legal[r] = prea_legal;
+        CMD_ACT:   req_legal[r] = act_legal[bank];
+        CMD_RD:    req_legal[r] = rd_legal[bank];
+        CMD_WR:    req_legal[r] = wr_legal[bank];
+        CMD_REFPB: req_legal[r] = refpb_legal[bank];
+        CMD_REFAB: req_legal[r] = settled_legal;
         CMD_MRW: begin
           if (is_clear(req_cmd[r].cmd, req_cmd[r].mr_addr, req_cmd[r].mr_data)) begin
             req_legal[r] = clear_legal_i;
           end else begin
-            req_legal[r] = mrw_legal_i;
+            req_legal[r] = settled_legal;
           end
         end
         CMD_NOP:   req_legal[r] = 1'b0;
@@ -389,6 +410,7 @@ module ilo_cmd_issue
   // Next slot contents
   phy_cmd_slots_t slots_d;
   phy_cmd_slots_t slots_q;
+  col_issue_t     col_issue_d;
   col_issue_t     col_issue_q;
 
   always_comb begin
@@ -400,15 +422,15 @@ module ilo_cmd_issue
 
   // Only commands with a queue tag reach the data paths
   always_comb begin
-    col_now_o = '0;
+    col_issue_d = '0;
     if (gnt[ReqCol]) begin
-      col_now_o.valid  = 1'b1;
-      col_now_o.write  = col_pick_i.write;
-      col_now_o.rd     = col_pick_i.rd;
-      col_now_o.wr     = col_pick_i.wr;
-      col_now_o.poison = col_pick_i.poison;
+      col_issue_d.valid  = 1'b1;
+      col_issue_d.write  = col_pick_i.write;
+      col_issue_d.rd     = col_pick_i.rd;
+      col_issue_d.wr     = col_pick_i.wr;
+      col_issue_d.poison = col_pick_i.poison;
     end else if (gnt[ReqRetry] && is_col(rty_cmd_i.cmd)) begin
-      col_now_o = rty_col_i;
+      col_issue_d = rty_col_i;
     end
   end
 
@@ -418,7 +440,7 @@ module ilo_cmd_issue
       col_issue_q <= '0;
     end else begin
       slots_q     <= slots_d;
-      col_issue_q <= col_now_o;
+      col_issue_q <= col_issue_d;
     end
   end
 
@@ -504,5 +526,7 @@ module ilo_cmd_issue
   `ILO_ASSERT(rty_cmd_class, rty_valid_i |-> is_command(rty_cmd_i.cmd))
   `ILO_ASSERT(ref_pre_class, ref_pre_valid_i |-> (ref_pre_i.cmd inside {CMD_PRE, CMD_PREA}))
   `ILO_ASSERT(ref_cmd_class, ref_valid_i |-> (ref_cmd_i.cmd inside {CMD_REFPB, CMD_REFAB}))
+  `ILO_ASSERT(ref_wait_urgent_only, ref_wait_i && ref_gnt_o |-> ref_urgent_i)
+  `ILO_ASSERT(ref_pre_wait_urgent_only, ref_wait_i && ref_pre_gnt_o |-> ref_pre_urgent_i)
 
 endmodule

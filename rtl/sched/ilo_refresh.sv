@@ -26,11 +26,13 @@ module ilo_refresh
     // verilator lint_on UNUSEDSIGNAL
     input  phy_cmd_slots_t                slots_i,
     input  logic           [NumBanks-1:0] bank_pending_i,
+    // Legal next cycle: the bank state's part, and the channel rules
     input  logic           [NumBanks-1:0] bank_ready_i,
-    input  logic           [NumBanks-1:0] pre_legal_i,
+    input  logic           [NumBanks-1:0] bank_pre_legal_i,
+    input  logic                          bank_prea_legal_i,
+    input  logic                          bank_settled_i,
     input  logic           [NumBanks-1:0] refpb_legal_i,
-    input  logic                          prea_legal_i,
-    input  logic                          refab_legal_i,
+    input  logic                          quiet_legal_i,
     input  logic                          init_done_i,
     input  logic                          hold_i,
     input  logic                          ref_hold_i,
@@ -38,7 +40,8 @@ module ilo_refresh
     output logic           [NumBanks-1:0] ref_block_o,
     output logic           [NumBanks-1:0] ref_claim_o,
     output logic                          ref_owed_o,
-    // Requests to the issue stage, slot 0 and slot 3
+    // Requests to the issue stage, slot 0 and slot 3. The issue stage holds
+    // those that are not urgent while hold_i is set.
     output logic                          ref_pre_valid_o,
     output logic                          ref_pre_urgent_o,
     output phy_cmd_t                      ref_pre_o,
@@ -228,22 +231,33 @@ module ilo_refresh
     end
   end
 
+  // Bank state and channel rules together
+  logic [NumBanks-1:0] pre_legal;
+  logic [NumBanks-1:0] refpb_legal;
+  logic                prea_legal;
+  logic                refab_legal;
+
+  assign pre_legal = bank_pre_legal_i & {NumBanks{quiet_legal_i}};
+  assign refpb_legal = bank_ready_i & refpb_legal_i;
+  assign prea_legal = bank_prea_legal_i && quiet_legal_i;
+  assign refab_legal = bank_settled_i && quiet_legal_i;
+
   assign allow_urgent = enabled && !recovery_block_i;
   assign allow_normal = allow_urgent && !hold_i;
   assign ref_urgent_cand = {NumBanks{allow_urgent && per_bank}} & claim & bank_ready_i &
                            ~ref_on_phy;
-  assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal_i &
+  assign ref_normal_cand = {NumBanks{allow_normal && per_bank}} & due & refpb_legal &
                            ~ref_on_phy;
-  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & claim & pre_legal_i &
+  assign pre_urgent_cand = {NumBanks{allow_urgent && per_bank}} & claim & pre_legal &
                            ~pre_on_phy;
-  assign pre_normal_cand = {NumBanks{allow_normal && per_bank}} & due & pre_legal_i &
+  assign pre_normal_cand = {NumBanks{allow_normal && per_bank}} & due & pre_legal &
                            ~bank_pending_i & ~pre_on_phy;
 
   // All-bank mode: precharge-all only when urgent and some bank is open
-  assign refab_cand = !per_bank && due_all && refab_legal_i && !refab_ev &&
+  assign refab_cand = !per_bank && due_all && refab_legal && !refab_ev &&
                       (claim_all ? allow_urgent : allow_normal);
-  assign prea_cand = !per_bank && claim_all && allow_urgent && prea_legal_i && !prea_ev &&
-                     (pre_legal_i != '0);
+  assign prea_cand = !per_bank && claim_all && allow_urgent && prea_legal && !prea_ev &&
+                     (pre_legal != '0);
 
   // Candidates are registered before the arbiters, and requests after them.
   // Neither stage shows a granted command yet, so the cycle after a grant
@@ -378,14 +392,13 @@ module ilo_refresh
   // too. While a locked register write waits for the window to drain, a
   // refresh with time to spare stays registered and goes out as soon as the
   // hold drops. The flag is two cycles old, which only lets a bank that has
-  // just come near its tick wait two cycles longer.
+  // just come near its tick wait two cycles longer. hold_i is applied by the
+  // issue stage instead, because it comes late from the AR handshake.
   assign ref_valid_o      = ref_valid_q && !ref_gnt_q && !recovery_block_i &&
-                            !(hold_i && !ref_urgent_q) &&
                             !(ref_hold_i && (!ref_urgent_q || ref_spare_q));
   assign ref_urgent_o = ref_urgent_q;
   assign ref_cmd_o = ref_cmd_q;
-  assign ref_pre_valid_o = pre_valid_q && !pre_gnt_q && !recovery_block_i &&
-                           !(hold_i && !pre_urgent_q);
+  assign ref_pre_valid_o = pre_valid_q && !pre_gnt_q && !recovery_block_i;
   assign ref_pre_urgent_o = pre_urgent_q;
   assign ref_pre_o = pre_cmd_q;
 
@@ -403,8 +416,8 @@ module ilo_refresh
   `ILO_ASSERT(owed_back_refresh,
               owed_back_i.valid |-> (owed_back_i.cmd inside {CMD_REFPB, CMD_REFAB}))
   `ILO_ASSERT(ref_hold_urgent_only, ref_hold_i && ref_valid_o |-> ref_urgent_o && !ref_spare_q)
-  `ILO_ASSERT(ref_wait_urgent_only, hold_i && ref_valid_o |-> ref_urgent_o)
-  `ILO_ASSERT(ref_pre_wait_urgent_only, hold_i && ref_pre_valid_o |-> ref_pre_urgent_o)
+  `ILO_ASSERT(ref_wait_urgent_only, hold_i && ref_gnt_i |-> ref_urgent_o)
+  `ILO_ASSERT(ref_pre_wait_urgent_only, hold_i && ref_pre_gnt_i |-> ref_pre_urgent_o)
   `ILO_ASSERT_KNOWN(ref_valid_known, ref_valid_q)
   `ILO_ASSERT_KNOWN(ref_pre_valid_known, pre_valid_q)
 

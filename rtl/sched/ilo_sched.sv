@@ -26,12 +26,12 @@ module ilo_sched
     input logic       hold_i,
 
     // Enqueue port
-    input  logic     enq_valid_i,
-    input  enq_req_t enq_i,
-    output logic     enq_rd_ready_o,
-    output logic     enq_wr_ready_o,
-    output logic     enq_scrub_ready_o,
-    output wr_tag_t  wr_free_entry_o,
+    input  enq_grant_t enq_grant_i,
+    input  enq_req_t   enq_i,
+    output logic       enq_rd_ready_o,
+    output logic       enq_wr_ready_o,
+    output logic       enq_scrub_ready_o,
+    output wr_tag_t    wr_free_entry_o,
 
     // Bank state, timing and refresh
     input  logic       [NumBanks-1:0] bank_open_i,
@@ -149,10 +149,18 @@ module ilo_sched
   logic                    wr_ready_q;
   logic                    scrub_ready_q;
 
-  // Enqueue
+  // Enqueue. A request is taken by the grant alone, which settles the counts,
+  // the readies and the write entry, and it waits one cycle in the stage
+  // while its payload goes through the front end's register. The queues, the
+  // hazard chains and the row-hit check see it in the next cycle.
   logic                    fire_rd;
   logic                    fire_wr;
   logic                    fire_scrub;
+  logic                    rd_take;
+  logic                    wr_take;
+  enq_grant_t              stage_d;
+  enq_grant_t              stage_q;
+  wr_tag_t                 stage_wr_entry_q;
   logic                    rd_alloc;
   logic                    wr_alloc;
   logic                    merge_alloc;
@@ -162,19 +170,42 @@ module ilo_sched
   logic                    enq_open;
   logic                    enq_hit;
 
-  assign fire_rd = enq_valid_i && (enq_i.kind == ENQ_READ) && rd_ready_q;
-  assign fire_wr = enq_valid_i && (enq_i.kind == ENQ_WRITE) && wr_ready_q;
-  assign fire_scrub = enq_valid_i && (enq_i.kind == ENQ_SCRUB) && scrub_ready_q;
+  assign fire_rd = enq_grant_i.rd && rd_ready_q;
+  assign fire_wr = enq_grant_i.wr && wr_ready_q;
+  assign fire_scrub = enq_grant_i.scrub && scrub_ready_q;
 
   // A partial write or a scrub brings its merge read along
-  assign wr_alloc = fire_wr || fire_scrub;
-  assign merge_alloc = fire_scrub || (fire_wr && !enq_i.full);
-  assign rd_alloc = fire_rd || merge_alloc;
+  assign wr_take = fire_wr || fire_scrub;
+  assign rd_take = fire_rd || fire_scrub || (fire_wr && enq_grant_i.partial);
+
+  always_comb begin
+    stage_d         = '0;
+    stage_d.rd      = fire_rd;
+    stage_d.wr      = fire_wr;
+    stage_d.partial = fire_wr && enq_grant_i.partial;
+    stage_d.scrub   = fire_scrub;
+  end
+
+  // The payload of a granted request arrives from the front end's register
+  // in the next cycle, with the stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q          <= '0;
+      stage_wr_entry_q <= '0;
+    end else begin
+      stage_q          <= stage_d;
+      stage_wr_entry_q <= wr_free_q;
+    end
+  end
+
+  assign wr_alloc = stage_q.wr || stage_q.scrub;
+  assign merge_alloc = stage_q.scrub || stage_q.partial;
+  assign rd_alloc = stage_q.rd || merge_alloc;
 
   always_comb begin
     rd_alloc_dest = DEST_MERGE;
-    if (fire_rd) rd_alloc_dest = DEST_AXI;
-    else if (fire_scrub) rd_alloc_dest = DEST_SCRUB;
+    if (stage_q.rd) rd_alloc_dest = DEST_AXI;
+    else if (stage_q.scrub) rd_alloc_dest = DEST_SCRUB;
   end
 
   assign enq_bank = enq_i.addr.bank[BankIdxW-1:0];
@@ -202,9 +233,9 @@ module ilo_sched
       .line_i          (enq_i.line),
       .rd_alloc_i      (rd_alloc),
       .rd_idx_i        (rd_free_q),
-      .rd_tail_i       (fire_rd),
+      .rd_tail_i       (stage_q.rd),
       .wr_alloc_i      (wr_alloc),
-      .wr_idx_i        (wr_free_q),
+      .wr_idx_i        (stage_wr_entry_q),
       .rd_valid_i      (rd_valid),
       .wr_valid_i      (wr_valid),
       .rd_retire_i     (rd_retire),
@@ -402,7 +433,7 @@ module ilo_sched
       .alloc_addr_i    (enq_i.addr),
       .alloc_dest_i    (rd_alloc_dest),
       .alloc_rob_i     (enq_i.rob),
-      .alloc_wr_entry_i(wr_free_q),
+      .alloc_wr_entry_i(stage_wr_entry_q),
       .alloc_open_i    (enq_open),
       .alloc_hit_i     (enq_hit),
       .age_limit_i     (cfg_i.rd_age_limit),
@@ -447,7 +478,7 @@ module ilo_sched
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .alloc_i         (wr_alloc),
-      .alloc_idx_i     (wr_free_q),
+      .alloc_idx_i     (stage_wr_entry_q),
       .alloc_addr_i    (enq_i.addr),
       .alloc_merge_i   (merge_alloc),
       .alloc_open_i    (enq_open),
@@ -622,7 +653,9 @@ module ilo_sched
 
   // Free entries after this cycle's retirements, with and without the entry
   // an enqueue of this cycle takes. Searching both keeps the enqueue out of
-  // the search path: it only selects the result.
+  // the search path: it only selects the result. A read takes its entry when
+  // it leaves the stage, a write when it is granted, because the front end
+  // fills that write buffer entry in the same cycle.
   logic    [RdQueue-1:0] rd_free_keep;
   logic    [RdQueue-1:0] rd_free_take;
   logic    [WrQueue-1:0] wr_free_keep;
@@ -642,7 +675,8 @@ module ilo_sched
   end
 
   for (genvar e = 0; e < WrQueue; e++) begin : g_wr_free
-    assign wr_free_keep[e] = !wr_valid[e] || (wr_retire && (wr_confirm_i.entry == wr_tag_t'(e))) ||
+    assign wr_free_keep[e] = (!wr_valid[e] && !(wr_alloc && (stage_wr_entry_q == wr_tag_t'(e)))) ||
+        (wr_retire && (wr_confirm_i.entry == wr_tag_t'(e))) ||
         (wr_cancel && (merge_done_i.entry == wr_tag_t'(e)));
     assign wr_free_take[e] = wr_free_keep[e] && (wr_free_q != wr_tag_t'(e));
   end
@@ -692,10 +726,11 @@ module ilo_sched
   );
 
   assign rd_free_d   = rd_alloc ? rd_take_idx : rd_keep_idx;
-  assign wr_free_d   = wr_alloc ? wr_take_idx : wr_keep_idx;
+  assign wr_free_d   = wr_take ? wr_take_idx : wr_keep_idx;
 
-  assign rd_count_d  = rd_count_q + 8'(rd_alloc) - 8'(rd_retire);
-  assign wr_count_d  = wr_count_q + 7'(wr_alloc) - 7'(wr_retire) - 7'(wr_cancel);
+  // The counts take a request at its grant, so the readies cover the stage
+  assign rd_count_d  = rd_count_q + 8'(rd_take) - 8'(rd_retire);
+  assign wr_count_d  = wr_count_q + 7'(wr_take) - 7'(wr_retire) - 7'(wr_cancel);
   // The write count for the watermarks follows the grant a cycle late, which
   // keeps the grant path out of it
   assign wr_queued_d = wr_queued_q + 7'(wr_alloc) - 7'(wr_issue_q) - 7'(wr_cancel);
@@ -746,18 +781,29 @@ module ilo_sched
               col_pick_o.valid && act_pick_o.valid |-> col_pick_o.bank != act_pick_o.bank)
   `ILO_ASSERT(sched_act_pre_apart,
               act_pick_o.valid && pre_pick_o.valid |-> act_pick_o.bank != pre_pick_o.bank)
-  `ILO_ASSERT(sched_rd_count, int'(rd_count_q) == $countones(rd_valid))
-  `ILO_ASSERT(sched_wr_count, int'(wr_count_q) == $countones(wr_valid))
+  `ILO_ASSERT(sched_rd_count, int'(rd_count_q) == $countones(rd_valid) + int'(rd_alloc))
+  `ILO_ASSERT(sched_wr_count, int'(wr_count_q) == $countones(wr_valid) + int'(wr_alloc))
   `ILO_ASSERT(sched_rd_floor, fire_rd |-> rd_count_q < 8'(RD_ENTRIES))
   `ILO_ASSERT(sched_wr_floor, fire_wr |-> wr_count_q < 7'(WR_ENTRIES))
   `ILO_ASSERT(sched_issued_write_queued,
               col_issue_i.valid && col_issue_i.write |-> wr_valid[col_issue_i.wr[$clog2(WrQueue)
               -1:0]])
   `ILO_ASSERT(sched_rd_free_found,
-              (rd_count_d < 8'(RdQueue)) == (rd_alloc ? rd_take_found : rd_keep_found))
+              (rd_count_q - 8'(rd_retire) < 8'(RdQueue)) == (rd_alloc ? rd_take_found : rd_keep_found))
   `ILO_ASSERT(sched_wr_free_found,
-              (wr_count_d < 7'(WrQueue)) == (wr_alloc ? wr_take_found : wr_keep_found))
-  `ILO_ASSERT(sched_wr_free_entry, wr_alloc |-> !wr_valid[wr_free_q[$clog2(WrQueue)-1:0]])
+              (wr_count_d < 7'(WrQueue)) == (wr_take ? wr_take_found : wr_keep_found))
+  `ILO_ASSERT(sched_wr_free_entry, wr_alloc |-> !wr_valid[stage_wr_entry_q[$clog2(WrQueue)-1:0]])
+  `ILO_ASSERT(sched_wr_grant_entry,
+              wr_take |-> !wr_valid[wr_free_q[$clog2(WrQueue)-1:0]] &&
+              !(wr_alloc && stage_wr_entry_q == wr_free_q))
+
+  // Stage
+  `ILO_ASSERT_ONEHOT0(sched_grant_one, {enq_grant_i.rd, enq_grant_i.wr, enq_grant_i.scrub})
+  `ILO_ASSERT(sched_grant_partial, !enq_grant_i.partial || enq_grant_i.wr)
+  `ILO_ASSERT(sched_stage_rd_kind, stage_q.rd |-> enq_i.kind == ENQ_READ)
+  `ILO_ASSERT(sched_stage_wr_kind,
+              stage_q.wr |-> enq_i.kind == ENQ_WRITE && stage_q.partial == !enq_i.full)
+  `ILO_ASSERT(sched_stage_scrub_kind, stage_q.scrub |-> enq_i.kind == ENQ_SCRUB)
   `ILO_ASSERT(sched_idle_pick_open, idle_sel |-> open_eff[idle_bank_q])
   `ILO_ASSERT_KNOWN(sched_col_valid_known, col_pick_o.valid)
   `ILO_ASSERT_KNOWN(sched_act_valid_known, act_pick_o.valid)

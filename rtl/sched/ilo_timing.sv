@@ -1,9 +1,12 @@
 // Channel timing of one pseudo-channel: the rules between banks (column
 // spacing, turnarounds, activate spacing and the four-activate window per
-// stack ID, refresh and mode-register quiet times), combined with the
-// same-bank part from ilo_bank_state into the per-bank checks. Timers count
-// down from the programmed spacing as in ilo_bank_state. The tFAW history
-// keeps the counts of the last four activates per stack ID, newest first.
+// stack ID, refresh and mode-register quiet times). Stage one combines them
+// with the same-bank part from ilo_bank_state into per-bank checks. The
+// issue-stage results carry the channel rules alone, and every consumer ANDs
+// them with the bank state's own vectors, so the bank state and these rules
+// reach it side by side. Timers count down from the programmed spacing as in
+// ilo_bank_state, and the tFAW history keeps the last four activates per
+// stack ID, newest first.
 `include "ilo_assert.svh"
 
 module ilo_timing
@@ -21,15 +24,10 @@ module ilo_timing
     // Same-bank part from ilo_bank_state
     input  logic           [NumBanks-1:0] bank_act_ok_i,
     input  logic           [NumBanks-1:0] bank_act_ok_now_i,
-    input  logic           [NumBanks-1:0] bank_act_legal_i,
     input  logic           [NumBanks-1:0] bank_col_ok_i,
     input  logic           [NumBanks-1:0] bank_col_ok_now_i,
-    input  logic           [NumBanks-1:0] bank_col_legal_i,
     input  logic           [NumBanks-1:0] bank_pre_ok_i,
     input  logic           [NumBanks-1:0] bank_pre_ok_now_i,
-    input  logic           [NumBanks-1:0] bank_pre_legal_i,
-    input  logic                          bank_prea_legal_i,
-    input  logic                          bank_settled_i,
     // Stage one: legal two cycles ahead
     output logic           [NumBanks-1:0] act_ok_o,
     output logic           [NumBanks-1:0] pre_ok_o,
@@ -37,15 +35,12 @@ module ilo_timing
     output logic           [NumBanks-1:0] wr_ok_o,
     // Stage two: what the slots now hold back, beyond their own banks
     output slot_hold_t                    hold_o,
-    // Issue stage: legal next cycle against everything
+    // Issue stage: the channel rules for next cycle, without the bank state
     output logic           [NumBanks-1:0] act_legal_o,
-    output logic           [NumBanks-1:0] pre_legal_o,
     output logic           [NumBanks-1:0] rd_legal_o,
     output logic           [NumBanks-1:0] wr_legal_o,
     output logic           [NumBanks-1:0] refpb_legal_o,
-    output logic                          prea_legal_o,
-    output logic                          refab_legal_o,
-    output logic                          mrw_legal_o,
+    output logic                          quiet_legal_o,
     output logic                          clear_legal_o
 );
 
@@ -292,17 +287,22 @@ module ilo_timing
     assign {rd_rule_ok[b], rd_rule_ok_now[b], rd_rule_legal[b]} = rd_group[Group] & rd_chan;
     assign {wr_rule_ok[b], wr_rule_ok_now[b], wr_rule_legal[b]} = wr_group[Group] & wr_chan;
 
-    assign refpb_legal_o[b] = bank_act_legal_i[b] && ref_sid_rule[Sid].legal && quiet.legal;
+    assign refpb_legal_o[b] = ref_sid_rule[Sid].legal && quiet.legal;
   end
 
-  assign act_ok_o    = bank_act_ok_i & act_rule_ok;
-  assign act_legal_o = bank_act_legal_i & act_rule_legal;
-  assign rd_ok_o     = bank_col_ok_i & rd_rule_ok;
-  assign rd_legal_o  = bank_col_legal_i & rd_rule_legal;
-  assign wr_ok_o     = bank_col_ok_i & wr_rule_ok;
-  assign wr_legal_o  = bank_col_legal_i & wr_rule_legal;
-  assign pre_ok_o    = bank_pre_ok_i & {NumBanks{quiet.ok}};
-  assign pre_legal_o = bank_pre_legal_i & {NumBanks{quiet.legal}};
+  assign act_ok_o = bank_act_ok_i & act_rule_ok;
+  assign rd_ok_o  = bank_col_ok_i & rd_rule_ok;
+  assign wr_ok_o  = bank_col_ok_i & wr_rule_ok;
+  assign pre_ok_o = bank_pre_ok_i & {NumBanks{quiet.ok}};
+
+  // Issue stage. A precharge, precharge-all, all-bank refresh or
+  // mode-register write needs the quiet times alone, and the clearing write
+  // waits for a mode-register write but not for tRFCab.
+  assign act_legal_o   = act_rule_legal;
+  assign rd_legal_o    = rd_rule_legal;
+  assign wr_legal_o    = wr_rule_legal;
+  assign quiet_legal_o = quiet.legal;
+  assign clear_legal_o = mrd_rule.legal;
 
   // Stage-two holds. Every rule of the slots now has the scope of one slot's
   // bank group, stack ID or bank, or the whole channel, so the pickers
@@ -323,12 +323,6 @@ module ilo_timing
   assign hold_o.act_sid = act_ev && ((timing_i.t_rrd_s > 1) || faw_full);
   assign hold_o.ref_sid = refpb_ev && (timing_i.t_rrefd > 1);
   assign hold_o.pre_col_bank = (rd_ev && (timing_i.t_rtp > 1)) || (wr_ev && (timing_i.t_wr > 1));
-
-  // The clearing write waits for a mode-register write but not for tRFCab
-  assign prea_legal_o = bank_prea_legal_i && quiet.legal;
-  assign refab_legal_o = bank_settled_i && quiet.legal;
-  assign mrw_legal_o = bank_settled_i && quiet.legal;
-  assign clear_legal_o = mrd_rule.legal;
 
   // Stage one and stage two together equal the issue-stage check
   // verilog_format: off

@@ -95,12 +95,12 @@ module ilo_channel
   rob_wr_t rob_wr;
 
   // Enqueue port
-  logic     enq_valid;
-  enq_req_t enq;
-  logic     enq_rd_ready;
-  logic     enq_wr_ready;
-  logic     enq_scrub_ready;
-  wr_tag_t  wr_free_entry;
+  enq_grant_t enq_grant;
+  enq_req_t   enq;
+  logic       enq_rd_ready;
+  logic       enq_wr_ready;
+  logic       enq_scrub_ready;
+  wr_tag_t    wr_free_entry;
 
   logic       fill_valid;
   logic       fill_ready;
@@ -130,13 +130,10 @@ module ilo_channel
   logic [NumBanks-1:0] wr_ok;
   slot_hold_t          slot_hold;
   logic [NumBanks-1:0] act_legal;
-  logic [NumBanks-1:0] pre_legal;
   logic [NumBanks-1:0] rd_legal;
   logic [NumBanks-1:0] wr_legal;
   logic [NumBanks-1:0] refpb_legal;
-  logic                prea_legal;
-  logic                refab_legal;
-  logic                mrw_legal;
+  logic                quiet_legal;
   logic                clear_legal;
 
   // Refresh
@@ -165,11 +162,6 @@ module ilo_channel
   logic           pre_gnt;
   phy_cmd_slots_t slots;
   pick_block_t    pick_block;
-  // The data paths start from the registered col_issue, so the same-cycle
-  // grant is not used in the channel
-  /* verilator lint_off UNUSEDSIGNAL */
-  col_issue_t     col_now;
-  /* verilator lint_on UNUSEDSIGNAL */
   col_issue_t     col_issue;
   logic           hold;
 
@@ -278,7 +270,7 @@ module ilo_channel
       .wr_line_addr_i   (wr_line_addr),
       .wr_line_data_i   (wr_line_data),
       .wr_line_strb_i   (wr_line_strb),
-      .enq_valid_o      (enq_valid),
+      .enq_grant_o      (enq_grant),
       .enq_o            (enq),
       .enq_rd_ready_i   (enq_rd_ready),
       .enq_wr_ready_i   (enq_wr_ready),
@@ -301,7 +293,7 @@ module ilo_channel
       .timing_i         (timing_i),
       .cfg_i            (sched_cfg_i),
       .hold_i           (hold),
-      .enq_valid_i      (enq_valid),
+      .enq_grant_i      (enq_grant),
       .enq_i            (enq),
       .enq_rd_ready_o   (enq_rd_ready),
       .enq_wr_ready_o   (enq_wr_ready),
@@ -374,61 +366,54 @@ module ilo_channel
       .refab_cancel_i   (refab_cancel),
       .bank_act_ok_i    (bank_act_ok),
       .bank_act_ok_now_i(bank_act_ok_now),
-      .bank_act_legal_i (bank_act_legal),
       .bank_col_ok_i    (bank_col_ok),
       .bank_col_ok_now_i(bank_col_ok_now),
-      .bank_col_legal_i (bank_col_legal),
       .bank_pre_ok_i    (bank_pre_ok),
       .bank_pre_ok_now_i(bank_pre_ok_now),
-      .bank_pre_legal_i (bank_pre_legal),
-      .bank_prea_legal_i(bank_prea_legal),
-      .bank_settled_i   (bank_settled),
       .act_ok_o         (act_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
       .hold_o           (slot_hold),
       .act_legal_o      (act_legal),
-      .pre_legal_o      (pre_legal),
       .rd_legal_o       (rd_legal),
       .wr_legal_o       (wr_legal),
       .refpb_legal_o    (refpb_legal),
-      .prea_legal_o     (prea_legal),
-      .refab_legal_o    (refab_legal),
-      .mrw_legal_o      (mrw_legal),
+      .quiet_legal_o    (quiet_legal),
       .clear_legal_o    (clear_legal)
   );
 
   ilo_refresh #(
       .NUM_SID(NUM_SID)
   ) u_refresh (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .timing_i        (timing_i),
-      .sched_cfg_i     (sched_cfg_i),
-      .slots_i         (slots),
-      .bank_pending_i  (bank_pending),
-      .bank_ready_i    (bank_act_legal),
-      .pre_legal_i     (pre_legal),
-      .refpb_legal_i   (refpb_legal),
-      .prea_legal_i    (prea_legal),
-      .refab_legal_i   (refab_legal),
-      .init_done_i     (pc_refresh_on_i),
-      .hold_i          (ref_wait),
-      .ref_hold_i      (ref_hold_i),
-      .recovery_block_i(recovery_block),
-      .owed_back_i     (owed_back),
-      .ref_block_o     (ref_block),
-      .ref_claim_o     (ref_claim),
-      .ref_owed_o      (ref_owed_o),
-      .ref_pre_valid_o (ref_pre_valid),
-      .ref_pre_urgent_o(ref_pre_urgent),
-      .ref_pre_o       (ref_pre),
-      .ref_pre_gnt_i   (ref_pre_gnt),
-      .ref_valid_o     (ref_valid),
-      .ref_urgent_o    (ref_urgent),
-      .ref_cmd_o       (ref_cmd),
-      .ref_gnt_i       (ref_gnt)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .timing_i         (timing_i),
+      .sched_cfg_i      (sched_cfg_i),
+      .slots_i          (slots),
+      .bank_pending_i   (bank_pending),
+      .bank_ready_i     (bank_act_legal),
+      .bank_pre_legal_i (bank_pre_legal),
+      .bank_prea_legal_i(bank_prea_legal),
+      .bank_settled_i   (bank_settled),
+      .refpb_legal_i    (refpb_legal),
+      .quiet_legal_i    (quiet_legal),
+      .init_done_i      (pc_refresh_on_i),
+      .hold_i           (ref_wait),
+      .ref_hold_i       (ref_hold_i),
+      .recovery_block_i (recovery_block),
+      .owed_back_i      (owed_back),
+      .ref_block_o      (ref_block),
+      .ref_claim_o      (ref_claim),
+      .ref_owed_o       (ref_owed_o),
+      .ref_pre_valid_o  (ref_pre_valid),
+      .ref_pre_urgent_o (ref_pre_urgent),
+      .ref_pre_o        (ref_pre),
+      .ref_pre_gnt_i    (ref_pre_gnt),
+      .ref_valid_o      (ref_valid),
+      .ref_urgent_o     (ref_urgent),
+      .ref_cmd_o        (ref_cmd),
+      .ref_gnt_i        (ref_gnt)
   );
 
   // Idle reads. A read whose AR handshake finds the PC idle holds back new
@@ -466,47 +451,49 @@ module ilo_channel
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
   ) u_cmd_issue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .col_pick_i      (col_pick),
-      .col_gnt_o       (col_gnt),
-      .act_pick_i      (act_pick),
-      .act_gnt_o       (act_gnt),
-      .pre_pick_i      (pre_pick),
-      .pre_gnt_o       (pre_gnt),
-      .ref_pre_valid_i (ref_pre_valid),
-      .ref_pre_urgent_i(ref_pre_urgent),
-      .ref_pre_i       (ref_pre),
-      .ref_pre_gnt_o   (ref_pre_gnt),
-      .ref_valid_i     (ref_valid),
-      .ref_urgent_i    (ref_urgent),
-      .ref_cmd_i       (ref_cmd),
-      .ref_gnt_o       (ref_gnt),
-      .seq_valid_i     (seq_valid_i),
-      .seq_cmd_i       (seq_cmd_i),
-      .seq_gnt_o       (seq_gnt_o),
-      .rty_valid_i     (rty_valid),
-      .rty_cmd_i       (rty_cmd),
-      .rty_col_i       (rty_col),
-      .rty_gnt_o       (rty_gnt),
-      .win_room_i      (win_room),
-      .issue_hold_i    (issue_hold_i),
-      .alert_i         (phy_alert_i.valid),
-      .recovery_busy_i (rty_busy),
-      .act_legal_i     (act_legal),
-      .pre_legal_i     (pre_legal),
-      .rd_legal_i      (rd_legal),
-      .wr_legal_i      (wr_legal),
-      .refpb_legal_i   (refpb_legal),
-      .prea_legal_i    (prea_legal),
-      .refab_legal_i   (refab_legal),
-      .mrw_legal_i     (mrw_legal),
-      .clear_legal_i   (clear_legal),
-      .ref_claim_i     (ref_claim),
-      .block_o         (pick_block),
-      .slots_o         (slots),
-      .col_now_o       (col_now),
-      .col_issue_o     (col_issue)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .col_pick_i       (col_pick),
+      .col_gnt_o        (col_gnt),
+      .act_pick_i       (act_pick),
+      .act_gnt_o        (act_gnt),
+      .pre_pick_i       (pre_pick),
+      .pre_gnt_o        (pre_gnt),
+      .ref_pre_valid_i  (ref_pre_valid),
+      .ref_pre_urgent_i (ref_pre_urgent),
+      .ref_pre_i        (ref_pre),
+      .ref_pre_gnt_o    (ref_pre_gnt),
+      .ref_valid_i      (ref_valid),
+      .ref_urgent_i     (ref_urgent),
+      .ref_cmd_i        (ref_cmd),
+      .ref_gnt_o        (ref_gnt),
+      .ref_wait_i       (ref_wait),
+      .seq_valid_i      (seq_valid_i),
+      .seq_cmd_i        (seq_cmd_i),
+      .seq_gnt_o        (seq_gnt_o),
+      .rty_valid_i      (rty_valid),
+      .rty_cmd_i        (rty_cmd),
+      .rty_col_i        (rty_col),
+      .rty_gnt_o        (rty_gnt),
+      .win_room_i       (win_room),
+      .issue_hold_i     (issue_hold_i),
+      .alert_i          (phy_alert_i.valid),
+      .recovery_busy_i  (rty_busy),
+      .bank_act_legal_i (bank_act_legal),
+      .bank_col_legal_i (bank_col_legal),
+      .bank_pre_legal_i (bank_pre_legal),
+      .bank_prea_legal_i(bank_prea_legal),
+      .bank_settled_i   (bank_settled),
+      .act_legal_i      (act_legal),
+      .rd_legal_i       (rd_legal),
+      .wr_legal_i       (wr_legal),
+      .refpb_legal_i    (refpb_legal),
+      .quiet_legal_i    (quiet_legal),
+      .clear_legal_i    (clear_legal),
+      .ref_claim_i      (ref_claim),
+      .block_o          (pick_block),
+      .slots_o          (slots),
+      .col_issue_o      (col_issue)
   );
 
   ilo_wr_data u_wr_data (
@@ -557,39 +544,41 @@ module ilo_channel
   ilo_retry #(
       .NUM_SID(NUM_SID)
   ) u_retry (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .timing_i         (timing_i),
-      .alert_fatal_i    (sched_cfg_i.alert_fatal),
-      .slots_i          (slots),
-      .col_issue_i      (col_issue),
-      .bank_open_i      (bank_open),
-      .bank_row_i       (bank_row),
-      .phy_alert_i      (phy_alert_i),
-      .alert_enable_i   (pc_cleared_i),
-      .phy_wpe_i        (phy_wpe_i),
-      .wr_confirm_o     (wr_confirm),
-      .win_room_o       (win_room),
-      .win_empty_o      (win_empty),
-      .busy_o           (rty_busy),
-      .ref_wait_o       (rty_ref_wait),
-      .fatal_o          (rty_fatal),
-      .cmd_event_o      (cmd_event),
-      .wpe_entry_o      (wpe_entry),
-      .wpe_line_i       (wpe_line),
-      .owed_query_i     (owed_query),
-      .owed_hit_o       (owed_hit),
-      .act_legal_i      (act_legal),
-      .rd_legal_i       (rd_legal),
-      .wr_legal_i       (wr_legal),
-      .rty_valid_o      (rty_valid),
-      .rty_cmd_o        (rty_cmd),
-      .rty_col_o        (rty_col),
-      .rty_gnt_i        (rty_gnt),
-      .recovery_block_o (recovery_block),
-      .owed_back_o      (owed_back),
-      .ref_cancel_o     (ref_cancel),
-      .refab_cancel_o   (refab_cancel)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timing_i        (timing_i),
+      .alert_fatal_i   (sched_cfg_i.alert_fatal),
+      .slots_i         (slots),
+      .col_issue_i     (col_issue),
+      .bank_open_i     (bank_open),
+      .bank_row_i      (bank_row),
+      .phy_alert_i     (phy_alert_i),
+      .alert_enable_i  (pc_cleared_i),
+      .phy_wpe_i       (phy_wpe_i),
+      .wr_confirm_o    (wr_confirm),
+      .win_room_o      (win_room),
+      .win_empty_o     (win_empty),
+      .busy_o          (rty_busy),
+      .ref_wait_o      (rty_ref_wait),
+      .fatal_o         (rty_fatal),
+      .cmd_event_o     (cmd_event),
+      .wpe_entry_o     (wpe_entry),
+      .wpe_line_i      (wpe_line),
+      .owed_query_i    (owed_query),
+      .owed_hit_o      (owed_hit),
+      .bank_act_legal_i(bank_act_legal),
+      .bank_col_legal_i(bank_col_legal),
+      .act_legal_i     (act_legal),
+      .rd_legal_i      (rd_legal),
+      .wr_legal_i      (wr_legal),
+      .rty_valid_o     (rty_valid),
+      .rty_cmd_o       (rty_cmd),
+      .rty_col_o       (rty_col),
+      .rty_gnt_i       (rty_gnt),
+      .recovery_block_o(recovery_block),
+      .owed_back_o     (owed_back),
+      .ref_cancel_o    (ref_cancel),
+      .refab_cancel_o  (refab_cancel)
   );
 
   assign phy_cmd_o = slots;

@@ -61,6 +61,7 @@ module ilo_fe_tb
   logic       scrub_valid;
   logic       scrub_ready;
   line_addr_t scrub_line;
+  enq_grant_t enq_grant;
   logic       enq_valid;
   enq_req_t   enq;
   logic       enq_rd_ready;
@@ -140,7 +141,7 @@ module ilo_fe_tb
       .wr_line_addr_i   (wr_line_addr),
       .wr_line_data_i   (wr_line_data),
       .wr_line_strb_i   (wr_line_strb),
-      .enq_valid_o      (enq_valid),
+      .enq_grant_o      (enq_grant),
       .enq_o            (enq),
       .enq_rd_ready_i   (enq_rd_ready),
       .enq_wr_ready_i   (enq_wr_ready),
@@ -152,6 +153,8 @@ module ilo_fe_tb
       .fill_data_o      (fill_data),
       .fill_strb_o      (fill_strb)
   );
+
+  assign enq_valid = enq_grant.rd || enq_grant.wr || enq_grant.scrub;
 
   // Reference: AXI beat addresses and byte lanes, written from the AXI rules
 
@@ -267,6 +270,9 @@ module ilo_fe_tb
   int unsigned wr_lines_total = 0;
   int unsigned rob_full_cycles = 0;
   bit r_hold = 1'b0;
+  bit enq_closed = 1'b0;
+  int unsigned ar_taken = 0;
+  int unsigned w_taken = 0;
   bit [ROB_SLOTS-1:0] slot_open = '0;
   int w_burst_presented = 0;
   int due[$];
@@ -426,8 +432,8 @@ module ilo_fe_tb
 
   // Scheduler readies, buffer fill ready, R and B readies
   always @(posedge clk) begin
-    enq_rd_ready <= pass(stall_pct);
-    enq_wr_ready <= pass(stall_pct);
+    enq_rd_ready <= pass(stall_pct) && !enq_closed;
+    enq_wr_ready <= pass(stall_pct) && !enq_closed;
     enq_scrub_ready <= pass(stall_pct);
     fill_ready <= pass(stall_pct);
     r_ready <= pass(stall_pct) && !r_hold;
@@ -442,7 +448,7 @@ module ilo_fe_tb
       pending.delete();
     end else begin
       rob_wr.valid <= 1'b0;
-      if (enq_valid && enq.kind == ENQ_READ) begin
+      if (enq_valid_q && enq.kind == ENQ_READ) begin
         automatic pending_t p;
         p.slot = enq.rob;
         p.line = enq.line;
@@ -466,7 +472,37 @@ module ilo_fe_tb
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) wr_free_entry <= '0;
-    else if (enq_valid && enq.kind == ENQ_WRITE) wr_free_entry <= wr_free_entry + 1'b1;
+    else if (enq_grant.wr) wr_free_entry <= wr_free_entry + 1'b1;
+  end
+
+  // The enqueue arbiter registers the payload, so the checks of an enqueue
+  // run a cycle after its grant, on copies of what the grant saw
+  enq_grant_t grant_q;
+  logic       enq_valid_q;
+  logic       fill_valid_q;
+  logic       fill_ready_q;
+  wr_tag_t    fill_entry_q;
+  line_data_t fill_data_q;
+  line_strb_t fill_strb_q;
+  logic       enq_rd_ready_q;
+  logic       enq_wr_ready_q;
+  logic       enq_scrub_ready_q;
+  wr_tag_t    wr_free_entry_q;
+  logic       fatal_q;
+
+  always @(posedge clk) begin
+    grant_q           <= enq_grant;
+    enq_valid_q       <= rst_n && enq_valid;
+    fill_valid_q      <= fill_valid;
+    fill_ready_q      <= fill_ready;
+    fill_entry_q      <= fill_entry;
+    fill_data_q       <= fill_data;
+    fill_strb_q       <= fill_strb;
+    enq_rd_ready_q    <= enq_rd_ready;
+    enq_wr_ready_q    <= enq_wr_ready;
+    enq_scrub_ready_q <= enq_scrub_ready;
+    wr_free_entry_q   <= wr_free_entry;
+    fatal_q           <= fatal;
   end
 
   // Monitors and checks
@@ -499,32 +535,39 @@ module ilo_fe_tb
         fail($sformatf("W beat of burst %0d taken before its AW", w_burst_presented));
       if (aw_valid && aw_ready) aw_done++;
       if (ar_valid && ar_ready) last_ar_fire = cycle;
+      if (ar_valid && ar_ready) ar_taken++;
+      if (w_valid && w_ready) w_taken++;
       if (!accept && (aw_ready || ar_ready)) fail("ready while not accepting");
 
       // Enqueue port
-      if (fatal && enq_valid && enq.kind != ENQ_SCRUB) fail("AXI line enqueued after the fatal error");
-      if (enq_valid) begin
+      if (fatal_q && enq_valid_q && enq.kind != ENQ_SCRUB) fail("AXI line enqueued after the fatal error");
+      if ((32'(grant_q.rd) + 32'(grant_q.wr) + 32'(grant_q.scrub)) > 1)
+        fail("more than one grant bit");
+      if (grant_q.partial && !grant_q.wr) fail("partial grant without a write");
+      if (enq_valid_q) begin
         automatic dram_addr_t expect_addr = map_line(64'(enq.line), bank_hash);
         if (enq.addr !== expect_addr)
           fail($sformatf("line %h mapped to %h, expected %h", enq.line, enq.addr, expect_addr));
         case (enq.kind)
           ENQ_WRITE: begin
             automatic wline_t e;
-            if (!enq_wr_ready || !fill_valid || !fill_ready) fail("write enqueued without ready");
-            if (fill_entry != wr_free_entry) fail("fill entry is not the free entry");
+            if (!enq_wr_ready_q || !fill_valid_q || !fill_ready_q) fail("write enqueued without ready");
+            if (!grant_q.wr) fail("write enqueued without its grant bit");
+            if (fill_entry_q != wr_free_entry_q) fail("fill entry is not the free entry");
             if (exp_wr_lines.size() == 0) begin
               fail("unexpected write line");
             end else begin
               e = exp_wr_lines.pop_front();
               if (64'(enq.line) != e.line)
                 fail($sformatf("write line %h, expected %h", enq.line, e.line));
-              if (fill_strb != e.strb)
-                fail($sformatf("write %h strobes %h, expected %h", enq.line, fill_strb, e.strb));
+              if (fill_strb_q != e.strb)
+                fail($sformatf("write %h strobes %h, expected %h", enq.line, fill_strb_q, e.strb));
               for (int lane = 0; lane < LINE_BYTES; lane++) begin
-                if (e.strb[lane] && fill_data[8*lane+:8] != e.data[8*lane+:8])
+                if (e.strb[lane] && fill_data_q[8*lane+:8] != e.data[8*lane+:8])
                   fail($sformatf("write %h byte %0d differs", enq.line, lane));
               end
               if (enq.full != (&e.strb)) fail("full flag wrong");
+              if (grant_q.partial == (&e.strb)) fail("partial grant wrong");
             end
             if (first_wr_enq == 0) first_wr_enq = cycle;
             last_wr_enq = cycle;
@@ -532,8 +575,9 @@ module ilo_fe_tb
             wr_lines_total++;
           end
           ENQ_READ: begin
-            if (!enq_rd_ready) fail("read enqueued without ready");
-            if (fill_valid) fail("fill on a read enqueue");
+            if (!enq_rd_ready_q) fail("read enqueued without ready");
+            if (!grant_q.rd) fail("read enqueued without its grant bit");
+            if (fill_valid_q) fail("fill on a read enqueue");
             if (exp_rd_visits.size() == 0) begin
               fail("unexpected read line");
             end else begin
@@ -546,18 +590,19 @@ module ilo_fe_tb
             else slot_open[enq.rob] = 1'b1;
             if (first_rd_enq == 0) first_rd_enq = cycle;
             last_rd_enq = cycle;
-            last_rd_enq_cycle = cycle;
+            last_rd_enq_cycle = cycle - 1;
             rd_enq_count++;
           end
           ENQ_SCRUB: begin
-            if (!enq_scrub_ready) fail("scrub enqueued without ready");
+            if (!enq_scrub_ready_q) fail("scrub enqueued without ready");
+            if (!grant_q.scrub) fail("scrub enqueued without its grant bit");
             if (exp_scrub.size() == 0 || exp_scrub[0] != enq.line) fail("unexpected scrub line");
             else void'(exp_scrub.pop_front());
           end
           default: fail("bad enqueue kind");
         endcase
       end
-      if (scrub_valid && enq_scrub_ready && !(enq_valid && enq.kind == ENQ_SCRUB))
+      if (scrub_valid && enq_scrub_ready && !enq_grant.scrub)
         fail("scrub passed over");
       // Coverage only: a burst waits in the splitter because no slot is free
       if (u_axi_rd.busy_q && !u_axi_rd.alloc_ready) rob_full_cycles++;
@@ -771,6 +816,29 @@ module ilo_fe_tb
     resp_span = 10;
   endtask
 
+  // With the scheduler closed, AR fills the splitter and the holding register
+  // and W fills the output register and the skid entry, then both ports stop
+  // until lines leave
+  task automatic test_held_requests();
+    longint unsigned base = 64'h0300_0000;
+    $display("[%0d] held requests", cycle);
+    gap_pct = 0;
+    stall_pct = 0;
+    enq_closed = 1'b1;
+    ar_taken = 0;
+    w_taken = 0;
+    for (int k = 0; k < 4; k++) begin
+      queue_read(make_ax(6'(k), base + 64'(k) * 64, 0, 6, BURST_INCR));
+      queue_write(make_ax(6'(k), base + 4096 + 64'(k) * 64, 0, 6, BURST_INCR), 1'b1);
+    end
+    repeat (20) @(posedge clk);
+    check(ar_taken == 2, $sformatf("%0d ARs taken with the scheduler closed, expected 2", ar_taken));
+    check(w_taken == 2, $sformatf("%0d W beats taken with the scheduler closed, expected 2", w_taken));
+    enq_closed = 1'b0;
+    wait_drained(200);
+    check(ar_taken == 4 && w_taken == 4, "held requests did not all go");
+  endtask
+
   // One ID reading with every spacing, so that a new visit is allocated in
   // the cycle its predecessor sends the last beat
   task automatic test_same_id_spacing();
@@ -860,6 +928,8 @@ module ilo_fe_tb
       void'(exp_b.pop_back());
       void'(burst_line_end.pop_back());
     end
+    // A line granted in the cycle before is still checked at the next edge
+    @(negedge clk);
     exp_rd_visits.delete();
     exp_wr_lines.delete();
     pending.delete();
@@ -899,6 +969,7 @@ module ilo_fe_tb
     test_wrap_revisit();
     test_burst_types();
     test_throughput();
+    test_held_requests();
     test_same_id_spacing();
     test_rob_full();
     bank_hash = 1'b1;

@@ -29,7 +29,6 @@ module tb_issue
 
   // Design under test
   phy_cmd_slots_t                slots;
-  col_issue_t                    col_now;
   col_issue_t                    col_issue;
   logic           [NumBanks-1:0] bank_open;
   row_t           [NumBanks-1:0] bank_row;
@@ -41,10 +40,11 @@ module tb_issue
   logic [NumBanks-1:0] act_ok, pre_ok, rd_ok, wr_ok;
   slot_hold_t slot_hold;
   logic [NumBanks-1:0] act_ok_now, pre_ok_now, rd_ok_now, wr_ok_now;
-  logic [NumBanks-1:0] act_legal, pre_legal, rd_legal, wr_legal, refpb_legal;
-  logic prea_legal, refab_legal, mrw_legal, clear_legal;
+  logic [NumBanks-1:0] act_legal, rd_legal, wr_legal, refpb_legal;
+  logic quiet_legal, clear_legal;
   logic [NumBanks-1:0] ref_block, ref_claim, ref_cancel, bank_pending;
   logic ref_owed, refab_cancel;
+  logic ref_wait, issue_ref_wait;
   logic ref_pre_valid, ref_pre_urgent, ref_pre_gnt;
   logic ref_valid, ref_urgent, ref_gnt;
   phy_cmd_t ref_pre_cmd, ref_cmd, owed_back;
@@ -121,71 +121,69 @@ module tb_issue
       .refab_cancel_i   (refab_cancel),
       .bank_act_ok_i    (b_act_ok),
       .bank_act_ok_now_i(b_act_ok_now),
-      .bank_act_legal_i (b_act_legal),
       .bank_col_ok_i    (b_col_ok),
       .bank_col_ok_now_i(b_col_ok_now),
-      .bank_col_legal_i (b_col_legal),
       .bank_pre_ok_i    (b_pre_ok),
       .bank_pre_ok_now_i(b_pre_ok_now),
-      .bank_pre_legal_i (b_pre_legal),
-      .bank_prea_legal_i(b_prea_legal),
-      .bank_settled_i   (b_settled),
       .act_ok_o         (act_ok),
       .pre_ok_o         (pre_ok),
       .rd_ok_o          (rd_ok),
       .wr_ok_o          (wr_ok),
       .hold_o           (slot_hold),
       .act_legal_o      (act_legal),
-      .pre_legal_o      (pre_legal),
       .rd_legal_o       (rd_legal),
       .wr_legal_o       (wr_legal),
       .refpb_legal_o    (refpb_legal),
-      .prea_legal_o     (prea_legal),
-      .refab_legal_o    (refab_legal),
-      .mrw_legal_o      (mrw_legal),
+      .quiet_legal_o    (quiet_legal),
       .clear_legal_o    (clear_legal)
   );
 
   ilo_refresh #(
       .NUM_SID(NUM_SID)
   ) u_refresh (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .timing_i        (timing),
-      .sched_cfg_i     (sched_cfg),
-      .slots_i         (slots),
-      .bank_pending_i  (bank_pending),
-      .bank_ready_i    (b_act_legal),
-      .pre_legal_i     (pre_legal),
-      .refpb_legal_i   (refpb_legal),
-      .prea_legal_i    (prea_legal),
-      .refab_legal_i   (refab_legal),
-      .init_done_i     (init_done),
-      .hold_i          (hold || rty_ref_wait),
-      .ref_hold_i      (1'b0),
-      .recovery_block_i(recovery_block),
-      .owed_back_i     (owed_back),
-      .ref_block_o     (ref_block),
-      .ref_claim_o     (ref_claim),
-      .ref_owed_o      (ref_owed),
-      .ref_pre_valid_o (ref_pre_valid),
-      .ref_pre_urgent_o(ref_pre_urgent),
-      .ref_pre_o       (ref_pre_cmd),
-      .ref_pre_gnt_i   (ref_pre_gnt),
-      .ref_valid_o     (ref_valid),
-      .ref_urgent_o    (ref_urgent),
-      .ref_cmd_o       (ref_cmd),
-      .ref_gnt_i       (ref_gnt)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .timing_i         (timing),
+      .sched_cfg_i      (sched_cfg),
+      .slots_i          (slots),
+      .bank_pending_i   (bank_pending),
+      .bank_ready_i     (b_act_legal),
+      .bank_pre_legal_i (b_pre_legal),
+      .bank_prea_legal_i(b_prea_legal),
+      .bank_settled_i   (b_settled),
+      .refpb_legal_i    (refpb_legal),
+      .quiet_legal_i    (quiet_legal),
+      .init_done_i      (init_done),
+      .hold_i           (ref_wait),
+      .ref_hold_i       (1'b0),
+      .recovery_block_i (recovery_block),
+      .owed_back_i      (owed_back),
+      .ref_block_o      (ref_block),
+      .ref_claim_o      (ref_claim),
+      .ref_owed_o       (ref_owed),
+      .ref_pre_valid_o  (ref_pre_valid),
+      .ref_pre_urgent_o (ref_pre_urgent),
+      .ref_pre_o        (ref_pre_cmd),
+      .ref_pre_gnt_i    (ref_pre_gnt),
+      .ref_valid_o      (ref_valid),
+      .ref_urgent_o     (ref_urgent),
+      .ref_cmd_o        (ref_cmd),
+      .ref_gnt_i        (ref_gnt)
   );
 
   // Refresh-port requests of the alert_refresh test. Each is offered in place
   // of the refresh manager's, which waits meanwhile, and like the refresh
-  // manager's it is held back while the recovery blocks refresh.
+  // manager's it is held back while the recovery blocks refresh. The refresh
+  // wait does not hold an injected request, so while one is offered the
+  // wait is applied here to the refresh manager's other request.
   phy_cmd_t inj_ref = '0;
   phy_cmd_t inj_pre = '0;
   logic issue_ref_pre_valid, issue_ref_pre_urgent, issue_ref_pre_gnt;
   logic issue_ref_valid, issue_ref_urgent, issue_ref_gnt;
   phy_cmd_t issue_ref_pre_cmd, issue_ref_cmd;
+
+  assign ref_wait = hold || rty_ref_wait;
+  assign issue_ref_wait = ref_wait && !inj_pre.valid && !inj_ref.valid;
 
   always_comb begin
     issue_ref_pre_valid  = ref_pre_valid;
@@ -194,6 +192,10 @@ module tb_issue
     issue_ref_valid      = ref_valid;
     issue_ref_urgent     = ref_urgent;
     issue_ref_cmd        = ref_cmd;
+    if (ref_wait && !issue_ref_wait) begin
+      if (!ref_pre_urgent) issue_ref_pre_valid = 1'b0;
+      if (!ref_urgent) issue_ref_valid = 1'b0;
+    end
     if (inj_pre.valid) begin
       issue_ref_pre_valid  = !recovery_block;
       issue_ref_pre_urgent = 1'b0;
@@ -217,85 +219,89 @@ module tb_issue
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
   ) u_cmd_issue (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .col_pick_i      (col_pick),
-      .col_gnt_o       (col_gnt),
-      .act_pick_i      (act_pick),
-      .act_gnt_o       (act_gnt),
-      .pre_pick_i      (pre_pick),
-      .pre_gnt_o       (pre_gnt),
-      .ref_pre_valid_i (issue_ref_pre_valid),
-      .ref_pre_urgent_i(issue_ref_pre_urgent),
-      .ref_pre_i       (issue_ref_pre_cmd),
-      .ref_pre_gnt_o   (issue_ref_pre_gnt),
-      .ref_valid_i     (issue_ref_valid),
-      .ref_urgent_i    (issue_ref_urgent),
-      .ref_cmd_i       (issue_ref_cmd),
-      .ref_gnt_o       (issue_ref_gnt),
-      .seq_valid_i     (seq_valid),
-      .seq_cmd_i       (seq_cmd),
-      .seq_gnt_o       (seq_gnt),
-      .rty_valid_i     (rty_valid),
-      .rty_cmd_i       (rty_cmd),
-      .rty_col_i       (rty_col),
-      .rty_gnt_o       (rty_gnt),
-      .win_room_i      (win_room),
-      .issue_hold_i    (1'b0),
-      .alert_i         (phy_alert.valid),
-      .recovery_busy_i (rty_busy),
-      .act_legal_i     (act_legal),
-      .pre_legal_i     (pre_legal),
-      .rd_legal_i      (rd_legal),
-      .wr_legal_i      (wr_legal),
-      .refpb_legal_i   (refpb_legal),
-      .prea_legal_i    (prea_legal),
-      .refab_legal_i   (refab_legal),
-      .mrw_legal_i     (mrw_legal),
-      .clear_legal_i   (clear_legal),
-      .ref_claim_i     (ref_claim),
-      .block_o         (pick_block),
-      .slots_o         (slots),
-      .col_now_o       (col_now),
-      .col_issue_o     (col_issue)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .col_pick_i       (col_pick),
+      .col_gnt_o        (col_gnt),
+      .act_pick_i       (act_pick),
+      .act_gnt_o        (act_gnt),
+      .pre_pick_i       (pre_pick),
+      .pre_gnt_o        (pre_gnt),
+      .ref_pre_valid_i  (issue_ref_pre_valid),
+      .ref_pre_urgent_i (issue_ref_pre_urgent),
+      .ref_pre_i        (issue_ref_pre_cmd),
+      .ref_pre_gnt_o    (issue_ref_pre_gnt),
+      .ref_valid_i      (issue_ref_valid),
+      .ref_urgent_i     (issue_ref_urgent),
+      .ref_cmd_i        (issue_ref_cmd),
+      .ref_gnt_o        (issue_ref_gnt),
+      .ref_wait_i       (issue_ref_wait),
+      .seq_valid_i      (seq_valid),
+      .seq_cmd_i        (seq_cmd),
+      .seq_gnt_o        (seq_gnt),
+      .rty_valid_i      (rty_valid),
+      .rty_cmd_i        (rty_cmd),
+      .rty_col_i        (rty_col),
+      .rty_gnt_o        (rty_gnt),
+      .win_room_i       (win_room),
+      .issue_hold_i     (1'b0),
+      .alert_i          (phy_alert.valid),
+      .recovery_busy_i  (rty_busy),
+      .bank_act_legal_i (b_act_legal),
+      .bank_col_legal_i (b_col_legal),
+      .bank_pre_legal_i (b_pre_legal),
+      .bank_prea_legal_i(b_prea_legal),
+      .bank_settled_i   (b_settled),
+      .act_legal_i      (act_legal),
+      .rd_legal_i       (rd_legal),
+      .wr_legal_i       (wr_legal),
+      .refpb_legal_i    (refpb_legal),
+      .quiet_legal_i    (quiet_legal),
+      .clear_legal_i    (clear_legal),
+      .ref_claim_i      (ref_claim),
+      .block_o          (pick_block),
+      .slots_o          (slots),
+      .col_issue_o      (col_issue)
   );
 
   ilo_retry #(
       .NUM_SID(NUM_SID)
   ) u_retry (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .timing_i         (timing),
-      .alert_fatal_i    (alert_fatal),
-      .slots_i          (slots),
-      .col_issue_i      (col_issue),
-      .bank_open_i      (bank_open),
-      .bank_row_i       (bank_row),
-      .phy_alert_i      (phy_alert),
-      .alert_enable_i   (1'b1),
-      .phy_wpe_i        (phy_wpe),
-      .wr_confirm_o     (wr_confirm),
-      .win_room_o       (win_room),
-      .win_empty_o      (win_empty),
-      .busy_o           (rty_busy),
-      .ref_wait_o       (rty_ref_wait),
-      .fatal_o          (rty_fatal),
-      .cmd_event_o      (rty_event),
-      .wpe_entry_o      (wpe_entry),
-      .wpe_line_i       (wpe_line),
-      .owed_query_i     (owed_query),
-      .owed_hit_o       (owed_hit),
-      .act_legal_i      (act_legal),
-      .rd_legal_i       (rd_legal),
-      .wr_legal_i       (wr_legal),
-      .rty_valid_o      (rty_valid),
-      .rty_cmd_o        (rty_cmd),
-      .rty_col_o        (rty_col),
-      .rty_gnt_i        (rty_gnt),
-      .recovery_block_o (recovery_block),
-      .owed_back_o      (owed_back),
-      .ref_cancel_o     (ref_cancel),
-      .refab_cancel_o   (refab_cancel)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .timing_i        (timing),
+      .alert_fatal_i   (alert_fatal),
+      .slots_i         (slots),
+      .col_issue_i     (col_issue),
+      .bank_open_i     (bank_open),
+      .bank_row_i      (bank_row),
+      .phy_alert_i     (phy_alert),
+      .alert_enable_i  (1'b1),
+      .phy_wpe_i       (phy_wpe),
+      .wr_confirm_o    (wr_confirm),
+      .win_room_o      (win_room),
+      .win_empty_o     (win_empty),
+      .busy_o          (rty_busy),
+      .ref_wait_o      (rty_ref_wait),
+      .fatal_o         (rty_fatal),
+      .cmd_event_o     (rty_event),
+      .wpe_entry_o     (wpe_entry),
+      .wpe_line_i      (wpe_line),
+      .owed_query_i    (owed_query),
+      .owed_hit_o      (owed_hit),
+      .bank_act_legal_i(b_act_legal),
+      .bank_col_legal_i(b_col_legal),
+      .act_legal_i     (act_legal),
+      .rd_legal_i      (rd_legal),
+      .wr_legal_i      (wr_legal),
+      .rty_valid_o     (rty_valid),
+      .rty_cmd_o       (rty_cmd),
+      .rty_col_o       (rty_col),
+      .rty_gnt_i       (rty_gnt),
+      .recovery_block_o(recovery_block),
+      .owed_back_o     (owed_back),
+      .ref_cancel_o    (ref_cancel),
+      .refab_cancel_o  (refab_cancel)
   );
 
   ilo_rd_return u_rd_return (
@@ -898,9 +904,12 @@ module tb_issue
   phy_cmd_t r_ref_pre, r_ref_cmd, r_seq_cmd, r_rty_cmd;
   logic r_seq_valid, r_seq_gnt, r_rty_valid, r_rty_gnt, r_room;
   logic r_alert, r_recovery;
-  col_issue_t r_rty_col, r_col_now, r_col_issue;
-  logic [NumBanks-1:0] r_act_legal, r_pre_legal, r_rd_legal, r_wr_legal, r_refpb_legal;
-  logic r_prea_legal, r_refab_legal, r_mrw_legal, r_clear_legal;
+  logic r_ref_wait;
+  col_issue_t r_rty_col, r_col_issue;
+  logic [NumBanks-1:0] r_bank_act_legal, r_bank_col_legal, r_bank_pre_legal;
+  logic r_bank_prea_legal, r_bank_settled;
+  logic [NumBanks-1:0] r_act_legal, r_rd_legal, r_wr_legal, r_refpb_legal;
+  logic r_quiet_legal, r_clear_legal;
   phy_cmd_slots_t r_slots;
   int unsigned    r_grants = 0;
   int unsigned    r_refusals = 0;
@@ -908,46 +917,48 @@ module tb_issue
   ilo_cmd_issue #(
       .NUM_SID(NUM_SID)
   ) u_issue_rand (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .col_pick_i      (r_col_pick),
-      .col_gnt_o       (r_col_gnt),
-      .act_pick_i      (r_act_pick),
-      .act_gnt_o       (r_act_gnt),
-      .pre_pick_i      (r_pre_pick),
-      .pre_gnt_o       (r_pre_gnt),
-      .ref_pre_valid_i (r_ref_pre_valid),
-      .ref_pre_urgent_i(r_ref_pre_urgent),
-      .ref_pre_i       (r_ref_pre),
-      .ref_pre_gnt_o   (r_ref_pre_gnt),
-      .ref_valid_i     (r_ref_valid),
-      .ref_urgent_i    (r_ref_urgent),
-      .ref_cmd_i       (r_ref_cmd),
-      .ref_gnt_o       (r_ref_gnt),
-      .seq_valid_i     (r_seq_valid),
-      .seq_cmd_i       (r_seq_cmd),
-      .seq_gnt_o       (r_seq_gnt),
-      .rty_valid_i     (r_rty_valid),
-      .rty_cmd_i       (r_rty_cmd),
-      .rty_col_i       (r_rty_col),
-      .rty_gnt_o       (r_rty_gnt),
-      .win_room_i      (r_room),
-      .alert_i         (r_alert),
-      .recovery_busy_i (r_recovery),
-      .act_legal_i     (r_act_legal),
-      .pre_legal_i     (r_pre_legal),
-      .rd_legal_i      (r_rd_legal),
-      .wr_legal_i      (r_wr_legal),
-      .refpb_legal_i   (r_refpb_legal),
-      .prea_legal_i    (r_prea_legal),
-      .refab_legal_i   (r_refab_legal),
-      .mrw_legal_i     (r_mrw_legal),
-      .clear_legal_i   (r_clear_legal),
-      .ref_claim_i     (r_ref_claim),
-      .block_o         (r_pick_block),
-      .slots_o         (r_slots),
-      .col_now_o       (r_col_now),
-      .col_issue_o     (r_col_issue)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .col_pick_i       (r_col_pick),
+      .col_gnt_o        (r_col_gnt),
+      .act_pick_i       (r_act_pick),
+      .act_gnt_o        (r_act_gnt),
+      .pre_pick_i       (r_pre_pick),
+      .pre_gnt_o        (r_pre_gnt),
+      .ref_pre_valid_i  (r_ref_pre_valid),
+      .ref_pre_urgent_i (r_ref_pre_urgent),
+      .ref_pre_i        (r_ref_pre),
+      .ref_pre_gnt_o    (r_ref_pre_gnt),
+      .ref_valid_i      (r_ref_valid),
+      .ref_urgent_i     (r_ref_urgent),
+      .ref_cmd_i        (r_ref_cmd),
+      .ref_gnt_o        (r_ref_gnt),
+      .ref_wait_i       (r_ref_wait),
+      .seq_valid_i      (r_seq_valid),
+      .seq_cmd_i        (r_seq_cmd),
+      .seq_gnt_o        (r_seq_gnt),
+      .rty_valid_i      (r_rty_valid),
+      .rty_cmd_i        (r_rty_cmd),
+      .rty_col_i        (r_rty_col),
+      .rty_gnt_o        (r_rty_gnt),
+      .win_room_i       (r_room),
+      .alert_i          (r_alert),
+      .recovery_busy_i  (r_recovery),
+      .bank_act_legal_i (r_bank_act_legal),
+      .bank_col_legal_i (r_bank_col_legal),
+      .bank_pre_legal_i (r_bank_pre_legal),
+      .bank_prea_legal_i(r_bank_prea_legal),
+      .bank_settled_i   (r_bank_settled),
+      .act_legal_i      (r_act_legal),
+      .rd_legal_i       (r_rd_legal),
+      .wr_legal_i       (r_wr_legal),
+      .refpb_legal_i    (r_refpb_legal),
+      .quiet_legal_i    (r_quiet_legal),
+      .clear_legal_i    (r_clear_legal),
+      .ref_claim_i      (r_ref_claim),
+      .block_o          (r_pick_block),
+      .slots_o          (r_slots),
+      .col_issue_o      (r_col_issue)
   );
 
   // Random picks keep out of the blocks, as stage two does, and out of each
@@ -999,20 +1010,23 @@ module tb_issue
     phy_cmd_t   rty_cmd_r;
     col_issue_t rty_col_r;
     bit         alert_r;
+    bit         pre_valid_r;
     col_bank_r = rand_bank();
     act_bank_r = rand_bank();
     pre_bank_r = rand_bank();
     r_col_pick_raw       <= col_pick_t'({$urandom, $urandom, $urandom});
     r_col_pick_raw.valid <= $urandom_range(1);
     r_col_pick_raw.bank  <= col_bank_r;
+    pre_valid_r = 1'($urandom_range(1));
     r_act_pick_raw       <= '{valid: 1'($urandom_range(1)), bank: act_bank_r, row: row_t'($urandom)};
-    r_pre_pick_raw       <= '{valid: 1'($urandom_range(1)), bank: pre_bank_r};
+    r_pre_pick_raw       <= '{valid: pre_valid_r, bank: pre_bank_r};
     r_ref_pre_valid  <= ($urandom_range(3) == 0);
     r_ref_pre_urgent <= $urandom_range(1);
     r_ref_pre        <= rand_cmd('{CMD_PRE, CMD_PREA});
     r_ref_valid      <= ($urandom_range(3) == 0);
     r_ref_urgent     <= $urandom_range(1);
     r_ref_cmd        <= rand_cmd('{CMD_REFPB, CMD_REFAB});
+    r_ref_wait       <= ($urandom_range(3) == 0);
     // The sequencer holds its command until granted
     if (!r_seq_valid || r_seq_gnt) begin
       r_seq_valid <= ($urandom_range(3) == 0);
@@ -1032,21 +1046,25 @@ module tb_issue
     r_alert     <= alert_r;
     r_recovery  <= ($urandom_range(3) == 0);
     for (int b = 0; b < NumBanks; b++) begin
-      r_act_legal[b]   <= ($urandom_range(3) != 0);
-      r_pre_legal[b]   <= ($urandom_range(3) != 0);
-      r_rd_legal[b]    <= ($urandom_range(3) != 0);
-      r_wr_legal[b]    <= ($urandom_range(3) != 0);
-      r_refpb_legal[b] <= ($urandom_range(3) != 0);
+      r_bank_act_legal[b] <= ($urandom_range(7) != 0);
+      r_bank_col_legal[b] <= ($urandom_range(7) != 0);
+      r_bank_pre_legal[b] <= ($urandom_range(7) != 0);
+      r_act_legal[b]      <= ($urandom_range(3) != 0);
+      r_rd_legal[b]       <= ($urandom_range(3) != 0);
+      r_wr_legal[b]       <= ($urandom_range(3) != 0);
+      r_refpb_legal[b]    <= ($urandom_range(3) != 0);
     end
 
     // Picks arrive legal, as the two-stage check makes them
+    r_bank_col_legal[int'(col_bank_r)%NumBanks] <= 1'b1;
     r_rd_legal[int'(col_bank_r)%NumBanks] <= 1'b1;
     r_wr_legal[int'(col_bank_r)%NumBanks] <= 1'b1;
+    r_bank_act_legal[int'(act_bank_r)%NumBanks] <= 1'b1;
     r_act_legal[int'(act_bank_r)%NumBanks] <= 1'b1;
-    r_pre_legal[int'(pre_bank_r)%NumBanks] <= 1'b1;
-    r_prea_legal <= $urandom_range(1);
-    r_refab_legal <= $urandom_range(1);
-    r_mrw_legal <= $urandom_range(1);
+    r_bank_pre_legal[int'(pre_bank_r)%NumBanks] <= 1'b1;
+    r_quiet_legal <= pre_valid_r || ($urandom_range(3) != 0);
+    r_bank_prea_legal <= $urandom_range(1);
+    r_bank_settled <= $urandom_range(1);
     r_clear_legal <= $urandom_range(1);
     for (int b = 0; b < NumBanks; b++) r_ref_claim[b] <= $urandom_range(1);
   end
@@ -1113,15 +1131,16 @@ module tb_issue
     int b;
     b = int'(c.bank) % NumBanks;
     case (c.cmd)
-      CMD_PRE: return r_pre_legal[b];
-      CMD_PREA: return r_prea_legal;
-      CMD_ACT: return r_act_legal[b];
-      CMD_RD: return r_rd_legal[b];
-      CMD_WR: return r_wr_legal[b];
-      CMD_REFPB: return r_refpb_legal[b];
-      CMD_REFAB: return r_refab_legal;
+      CMD_PRE: return r_bank_pre_legal[b] && r_quiet_legal;
+      CMD_PREA: return r_bank_prea_legal && r_quiet_legal;
+      CMD_ACT: return r_bank_act_legal[b] && r_act_legal[b];
+      CMD_RD: return r_bank_col_legal[b] && r_rd_legal[b];
+      CMD_WR: return r_bank_col_legal[b] && r_wr_legal[b];
+      CMD_REFPB: return r_bank_act_legal[b] && r_refpb_legal[b];
+      CMD_REFAB: return r_bank_settled && r_quiet_legal;
       CMD_MRW:
-      return (c.mr_addr == MR_CLEAR_ADDR && c.mr_data == MR_CLEAR_DATA) ? r_clear_legal : r_mrw_legal;
+      return (c.mr_addr == MR_CLEAR_ADDR && c.mr_data == MR_CLEAR_DATA) ? r_clear_legal :
+             (r_bank_settled && r_quiet_legal);
       default: return 0;
     endcase
   endfunction
@@ -1161,8 +1180,8 @@ module tb_issue
       req[6] = '{r_pre_pick.valid, 0, '0, 0};
       req[6].cmd.cmd = CMD_PRE;
       req[6].cmd.bank = r_pre_pick.bank;
-      req[7] = '{r_ref_pre_valid && !r_ref_pre_urgent, 1, r_ref_pre, 0};
-      req[8] = '{r_ref_valid && !r_ref_urgent, 1, r_ref_cmd, 0};
+      req[7] = '{r_ref_pre_valid && !r_ref_pre_urgent && !r_ref_wait, 1, r_ref_pre, 0};
+      req[8] = '{r_ref_valid && !r_ref_urgent && !r_ref_wait, 1, r_ref_cmd, 0};
 
       // Ready: legal when checked, and window room for slots 2 and 3 except
       // for the retry engine
@@ -1498,7 +1517,7 @@ module tb_issue
         // The failing command is a refresh in slot 3 beside a column command
         // of the same cycle, which executed and must not come back
         do @(posedge clk);
-        while (!(slots[SLOT_COL].valid && !rty_busy && ref_valid && !ref_urgent &&
+        while (!(slots[SLOT_COL].valid && !rty_busy && ref_valid && !ref_urgent && !ref_wait &&
                  ref_cmd.cmd == CMD_REFPB));
         u_checker.faults.push_back('{at: cycle + 1, slot: SLOT_MNT, cmd: int'(CMD_REFPB)});
       end
@@ -1618,10 +1637,10 @@ module tb_issue
       limit = cycle + 200;
       do @(posedge clk); while (u_checker.alerts == alerts_before && cycle < limit);
       limit = cycle + 200;
-      do @(posedge clk); while (!(u_retry.state_q == 3'd3 && u_retry.cur_valid_q) && cycle < limit);
+      do @(posedge clk); while (!(u_retry.state_q == 3'd3 && u_retry.cur_valid) && cycle < limit);
       @(negedge clk);
       target = youngest_owed_bank();
-      if (target >= 0 && target != int'(u_retry.cur_cmd_q.bank) % NumBanks) begin
+      if (target >= 0 && target != int'(u_retry.cur_cmd.bank) % NumBanks) begin
         inj_ref = make_refpb(target);
         limit = cycle + 60;
         do @(posedge clk);
@@ -1635,8 +1654,8 @@ module tb_issue
           // Wait until the refreshed bank's command is the oldest owed one
           limit = ref_at + longint'(timing.t_rfc_pb) - 24;
           do @(negedge clk);
-          while (!(u_retry.cur_valid_q && u_retry.cur_col_q && !inj_ref.valid &&
-                   int'(u_retry.cur_cmd_q.bank) % NumBanks == target) && cycle < limit);
+          while (!(u_retry.cur_valid && u_retry.cur_col && !inj_ref.valid &&
+                   int'(u_retry.cur_cmd.bank) % NumBanks == target) && cycle < limit);
           victim = open_bank_other(target);
           if (cycle < limit && victim >= 0) begin
             inj_pre = make_pre(victim);

@@ -58,6 +58,7 @@ module ilo_sched_tb
   logic hold;
   logic enq_valid;
   enq_req_t enq;
+  enq_grant_t enq_grant;
   logic enq_rd_ready;
   logic enq_wr_ready;
   logic enq_scrub_ready;
@@ -102,6 +103,18 @@ module ilo_sched_tb
   logic [6:0] wr_pending;
   logic idle;
 
+  // The grant of the front end, which also names the kind; the scheduler
+  // checks it against its own readies
+  assign enq_grant.rd = enq_valid && (enq.kind == ENQ_READ);
+  assign enq_grant.wr = enq_valid && (enq.kind == ENQ_WRITE);
+  assign enq_grant.partial = enq_valid && (enq.kind == ENQ_WRITE) && !enq.full;
+  assign enq_grant.scrub = enq_valid && (enq.kind == ENQ_SCRUB);
+
+  // The front end registers the payload, so it follows its grant by a cycle
+  enq_req_t enq_q;
+
+  always_ff @(posedge clk) enq_q <= enq;
+
   assign col_gnt = col_pick.valid && col_gnt_en;
   assign act_gnt = act_pick.valid && act_gnt_en;
   assign pre_gnt = pre_pick.valid && pre_gnt_en;
@@ -116,8 +129,8 @@ module ilo_sched_tb
       .cfg_i            (cfg),
       .timing_i         (timing),
       .hold_i           (hold),
-      .enq_valid_i      (enq_valid),
-      .enq_i            (enq),
+      .enq_grant_i      (enq_grant),
+      .enq_i            (enq_q),
       .enq_rd_ready_o   (enq_rd_ready),
       .enq_wr_ready_o   (enq_wr_ready),
       .enq_scrub_ready_o(enq_scrub_ready),
