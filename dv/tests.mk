@@ -84,6 +84,12 @@ TB_BUS     := $(foreach t,bus_read_write bus_aged_reads bus_drain_tiny bus_refab
                 large:$(t):1 large:$(t):2 small:$(t):1 small:$(t):2)
 TB_TESTS   += $(TB_BUS)
 
+# Flow control between the AXI ports, the enqueue port and the scheduler.
+# The large build runs one seed of the longer tests to keep within budget.
+TB_FLOW    := $(foreach t,flow_ar_stream flow_fatal_split flow_same_line flow_queue_bound flow_reset_enq, \
+                large:$(t):1 small:$(t):1 small:$(t):2) large:flow_fatal_split:2
+TB_TESTS   += $(TB_FLOW)
+
 # Runs that fail on the design as it stands, build:test:seed. Each is still
 # run: it reports KNOWN while it fails and FIXED once it passes (then take it
 # off this list), and neither result fails the target.

@@ -414,6 +414,7 @@ module ilo_tb_top
   `include "ilo_tests_refresh.sv"
   `include "ilo_tests_sched.sv"
   `include "ilo_tests_bus.sv"
+  `include "ilo_tests_flow.sv"
 
   // Caught link errors on top of any test (+LINK_RATE=<rate per read>), and
   // the error-log counts of alerts and link retries once the test body ends
