@@ -101,15 +101,15 @@ First review
      - Refresh timers of dropped refreshes are cancelled at the alert.
      - issue-stage unit run ``alert_ref``; ``alert_ref_writes``;
        ``alert_refresh`` and the other alert tests that measure the first
-       replay require it within 64 cycles (22 to 29 cycles in the runs of
+       replay require it within 64 cycles (26 to 27 cycles in the runs of
        ``alert_read``, ``alert_write``, ``alert_refresh``, ``alert_window``
        and ``alert_recovery`` on both builds with seeds 1 and 2, and of
        ``random_recovery`` with seeds 1 to 3, in ``make test``). The case
        where the stack refreshes the bank of the oldest owed read is
        reached by ``alert_refresh_owed`` on the large build, with a refresh
-       that goes out during a recovery (first replay at most 57 cycles after
+       that goes out during a recovery (first replay at most 53 cycles after
        the next alert), and by the issue-stage unit run ``alert_refresh``
-       (45 cycles). On the small build the test drops
+       (43 cycles). On the small build the test drops
        the read to that bank in 8 of 16 rounds, but the retry engine opens
        the bank two cycles after the first replayed activate, ahead of the
        refresh, so the case is not reached there and the run is a listed

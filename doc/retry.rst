@@ -432,16 +432,13 @@ registers, where we have not traced which cycles that change saved. In
 recovery restarted 29 cycles after the stack began refreshing the bank of
 the oldest owed command. That is tRFCpb plus tRCD from the refresh.
 
-In the top-level runs the first replay comes 24 to 34 cycles after the
+In the top-level runs the first replay comes 26 to 27 cycles after the
 alert (``alert_read``, ``alert_write``, ``alert_refresh``, ``alert_window``
 and ``alert_recovery`` with seeds 1 and 2, ``random_recovery`` with seeds 1
-to 3, both builds), and at most 53 cycles after it in ``alert_refresh_owed``
-on the large build. The 34 cycles are an alert of ``random_recovery`` (large
-build, seed 3) whose first owed write waited behind a write-parity resend,
-and two look-ahead activates for younger owed writes went out before the
-activate of its bank. With the look-ahead on the activate legality of the
-same cycle these runs took 22 to 29 cycles, and 57 in
-``alert_refresh_owed``.
+to 3, both builds), 22 to 32 cycles over every alert of ``make test``, and
+at most 53 cycles after it in ``alert_refresh_owed`` on the large build.
+With the look-ahead on the activate legality of the same cycle the listed
+runs took 22 to 29 cycles, and 57 in ``alert_refresh_owed``.
 
 Implementation cost
 -------------------

@@ -183,31 +183,34 @@ Results of make synth
 
 The present RTL was synthesized by one ``make synth`` run from a clean
 build folder, with small unit layouts and top-level test runs beside it.
-Since the run before, the scheduler lends the bus while every ready entry
-of a drain or read turn waits for a refresh of its bank (Scheduler, Read
-and write modes). The Before column gives that run, on the RTL before this
-change.
+Since the run before, the unit paths were cut for layout (Layout of the
+small build, Results): the enqueue arbiter registers its payload, the AR
+port has a holding register and the write line a skid entry, the issue
+stage combines the bank state's and the channel rules' legality itself,
+the refresh hold moved to the grant, and the retry engine takes its
+activate legality and its grant through registers. The Before column gives
+the run before, on the RTL with the refresh-wait change of the scheduler.
 
 =========================== ========== =========== ==========
 Step                        Run time   Peak memory Run time
                                                    before
 =========================== ========== =========== ==========
-channel read                0:20       0.62 GiB    0:32
-channel synthesis           35:01      1.73 GiB    32:46
-top read                    0:02       0.36 GiB    0:03
-top synthesis               0:12       0.18 GiB    0:14
-join (read and netlists)    0:00       0.03 GiB    0:00
-netlist to database         0:35       2.60 GiB    0:35
-timing (``sta.tcl``)        2:52       4.27 GiB    3:01
+channel read                0:57       0.61 GiB    0:20
+channel synthesis           47:52      1.73 GiB    35:01
+top read                    0:03       0.36 GiB    0:02
+top synthesis               0:18       0.18 GiB    0:12
+join (read and netlists)    0:01       0.03 GiB    0:00
+netlist to database         0:43       2.64 GiB    0:35
+timing (``sta.tcl``)        3:58       4.33 GiB    2:52
 =========================== ========== =========== ==========
 
-The run gives 1,035,940 cells and 142,273.3 um2 of cell and macro area,
-with 511,814 cells and 70,329.9 um2 per channel by the Yosys report (before
-1,008,564 cells, 498,126 per channel), and the same 90 macros. The read
-queue has 159,648 cells and the write queue 68,983 (before 151,607 and
-63,732). The two queues hold nearly all of the growth, and the change
-added to each of their entries a refresh-wait select from a 64-bank
-vector, like the entry's activate and precharge selects.
+The run gives 1,052,204 cells and 144,193.8 um2 of cell and macro area,
+with 519,946 cells and 71,290.2 um2 per channel by the Yosys report (before
+1,035,940 cells, 511,814 per channel), and the same 90 macros. The read
+queue has 160,354 cells and the write queue 69,333 (before 159,648 and
+68,983). Most of the growth is in the write front end's skid entry (a
+second line of data and strobes) and the retry engine's copies of its
+status flops.
 
 =============================== ========== ==========
 Timing at the slow corner       This run   Before
@@ -215,40 +218,40 @@ Timing at the slow corner       This run   Before
 worst setup slack               +92.0 ps   +92.0 ps
 TNS                             0.0 ps     0.0 ps
 failing endpoints               0          0
-worst register-to-register      +255.3 ps  +205.9 ps
+worst register-to-register      +227.1 ps  +255.3 ps
 worst hold slack (ideal clock)  +45.6 ps   +45.6 ps
 =============================== ========== ==========
 
 ``make synth`` meets the 2,500 ps target before placement, with the 100 ps
 setup uncertainty. The worst path is still ``apb_i`` to ``apb_o`` through
-the register block (+92.0 ps). The worst register-to-register path is the
-sequencer's grant. It starts at the slot registers of ``u_cmd_issue`` and
-runs through ``u_bank_state``, ``u_timing``, the replay request of
-``u_retry`` and the grant of ``u_cmd_issue`` into the step register of
-``u_phy_seq`` (56 levels, +255.3 ps). None of these units changed, so the
-change against the run before comes from the mapping alone. The worst path
-ending in each unit with registers, channel 0 and the top:
+the register block (+92.0 ps). The worst register-to-register path now
+starts at a timing register of ``u_regs`` and runs through ``u_timing``,
+the read queue and the column pick of ``u_sched`` into the slot registers
+of ``u_cmd_issue`` (56 levels, +227.1 ps). The sequencer's grant, the worst
+path of the run before, no longer passes the retry engine's legality and
+has +740.4 ps. The worst path ending in each unit with registers, channel 0
+and the top:
 
 =============================== ========= ====================================================
 Unit                            Slack ps  Route
 =============================== ========= ====================================================
-``u_dead_pin``                  +247.9    APB port, error log, registers, error log, dead pin
-``u_phy_seq``                   +255.3    issue, bank state, timing, retry, issue, sequencer
-``u_retry``                     +303.6    issue, bank state, timing, retry, issue, retry
-``u_cmd_issue``                 +315.5    issue, bank state, timing, retry, issue
-``u_sched.u_mode``              +371.2    issue, sched, rdq, sched, issue, sched, mode
-``u_refresh``                   +449.9    issue, sched, rdq, sched, issue, refresh
-``u_sched.u_wrq``               +516.1    issue, sched, rdq, sched, issue, sched, wrq
-``u_sched.u_rdq``               +583.4    issue, sched, rdq, sched, issue, sched, rdq
-``u_wr_data``                   +619.3    dead pin, read return, write data
-``u_sched``                     +636.2    issue, sched, rdq, sched, rdq, sched
-``u_retry.u_window``            +734.0    regs, retry, window
-``u_rd_return``                 +926.8    within the unit
-``u_axi_rd.u_rob``              +938.4    dead pin, read return, ROB
-``u_axi_wr``                    +985.7    port, write front end
-``u_bank_state``                +1,492.2  issue, bank state
-``u_timing``                    +1,704.9  issue, timing
-``u_enq``                       +1,933.5  retry, write front end, enqueue
+``u_cmd_issue``                 +227.1    regs, timing, rdq, sched, issue
+``u_dead_pin``                  +242.5    APB port, error log, registers, error log, dead pin
+``u_refresh``                   +299.6    regs, timing, rdq, sched, issue, refresh
+``u_sched.u_mode``              +486.3    regs, timing, rdq, sched, issue, sched, mode
+``u_sched.u_wrq``               +533.9    regs, timing, rdq, sched, issue, sched, wrq
+``u_sched.u_rdq``               +593.4    regs, timing, rdq, sched, issue, sched, rdq
+``u_sched``                     +597.1    issue, sched, rdq, sched, rdq, sched
+``u_wr_data``                   +709.1    dead pin, read return, write data
+``u_retry.u_window``            +725.3    regs, retry, window
+``u_phy_seq``                   +740.4    retry, window, retry, issue, sequencer
+``u_retry``                     +779.5    retry, window, retry, search, retry
+``u_rd_return``                 +942.2    within the unit
+``u_axi_rd.u_rob``              +982.9    dead pin, read return, ROB
+``u_axi_wr``                    +987.4    port, write front end
+``u_bank_state``                +1,432.4  issue, bank state
+``u_timing``                    +1,632.8  issue, timing
+``u_enq``                       +1,693.1  ROB, enqueue
 =============================== ========= ====================================================
 
 The dead-pin detector's path is the DEAD_PIN write, which reaches the

@@ -148,6 +148,21 @@ Test                 What it checks                                        Requi
                      three rounds of writes sent one at a time up to       at the high mark and end at the low
                      ``WR_HI_MARK`` under a full read queue, with both     mark, no write below it while reads
                      marks drawn from the seed, no valid gaps or stalls    wait, the rest once none wait
+``flow_ar_stream``   single-line ARs on 64 IDs every cycle into an empty   one AR taken per cycle while the
+                     read queue, then twice the read queue to one bank     queue has room, ARREADY low 8 cycles
+                     with row misses and a write drain to that bank        or more once full, one answer each
+``flow_fatal_split`` ``ALERT_FATAL`` 1, the alert raised while a 16-line   nothing taken after the alert + 4,
+                     read is split, another AR waits, a 16-beat write is   one answer per burst, RESP as in the
+                     in W and reads and writes are queued                  specification, ``STATUS.FATAL``
+``flow_same_line``   64 write and read pairs on one line, in one cycle or  read data as the reference model,
+                     1 to 2 cycles apart, full, partial and narrow, with   races and held W ports seen
+                     the write queue filled and B/R stalls
+``flow_queue_bound`` scrubs every 64 cycles, twice the write and read      ARREADY held first with depth - 1 to
+                     queue depth plus one to one bank, then both queues    depth + 3 reads open, every request
+                     at once                                               answered within a derived bound
+``flow_reset_enq``   three resets while every port handshakes each cycle,  all complete with the reference
+                     then a write, a read and a hot-line read from the     model's data
+                     first cycle after reset
 ==================== ===================================================== =====================================
 
 ``addr_map`` takes the place of every line from the address map of the

@@ -111,28 +111,32 @@ Figures from `make test` on the large build with the test timing set
 
 | figure | measured | target | test |
 |---|---|---|---|
-| streaming reads across bank groups, data-bus utilization | 99.7 % | at least 90 % | `perf_stream` |
+| streaming reads across bank groups, data-bus utilization | 99.8 % | at least 90 % | `perf_stream` |
 | streaming reads with a marked dead pin, data-bus utilization | 99.8 % | at least 90 % | `dead_pin_stream` (large) |
-| 2:1 random 64-byte reads and writes, data-bus utilization, worse PC | 89.5 % | at least 70 % | `perf_mixed` |
-| idle read latency, median of 8 reads on banks without a refresh | 24 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
-| idle read latency, worst of 8 reads on banks without a refresh | 24 cycles | at most 26 | `perf_latency` |
-| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 81 cycles, 20 after the refresh ended | none | `perf_latency` |
+| 2:1 random 64-byte reads and writes, data-bus utilization, worse PC | 89.8 % | at least 70 % | `perf_mixed` |
+| idle read latency, median of 8 reads on banks without a refresh | 25 cycles | at most 12 + t_rcd + rl = 26 | `perf_latency` |
+| idle read latency, worst of 8 reads on banks without a refresh | 25 cycles | at most 26 | `perf_latency` |
+| idle read that met a per-bank refresh of its bank (1 of 17 reads, reported only) | 77 cycles, 20 after the refresh ended | none | `perf_latency` |
 | corrected read, extra latency over a clean read of another column of its row, worst of 8 pairs that met no maintenance | 4 cycles | at most 6 | `ecc_latency` |
-| alert to first replayed command (both builds) | 22 to 29 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
+| alert to first replayed command (both builds) | 26 to 27 cycles | at most 64 | `alert_read`, `alert_write`, `alert_refresh`, `alert_window`, `alert_recovery` (seeds 1 and 2), `random_recovery` (seeds 1 to 3) |
 | replayed commands with every spacing at one cycle, each in the first cycle the replay rule allows (interface specification, Alert recovery) | all, 0 off their cycle (large and small, seeds 1 and 2) | all | `alert_replay_tight` |
-| alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before), worst of seeds 1 and 2 | 57 cycles | at most 64 | `alert_refresh_owed` (large) |
+| alert to first replayed command, the oldest owed read's bank refreshing (refresh sent during the recovery before), worst of seeds 1 and 2 | 53 cycles | at most 64 | `alert_refresh_owed` (large) |
 | locked write held with the channel disabled, longest wait with no refresh issued during it | 6 cycles (8 with one) | at most max(ALERT_LAT, WPE_LAT) + 4 = 10, and as much again per refresh issued during the wait | `lock_wait` |
 | one- and two-symbol errors corrected | every vector of `dv/tests/cases/rs_vectors.txt` | all | ECC unit test |
 
 The replay of a full window of column commands is reported by
-`alert_window` (`replay_window` lines): 31 to 38 cycles for 7 or 8 commands
-when their rows must be opened again (large build, seed 1). Before the
+`alert_window` (`replay_window` lines): 33 to 48 cycles for 6 to 8 commands
+when their rows must be opened again (large build). The retry engine now
+opens the bank of a later replay only while the current column command
+waits for tRCD, with the activate legality of the cycle before
+(`doc/retry.rst`), which cost some of the overlap. Before the
 deeper bank look-ahead of the retry engine the same run gave 38 to 55
 cycles, with outliers of 100 and 173 cycles where a replay waited behind a
 refresh. The issue-stage unit test (`make unit-issue`, run `replay_full`)
-replays 33 owed column commands in 61 cycles (69 before the retry engine
+replays 33 owed column commands in 67 cycles (61 before the look-ahead was
+limited to the tRCD wait, 69 before the retry engine
 looked up banks through the slot registers, 62 before the pick blocks of
-the issue stage were registered), and its run `alert_refresh` measures 45
+the issue stage were registered), and its run `alert_refresh` measures 43
 cycles from the alert to the first replay when the stack is
 refreshing the bank of the oldest owed command (refresh 25 cycles before
 the alert, target 64).
@@ -158,13 +162,13 @@ setup uncertainty, before placement; `doc/synthesis.rst`), on the present RTL:
 
 | figure | measured | target |
 |---|---|---|
-| cells, area | 1,035,940 cells, 142,273.3 um2 (511,814 cells per channel) | none |
+| cells, area | 1,052,204 cells, 144,193.8 um2 (519,946 cells per channel) | none |
 | RAM macros | 90: per channel 9 `fakeregfile_64x64` (write buffer), 8 `fakeregfile_128x64` (reorder buffer), 28 `fakeregfile_32x46` (merge, read hold, retry history) | write and reorder buffers as macros |
 | worst setup slack, failing endpoints | +92.0 ps (`apb_i` to `apb_o`), 0 | no failing endpoint |
 | worst hold slack | +45.6 ps | positive |
-| worst register-to-register slack | +255.3 ps (issue stage, bank state, timing, retry engine, issue stage, into the sequencer's step register) | positive |
-| largest units per channel | read queue 159,648 cells, write queue 68,983, bank state 42,389, hazard chains 41,865, reorder buffer 41,096 | none |
-| run time | 35 min for the channel's mapping, with unit layouts and test runs beside it | none |
+| worst register-to-register slack | +227.1 ps (register block, timing unit, read queue, scheduler, into the issue stage's slot registers) | positive |
+| largest units per channel | read queue 160,354 cells, write queue 69,333, bank state 42,367, hazard chains 41,955, reorder buffer 41,337 | none |
+| run time | 48 min for the channel's mapping, with unit layouts and test runs beside it | none |
 
 Layout of the small build (`make pnr`: the ASAP7 flow unit by unit at
 400 MHz, corners WC and BC, against the committed port budgets of
