@@ -152,7 +152,7 @@ time at which the path crosses it:
   up to 100 ps at WC and a third up to 30 ps at BC, and each end keeps its
   floor at WC after the slice. The script finds these ports from their
   cones in the whole build: an input whose combinational fanout ends
-  outside the unit, or an output whose fanin starts outside it (3,099 port
+  outside the unit, or an output whose fanin starts outside it (2,842 port
   bits). Where both ends of a net pass the path on, the two slices cancel.
   Without a slice, the clock-tree step of ``ilo_enq``, which passes the
   merged line from ``wr_line_data_i`` to ``fill_data_o``, met 524 hold
@@ -162,17 +162,16 @@ time at which the path crosses it:
   slack, because the block's IO budgets do not move.
 
 For example, ``bank_col_legal[4]`` runs from ``col_legal_o[4]`` of
-``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_timing``, and the
-path crosses it 861.9 ps after the clock by the split. ``make pnr-budgets``
-writes -max 1,565 ps at the bank state's output and 890 ps at the timing
-unit's input (2,455 ps, both guards included) and -min 15 ps and -20 ps.
-The budgets before the split gave both units the whole slack, -max 1,260
-and 770 ps (2,030 ps) and -min 120 and 95 ps.
+``ilo_bank_state`` to ``bank_col_legal_i[4]`` of ``ilo_cmd_issue``, and
+the path crosses it 1,145.4 ps after the clock by the split.
+``make pnr-budgets`` writes -max 1,280 ps at the bank state's output and
+1,175 ps at the issue stage's input (2,455 ps, both guards included) and
+-min 0 ps and -5 ps.
 
 The driver's output delay plus the receiver's input delay is then at least
 the cycle less the setup uncertainty (2,400 ps) on every net between units,
 and the guards only add to it. Their min delays add up to zero or less, so
-neither end counts on hold margin that the other one spends. Fifty port
+neither end counts on hold margin that the other one spends. Sixty port
 bits face glue cells between the units rather than another unit's port.
 They are split like the others, but have no pair to check.
 

@@ -94,13 +94,14 @@ and `make mutants`).
 | `make pnr-budgets`, `make pnr-budget-check` | port budgets of every unit from the timing of the whole small build, with a 25 ps setup guard, written to `syn/budgets` for the units whose contract is broken; the check fails on any port bit tighter now than its committed budget (outside CI) |
 | `make netlist-check` | the synthesized small build under the top-level testbench, and its reset from unknown state in Icarus (outside CI, the synthesis document, Netlist checks) |
 
-On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`, with
-nothing else running, took 31.5 minutes: the test builds
-with coverage counters, the 426 top-level runs (415 pass, 11 known), lint,
-elab, formal (17 proofs pass, none known), the coverage unit builds and
-`make test-ram-macro` in one parallel make run, then 6.8 minutes of
+On the 8-core machine `.ci/run` on a clean clone with an empty `HOME`
+passed on the present RTL in 56 minutes, with four unit layouts running
+beside it (31.5 minutes alone on the RTL before): the test builds with
+coverage counters, the 442 top-level runs (431 pass, 11 known), lint, elab,
+formal (17 proofs pass, none known), the coverage unit builds and
+`make test-ram-macro` in one parallel make run, then 12.3 minutes of
 `make mutants` (28 killed or proved equivalent, 2 waived). The longest
-proof, `retry-rank`, took 232 s.
+proof, `refresh-debt`, took 386 s.
 
 The specification is `doc/interface.rst`. Unit documents sit beside it.
 
@@ -147,9 +148,9 @@ with `verilator_coverage`; counting rules in `doc/coverage.rst`):
 
 | figure | measured | target |
 |---|---|---|
-| lines (Verilator line points) | 99.1 % (572 of 577) | at least 90 % |
-| branches (Verilator branch points) | 98.8 % (807 of 817) | at least 90 % |
-| cover points (`ILO_COVER` and the test plan's `cov_` points) | 141 of 141 hit | all |
+| lines (Verilator line points) | 99.2 % (591 of 596) | at least 90 % |
+| branches (Verilator branch points) | 98.8 % (839 of 849) | at least 90 % |
+| cover points (`ILO_COVER` and the test plan's `cov_` points) | 146 of 146 hit | all |
 
 Excluded from the figures (`dv/coverage/exclusions.txt`): ten arms, in
 `ilo_axi_rd`, `ilo_axi_wr`, `ilo_rob` and `ilo_cmd_issue`, whose only statement
