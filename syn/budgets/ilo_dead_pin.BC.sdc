@@ -1,13 +1,13 @@
 # Written by syn/check_budgets.py for make pnr-budgets. Do not edit.
 # -min port budgets of ilo_dead_pin from the whole small build, 0 ps guard toward the tight side on a 5 ps grid
-ilo_budget input -min 25 {cfg_i[0]}
-ilo_budget input -min 25 {cfg_i[1]}
-ilo_budget input -min 20 {cfg_i[2]}
-ilo_budget input -min 25 {cfg_i[3]}
-ilo_budget input -min 25 {cfg_i[4]}
-ilo_budget input -min 25 {cfg_i[5]}
-ilo_budget input -min 20 {cfg_i[6]}
-ilo_budget input -min 20 {cfg_i[7]}
+ilo_budget input -min 30 {cfg_i[0]}
+ilo_budget input -min 30 {cfg_i[1]}
+ilo_budget input -min 30 {cfg_i[2]}
+ilo_budget input -min 30 {cfg_i[3]}
+ilo_budget input -min 30 {cfg_i[4]}
+ilo_budget input -min 30 {cfg_i[5]}
+ilo_budget input -min 30 {cfg_i[6]}
+ilo_budget input -min 25 {cfg_i[7]}
 ilo_budget input -min 30 {cfg_i[8]}
 ilo_budget input -min 30 {cfg_i[9]}
 ilo_budget input -min 30 {cfg_i[10]}
@@ -15,7 +15,7 @@ ilo_budget input -min 40 {cfg_i[11]}
 ilo_budget input -min 30 {cfg_i[12]}
 ilo_budget input -min 40 {cfg_i[13]}
 ilo_budget input -min 30 {cfg_i[14]}
-ilo_budget input -min -5 {cfg_i[15]}
+ilo_budget input -min 0 {cfg_i[15]}
 ilo_budget input -min 5 {cfg_i[16]}
 ilo_budget input -min 30 {obs_i[0]}
 ilo_budget input -min 20 {obs_i[1]}
@@ -36,11 +36,11 @@ ilo_budget output -min -25 {dead_pin_o[5]}
 ilo_budget output -min -30 {dead_pin_o[6]}
 ilo_budget output -min -40 {dead_pin_o[7]}
 ilo_budget output -min -20 {mark_event_o}
-ilo_budget output -min -20 {mark_next_o[0]}
-ilo_budget output -min -40 {mark_next_o[1]}
+ilo_budget output -min -15 {mark_next_o[0]}
+ilo_budget output -min -35 {mark_next_o[1]}
 ilo_budget output -min -35 {mark_next_o[2]}
-ilo_budget output -min -40 {mark_next_o[3]}
-ilo_budget output -min -40 {mark_next_o[4]}
-ilo_budget output -min -40 {mark_next_o[5]}
-ilo_budget output -min -40 {mark_next_o[6]}
-ilo_budget output -min -45 {mark_next_o[7]}
+ilo_budget output -min -35 {mark_next_o[3]}
+ilo_budget output -min -35 {mark_next_o[4]}
+ilo_budget output -min -35 {mark_next_o[5]}
+ilo_budget output -min -35 {mark_next_o[6]}
+ilo_budget output -min -40 {mark_next_o[7]}
