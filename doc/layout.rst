@@ -275,21 +275,22 @@ clock pin                ``clk_i`` alone in the middle of the left edge,
                          no other pin within 1 um (``syn/pnr_pins.tcl``)
 corners                  WC and BC, both timed after routing
 timing repair            every violating endpoint (``TNS_END_PERCENT`` 100)
-hold repair margin       20 ps for ``ilo_cmd_issue`` and ``ilo_rd_return``
-                         (``PNR_HOLD_`` in ``syn/pnr.mk``), 0 for the
-                         others
+hold repair margin       20 ps for ``ilo_cmd_issue`` and ``ilo_rd_return``,
+                         8 ps for ``ilo_wr_data`` (``PNR_HOLD_`` in
+                         ``syn/pnr.mk``), 0 for the others
 ======================== =================================================
 
 The issue stage met hold after its clock tree and then missed it by 3.3 ps
 at BC after routing, on a slot output (``slots_o[28]``, with the hold
 budgets that still had a guard), because the extracted routes were faster
 than the estimate. It now repairs hold to a 20 ps margin. The read return
-path did the same on the present budgets, missing hold by 3.0 ps at BC on
+path did the same on the budgets of an earlier RTL, missing hold by 3.0 ps at BC on
 ``merge_data_o[521]`` from a flop of its decoder, with +4.0 ps setup at WC,
 so it repairs to the same margin. The write data path missed hold by
-1.5 ps at BC on the present budgets, with +32.7 ps setup at WC, but with
+1.5 ps at BC on the budgets of the RTL before, with +32.7 ps setup at WC, but with
 the same margin its clock tree step stopped at the resizer's buffer limit
-(``RSZ-0060``), so it keeps no margin.
+(``RSZ-0060``). With a margin of 8 ps it passed on those budgets (+10.3 ps
+hold at BC, +32.6 ps setup at WC), so it repairs to 8 ps.
 
 The write data path holds 21 macros (9 ``fakeregfile_64x64`` of the write
 buffer and 12 ``fakeregfile_32x46`` of the merge RAM) and only 2,234 um2 of
@@ -359,17 +360,16 @@ target is run by hand and not in CI.
 Results
 -------
 
-The results are the committed records in ``syn/pnr_records``. Each was
-written by ``make pnr-<unit>`` against the committed budgets of the present
-RTL (Budgets), from one worktree on the 8-core machine with 24 GB. The
-refresh-wait change in the scheduler broke the contract of every unit but
-``ilo_scrub``, so every other unit's budgets were written again and every
-record but that of ``ilo_scrub`` was made again, except that the retry
-engine has none. The scheduler, the read return path and the write data
-path ran with eight flow threads and no other layout beside them (test
-builds ran beside each of them). The other units ran with two to four
-threads, up to four at a time, beside ``make synth``, ``make
-netlist-check`` and test builds.
+The results are the committed records in ``syn/pnr_records``, each written
+by ``make pnr-<unit>`` from one worktree on the 8-core machine with 24 GB.
+The RTL change that cut the unit paths (below) moved the budgets of every
+unit, so every unit's budgets were written again (``PNR_BUDGETS_ALL=1``)
+and every record went stale. The units marked pass or fail in the Record
+column were laid out again on the present budgets, with one or two flow
+threads each, up to five at a time, beside ``make synth``, ``.ci/run`` and
+test builds. The units marked stale or missing were not laid out on the
+present RTL and budgets, for lack of time, and their rows are from their
+last runs on the RTL and budgets before. ``make pnr`` does not pass.
 
 Slack is in ps. The flop-to-flop columns give the worst flop-to-flop slack
 at the slow corner before placement and after routing, and the loss is that
@@ -377,105 +377,88 @@ of the 50 worst flop-to-flop endpoints before placement, read again on the
 same endpoints after routing (median and worst). Instances include the fill
 and tap cells.
 
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
-Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC Result
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === =======
+Unit               Instances Setup WC Setup BC Hold WC Hold BC F-to-F   F-to-F   Loss   Loss  DRC Record
                                                                before   after    median worst
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
-``ilo_sched``      80,401    -444.5   -95.7    +32.9   -2.6    +1,424.7 +904.0   387.0  542.2 0   fail
-``ilo_rd_return``  96,062    +7.6     +71.1    +25.9   +8.9    +965.7   +848.6   -288.9 298.5 0   pass
-``ilo_axi_rd``     51,342    -74.3    -13.9    +45.6   +15.7   +1,342.9 +722.3   340.4  451.7 0   fail
-``ilo_wr_data``    139,398   +32.7    +116.6   +17.5   -1.5    +1,314.0 +1,142.4 -376.1 171.6 0   fail
-``ilo_bank_state`` 27,957    -24.1    +98.0    +50.2   +20.9   +1,765.0 +1,706.3 49.7   66.9  0   fail
-``ilo_axi_wr``     24,189    -42.9    -2.1     +83.2   +17.2   +1,702.8 +1,068.5 349.1  518.7 0   fail
-``ilo_regs``       18,766    +5.9     +84.0    +35.0   +15.7   +1,627.3 +1,360.8 251.7  266.5 0   pass
-``ilo_cmd_issue``  9,831     -49.0    +7.3     +16.4   +16.3   +1,679.3 +1,502.1 119.4  192.8 0   fail
-``ilo_timing``     9,747     -93.7    -46.9    +32.1   +0.2    +1,832.5 +1,756.3 60.2   70.6  0   fail
-``ilo_refresh``    7,060     -7.0     +37.2    +18.6   +3.5    +1,674.3 +1,532.3 118.1  173.4 0   fail
-``ilo_phy_seq``    4,090     +25.3    +109.8   +34.7   +12.9   +1,851.6 +1,737.0 93.1   157.9 0   pass
-``ilo_scrub``      2,007     +13.8    +106.9   +56.6   +12.1   +1,742.7 +1,669.5 62.2   132.7 0   pass
-``ilo_enq``        1,758     +6.7     +82.0    +12.6   +6.1    +2,122.6 +2,083.9 38.7   38.7  0   pass
-``ilo_dead_pin``   889       -11.9    +89.4    +44.9   +23.9   +1,806.0 +1,712.3 40.2   93.7  0   fail
-================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === ======
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === =======
+``ilo_sched``      80,401    -444.5   -95.7    +32.9   -2.6    +1,424.7 +904.0   387.0  542.2 0   stale
+``ilo_retry``      none                                                                            missing
+``ilo_rd_return``  96,062    +7.6     +71.1    +25.9   +8.9    +965.7   +848.6   -288.9 298.5 0   stale
+``ilo_axi_rd``     51,342    -74.3    -13.9    +45.6   +15.7   +1,342.9 +722.3   340.4  451.7 0   stale
+``ilo_bank_state`` 27,718    +9.1     +97.7    +54.4   +22.0   +1,765.0 +1,705.8 46.8   71.5  0   pass
+``ilo_wr_data``    140,159   +32.6    +116.6   +30.0   +10.3   +1,314.0 +1,140.1 -372.4 194.9 0   stale
+``ilo_axi_wr``     33,338    +31.7    +134.1   +81.6   +18.4   +1,622.0 +1,087.8 258.0  413.8 0   pass
+``ilo_timing``     9,404     -33.0    +48.8    +27.6   +14.4   +1,818.6 +1,721.3 68.7   106.1 0   fail
+``ilo_regs``       18,778    +5.0     +84.2    +35.1   +14.2   +1,627.3 +1,374.4 249.4  262.9 0   pass
+``ilo_refresh``    6,949     +14.0    +58.6    +19.6   +2.4    +1,684.7 +1,536.2 117.5  158.3 0   pass
+``ilo_cmd_issue``  9,937     -47.4    +2.4     +26.3   +11.1   +1,679.3 +1,503.2 128.3  182.1 0   fail
+``ilo_phy_seq``    4,125     +18.4    +108.0   +33.7   +13.4   +1,851.6 +1,736.9 95.2   153.9 0   pass
+``ilo_scrub``      1,987     +15.4    +107.5   +45.2   +22.5   +1,742.7 +1,663.9 67.8   130.7 0   pass
+``ilo_dead_pin``   793       +8.1     +83.5    +44.2   +25.5   +1,892.7 +1,738.2 124.3  173.7 0   pass
+``ilo_enq``        2,355     +96.4    +194.6   +12.6   +6.0    +2,037.0 +1,917.7 96.3   152.6 0   pass
+================== ========= ======== ======== ======= ======= ======== ======== ====== ===== === =======
 
-Every net of the units with a current record is routed and the router left
-no DRC violation. The units marked pass meet setup and hold at both corners,
-so their share of every block path fits after routing and the clock tree.
-``make pnr`` does not pass. The units that fail miss setup at WC but for the
-write data path, most of them on a path that runs from one of their inputs
-straight to one of their outputs, between two other units:
+Every net of the units laid out again is routed and the router left no
+DRC violation.
 
-- ``ilo_sched`` by 444.5 ps on ``enq_i`` to a read-queue entry flop, and
-  by 95.7 ps setup and 2.6 ps hold at BC. The reduced scheduler's budgets
-  go by port name, the tightest bit of each port in the full scheduler, and
-  the latest ``enq_i`` bit arrives late in the cycle, which leaves no time
-  for the bits that go on into the queues.
-- ``ilo_timing`` by 93.7 ps on ``bank_act_legal_i`` to ``act_legal_o``,
-  the per-bank legality from the bank state through the timing unit to the
-  issue stage, and by 46.9 ps at BC. Its budgets leave almost nothing for
-  the buffers and gates of the pass-through.
-- ``ilo_axi_rd`` by 74.3 ps on ``fatal_i`` to ``rd_line_valid_o``, and by
-  13.9 ps at BC.
-- ``ilo_cmd_issue`` by 49.0 ps on ``col_pick_i`` to ``col_now_o``.
-- ``ilo_axi_wr`` by 42.9 ps on ``fatal_i`` to ``wr_line_valid_o``, and by
-  2.1 ps at BC, the twin of the AXI read path's miss.
-- ``ilo_bank_state`` by 24.1 ps on the flop of ``bank_open_o`` to its port,
-  whose receivers pass the path on, so its share is the 100 ps floor.
-- ``ilo_dead_pin`` by 11.9 ps on ``obs_i`` to ``mark_next_o``.
-- ``ilo_refresh`` by 7.0 ps on ``hold_i`` to ``ref_pre_valid_o``, whose
-  budgets leave 75 ps for the input buffer, one gate and the output buffer.
-  A second run at 30 % utilization missed by 10.8 ps, so the record is that
-  of the first run at 40 %.
-- ``ilo_wr_data`` meets setup (+32.7 ps at WC) but misses hold by 1.5 ps at
-  BC. A second run with hold repair to a 20 ps margin stopped in its clock
-  tree step at the resizer's buffer limit (Flow settings), so the record is
-  that of the first run.
-- ``ilo_retry`` was not laid out on the present budgets, for lack of
-  time, so it has no record. Its last run had the machine to itself and eight threads and
-  had -217.6 ps worst setup slack at WC after global routing. Its router
-  still had 10,124 violations halfway through its second iteration, at a
-  peak of 16.8 GB after 25 minutes, when it was stopped.
+Most misses of the runs before were on paths that ran straight through a
+unit between two other units, or that crossed several units in one cycle,
+where each unit keeps only a thin share of the path's slack. The RTL now
+cuts those paths:
 
-The read return path passes with hold repair to a 20 ps margin (+7.6 ps
-setup at WC, +8.9 ps hold at BC), 35 minutes alone with eight threads.
-The register block missed setup by 2.4 ps at 40 % utilization, on the
-flop of ``sched_cfg_o`` to its port under an output budget that was the
-same as in its passing record before. At 30 % it passes (+5.9 ps).
+- The enqueue arbiter sends the scheduler the grant by kind in the cycle
+  it decides, and the payload from a register in the next cycle
+  (``enq_grant_i``, ``enq_i``). The reduced scheduler's budgets go by port
+  name, and before, the tightest ``enq_i`` bit left it nothing for the bits
+  that went on into the queues (-444.5 ps). Now ``enq_i`` arrives from
+  flops and its budget leaves the scheduler nearly the whole cycle.
+- The AR port has a one-AR holding register and the write line a skid
+  entry, so ARREADY and WREADY come from registers and no path runs from
+  ``fatal_i`` or the line handshake through ``ilo_enq`` back to an AXI
+  ready port (``ilo_axi_rd`` -74.3 ps and ``ilo_axi_wr`` -42.9 ps before).
+- The timing unit no longer passes the bank state's legality through. The
+  issue stage, the retry engine and the refresh manager AND the bank
+  state's vectors with the channel rules themselves (``ilo_timing``
+  -93.7 ps before). The refresh hold is applied at the grant in the issue
+  stage (``ilo_refresh`` -7.0 ps before), and the dead-pin detector works
+  out from its registered run whether an observation completes it
+  (``ilo_dead_pin`` -11.9 ps before). ``col_now_o``, which had no load, is
+  gone from the issue stage.
+- The retry engine takes its activate legality and its grant through
+  registers and drives ``fatal_o``, ``busy_o`` and ``win_empty_o`` from
+  flops of their own. Before placement it went from 24 failing endpoints
+  (-296.2 ps) to none (+46.9 ps) on its present budgets.
 
-Against the budgets of the RTL before the refresh-wait change, the same
-units gave ``ilo_sched`` -464.4 ps, ``ilo_timing`` -101.0 ps, ``ilo_axi_rd``
--79.8 ps, ``ilo_cmd_issue`` -53.6 ps, ``ilo_axi_wr`` -43.6 ps,
-``ilo_dead_pin`` -22.5 ps and ``ilo_bank_state`` -4.6 ps, while
-``ilo_wr_data`` (+31.8 ps) and ``ilo_refresh`` (+7.3 ps) passed. So those
-two changed sides with their budgets and with the placement that followed.
+On the present budgets the enqueue arbiter, the write front end, the
+register block, the refresh manager, the sequencer, the scrubber and the
+dead-pin detector pass. Two units still miss setup at WC, both on a path
+that passes straight through them:
 
-The pass-through paths cross several units in one cycle. The path through
-the bank state and timing unit, for example, starts at the slot registers
-of the issue stage and runs through ``ilo_bank_state``, ``ilo_timing``,
-``ilo_retry`` and ``ilo_cmd_issue`` into ``ilo_phy_seq``. A unit gets a
-slice for a pass-through port only where the neighbour on that side does
-not pass the path on itself, so on such a chain the units in the middle
-keep only their part in proportion to their delay. A split that gives every
-unit on a path a fixed part needs the route of each port's path, which the
-budget script does not trace. The contract was tried in three steps
-(Budgets). With a floor of only the guard, ``ilo_dead_pin`` missed setup by
-17.5 ps and ``ilo_enq`` stopped at the resizer's buffer limit. With the
-100 ps floor and a slice for ``ilo_enq`` alone, ``ilo_axi_wr`` missed by
-107.8 ps. With a slice also for two ports of ``ilo_axi_wr``, ``ilo_scrub``
-missed by 13.9 ps and ``ilo_timing`` by 100.8 ps. The records above have
-the slice for every pass-through port, found from the cones.
+- ``ilo_cmd_issue`` by 47.4 ps on ``win_room_i`` to ``block_o[6]``: the
+  room of the retry window passes through the issue stage's pick blocks
+  to the scheduler's pickers.
+- ``ilo_timing`` by 33.0 ps on ``timing_i[120]`` to ``hold_o[2]``: a
+  spacing compare on a timing register, ANDed with the slot commands, goes
+  on to the scheduler's stage-two holds. Registering the compare would hold
+  a command a cycle late after a timing write, so it was left.
 
-Because the budgets come from a proportional split of the whole small
-build's paths, an RTL change in one unit moves the budgets of every unit on
-a path through it. The refresh-wait change in the scheduler broke the
-committed contract of 14 of the 15 units by 0.1 ps (``ilo_dead_pin`` at
-BC) to 281.6 ps (``ilo_regs`` at WC), although none of those units but
-the scheduler changed, so all their records went stale.
+The bank state passes too (+9.1 ps, -24.1 ps before). The layouts of
+the scheduler and the AXI read front end were started on the present
+budgets but stopped before they finished, for lack of time: the
+scheduler in detailed routing, with no violation left after its second
+iteration, and the AXI read front end in its second routing iteration.
+Their rows are from the runs before.
+
+The read return path and the write data path were not laid out on the
+present budgets (their rows are on the budgets before, where both passed).
+The retry engine has no record. Its layout needs the machine alone for
+over an hour, which this change left no room for.
 
 Earlier runs on older RTL, beside other work, were stopped by the
 out-of-memory killer or by hand in detailed routing (the retry engine's
-twice at 13.4 GB and once at 60 % of its second iteration, the read return
-path's at 10.5 GB and after 88 minutes). None of those had the machine to
-itself.
+twice at 13.4 GB, once at 60 % of its second iteration and once at
+16.8 GB, the read return path's at 10.5 GB and after 88 minutes). None of
+those had the machine to itself.
 
 Wire loss
 ---------

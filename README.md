@@ -183,48 +183,48 @@ neighbour. `make pnr-budget-check` fails when a port bit is tighter than
 its committed budget, or when a driver's output budget plus its receiver's
 input budget is below 2,400 ps, or their hold budgets add up to more than
 zero, on any net between units. The committed budgets are those of the
-present RTL and pass the check on all 4,663 nets (least margin 35 ps at
-WC). The records of the present RTL and budgets (`make pnr-<unit>`):
+present RTL and pass the check on all 4,644 nets (least margin 50 ps at
+WC). The records (`make pnr-<unit>`), where pass and fail are runs on the
+present RTL and budgets, and stale and missing units were not laid out on
+them:
 
-| unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | result |
+| unit (`make pnr-<unit>`) | instances | setup WC / BC (ps) | hold WC / BC (ps) | DRC | record |
 |---|---|---|---|---|---|
-| `ilo_sched` | 80,401 | -444.5 / -95.7 | +32.9 / -2.6 | 0 | fail |
-| `ilo_rd_return` | 96,062 | +7.6 / +71.1 | +25.9 / +8.9 | 0 | pass |
-| `ilo_axi_rd` | 51,342 | -74.3 / -13.9 | +45.6 / +15.7 | 0 | fail |
-| `ilo_wr_data` | 139,398 | +32.7 / +116.6 | +17.5 / -1.5 | 0 | fail |
-| `ilo_bank_state` | 27,957 | -24.1 / +98.0 | +50.2 / +20.9 | 0 | fail |
-| `ilo_axi_wr` | 24,189 | -42.9 / -2.1 | +83.2 / +17.2 | 0 | fail |
-| `ilo_regs` | 18,766 | +5.9 / +84.0 | +35.0 / +15.7 | 0 | pass |
-| `ilo_cmd_issue` | 9,831 | -49.0 / +7.3 | +16.4 / +16.3 | 0 | fail |
-| `ilo_timing` | 9,747 | -93.7 / -46.9 | +32.1 / +0.2 | 0 | fail |
-| `ilo_refresh` | 7,060 | -7.0 / +37.2 | +18.6 / +3.5 | 0 | fail |
-| `ilo_phy_seq` | 4,090 | +25.3 / +109.8 | +34.7 / +12.9 | 0 | pass |
-| `ilo_scrub` | 2,007 | +13.8 / +106.9 | +56.6 / +12.1 | 0 | pass |
-| `ilo_enq` | 1,758 | +6.7 / +82.0 | +12.6 / +6.1 | 0 | pass |
-| `ilo_dead_pin` | 889 | -11.9 / +89.4 | +44.9 / +23.9 | 0 | fail |
+| `ilo_sched` | 80,401 | -444.5 / -95.7 | +32.9 / -2.6 | 0 | stale |
+| `ilo_retry` | none | | | | missing |
+| `ilo_rd_return` | 96,062 | +7.6 / +71.1 | +25.9 / +8.9 | 0 | stale |
+| `ilo_axi_rd` | 51,342 | -74.3 / -13.9 | +45.6 / +15.7 | 0 | stale |
+| `ilo_bank_state` | 27,718 | +9.1 / +97.7 | +54.4 / +22.0 | 0 | pass |
+| `ilo_wr_data` | 140,159 | +32.6 / +116.6 | +30.0 / +10.3 | 0 | stale |
+| `ilo_axi_wr` | 33,338 | +31.7 / +134.1 | +81.6 / +18.4 | 0 | pass |
+| `ilo_timing` | 9,404 | -33.0 / +48.8 | +27.6 / +14.4 | 0 | fail |
+| `ilo_regs` | 18,778 | +5.0 / +84.2 | +35.1 / +14.2 | 0 | pass |
+| `ilo_refresh` | 6,949 | +14.0 / +58.6 | +19.6 / +2.4 | 0 | pass |
+| `ilo_cmd_issue` | 9,937 | -47.4 / +2.4 | +26.3 / +11.1 | 0 | fail |
+| `ilo_phy_seq` | 4,125 | +18.4 / +108.0 | +33.7 / +13.4 | 0 | pass |
+| `ilo_scrub` | 1,987 | +15.4 / +107.5 | +45.2 / +22.5 | 0 | pass |
+| `ilo_dead_pin` | 793 | +8.1 / +83.5 | +44.2 / +25.5 | 0 | pass |
+| `ilo_enq` | 2,355 | +96.4 / +194.6 | +12.6 / +6.0 | 0 | pass |
 
 `make pnr` does not pass. A passing record shows that the unit's share of
 every block path fits after routing and the clock tree at both corners.
-The failing units miss setup at WC: `ilo_sched` by 444.5 ps (`enq_i` into
-a read-queue entry, under budgets by port name), `ilo_timing` by 93.7 ps
-(per-bank activate legality from the bank state through the unit to the
-issue stage), `ilo_axi_rd` by 74.3 ps (`fatal_i` to `rd_line_valid_o`),
-`ilo_cmd_issue` by 49.0 ps (`col_pick_i` to `col_now_o`), `ilo_axi_wr` by
-42.9 ps (`fatal_i` to `wr_line_valid_o`), `ilo_bank_state` by 24.1 ps
-(`bank_open_o`), `ilo_dead_pin` by 11.9 ps (`obs_i` to `mark_next_o`)
-and `ilo_refresh` by 7.0 ps (`hold_i` to `ref_pre_valid_o`). `ilo_wr_data` misses hold by 1.5 ps at BC, and a
-second run with hold repair to a 20 ps margin stopped in its clock tree
-step at the resizer's buffer limit. The refresh-wait change in the
-scheduler moved the budgets of 14 of the 15 units, so their records were
-made again, but for the retry engine's. `ilo_wr_data` and `ilo_refresh`
-passed on the budgets before (+31.8 and +7.3 ps). `ilo_regs` passes at
-30 % utilization after missing by 2.4 ps at 40 %. `ilo_retry` (no record; -217.6 ps after global
-routing in its last run, stopped in detailed routing at 16.8 GB) was not
-laid out on the present budgets, for lack of time. Known issues below give
-the causes.
+The RTL now cuts the paths that passed straight through units or crossed
+several of them in one cycle (`doc/layout.rst`, Results): the enqueue
+payload is registered in `ilo_enq`, the AR port has a holding register and
+the write line a skid entry, the issue stage, retry engine and refresh
+manager AND the bank state's legality with the channel rules themselves,
+the refresh hold is applied at the grant, and the retry engine takes its
+activate legality and grant through registers. On the budgets that
+followed, `ilo_axi_wr` (-42.9 ps before), `ilo_refresh` (-7.0 ps) and
+`ilo_dead_pin` (-11.9 ps) pass, and `ilo_timing` improves from -93.7 to
+-33.0 ps. `ilo_bank_state` passes (+9.1 ps, -24.1 ps before). The layouts of `ilo_sched` and `ilo_axi_rd` on the present budgets were stopped in detailed routing for lack of time, so their records are stale. The change moved the budgets of every unit, so
+`ilo_rd_return` and `ilo_wr_data`, which passed on the budgets before, are
+stale, and `ilo_retry` still has no record. They were not laid out again
+for lack of time. Known issues below give the remaining misses.
 
 Netlist checks of the small build (`make netlist-check`, the synthesis
-document, Netlist checks) on the present RTL: `random_recovery` seed 1 with
+document, Netlist checks) were not run on the present RTL. On the RTL
+before the cut of the unit paths: `random_recovery` seed 1 with
 link errors added runs on the synthesized netlist under the top-level
 testbench in Verilator and passes with the same 17,388 cycles and 15 alerts
 as the RTL (15 replays and 32 link retries). Started from unknown values in
@@ -238,9 +238,9 @@ netlist run hang.
 
 No release is made. On the present RTL every top-level run passes except
 the eleven runs of `TB_KNOWN_FAIL` (two of `alert_refresh_owed` and nine of
-the bus tests, Known issues), `make synth` meets 400 MHz
-before placement and both netlist checks pass, but `make pnr` does not
-pass (Known issues), and release 1.0 needs every unit laid out clean
+the bus tests, Known issues) and `make synth` meets 400 MHz before
+placement, but the netlist checks were not run on it and `make pnr` does
+not pass (Known issues), and release 1.0 needs every unit laid out clean
 against the committed budgets. `make model` was last run on the RTL before
 the present fixes (`recovery_msg` 1,701,627 states in 41 s,
 `recovery_pipe` 578,971 states in 23 s). The version register and the
@@ -293,35 +293,35 @@ Failing tests:
   B's own bank group and a read to B ahead of it gave the same order. A
   longer ALERT_LAT was not tried, because the 64-cycle target is defined for
   the test timing set.
+  The cycles above were traced before the retry engine took its activate
+  legality through a register; the run still fails, and was not traced
+  again.
 
 Targets and features:
 
-- `make pnr` does not pass (`doc/layout.rst`, Results). Ten of the
-  fifteen units fail or have no current record: `ilo_sched` (-444.5 ps
-  setup at WC), `ilo_timing` (-93.7 ps), `ilo_axi_rd` (-74.3 ps),
-  `ilo_cmd_issue` (-49.0 ps), `ilo_axi_wr` (-42.9 ps), `ilo_bank_state`
-  (-24.1 ps), `ilo_dead_pin` (-11.9 ps) and `ilo_refresh` (-7.0 ps) fail
-  on setup, `ilo_wr_data` on hold (-1.5 ps at
-  BC), `ilo_retry` has no record
-  (-217.6 ps after global routing in its last run, whose router was stopped
-  in detailed routing). Two attempts at the split were made (`doc/layout.rst`, Budgets
-  and Results). The figures above are one layout of each unit on the
-  present budgets, two for the write data path, the register block and the
-  refresh manager (the better one of each). Most of these misses are
-  on a path that runs straight through the unit between two other units.
-  On a path that passes through several units in a row (from the issue
-  stage's slot registers through the bank state, the timing unit, the
-  retry engine and the issue stage into the sequencer) the middle units
-  keep only their share in proportion to their delay, which does not cover
-  their port buffers and the guard at both ports. A split that gives every
-  unit on such a path a fixed part would need each port's path traced,
-  which `syn/pnr_budget.tcl` does not do, or the RTL would need a register
-  at one of those unit edges. The reduced scheduler's budgets go by port
-  name, the tightest bit of each port, which leaves no time inside it for
-  the `enq_i` bits that go on into the queues. Because the budgets come
-  from a proportional split over the whole small build, any RTL change
-  moves the budgets of every unit on a path through the changed unit, so
-  most records go stale with it.
+- `make pnr` does not pass (`doc/layout.rst`, Results). On the present RTL
+  and budgets `ilo_cmd_issue` misses setup at WC by 47.4 ps (`win_room_i`
+  to `block_o`, the retry window's room through the pick blocks to the
+  scheduler) and `ilo_timing` by 33.0 ps (`timing_i` to `hold_o`, a
+  spacing compare ANDed with the slot commands on to the scheduler's
+  stage-two holds; registering the compare would hold a command a cycle
+  late after a timing write). `ilo_sched` and `ilo_axi_rd` were not laid out to the end on the present budgets (stopped in detailed routing for lack of time), so their records are stale. `ilo_rd_return` and
+  `ilo_wr_data` have stale records (they passed on the budgets before) and
+  `ilo_retry` has none; they were not laid out on the present budgets for
+  lack of time (the retry engine needs the machine alone for over an
+  hour). Because the budgets come from a proportional split over the whole
+  small build, any RTL change on a long path moves the budgets of every
+  unit on it, so most records go stale with it.
+- The retry engine opens the bank of a later replay only while the current
+  column command waits for tRCD, with the activate legality of the cycle
+  before, so that neither the channel's legality nor the grant sits on its
+  request path. A full window now replays in 67 cycles in the issue-stage
+  unit test (`replay_full`, 61 before), and `alert_window` gives 33 to 48
+  cycles for 6 to 8 commands (31 to 38 before).
+- With the skid entry of the write line, a closing W beat can wait one
+  cycle in the first cycle of a fatal error while the skid entry drains
+  (`wr_w_open_when_fatal` holds from the second fatal cycle). The
+  specification does not time WREADY there.
 - The `dead_pin_cfg` set and clear come from the APB access phase without
   a register, from `ilo_errlog` in the register block to the flops of
   `ilo_dead_pin`, so that a written mark decides a run that completes in
